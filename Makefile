@@ -1,0 +1,57 @@
+# Susono-OFDM build targets
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+TOP := ssn_top
+RTL_LIST := rtl/ssn.f
+LINT_WAIVERS := rtl/lint/waivers.vlt
+
+# Shipped builds: name and parameter overrides
+BUILDS := default lanes96 ant1 ant4 llr5 llr7 depth4 depth32
+PARAMS_default :=
+PARAMS_lanes96 := LANES=96
+PARAMS_ant1 := NANT=1
+PARAMS_ant4 := NANT=4
+PARAMS_llr5 := LLR_W=5
+PARAMS_llr7 := LLR_W=7
+PARAMS_depth4 := DESC_DEPTH=4
+PARAMS_depth32 := DESC_DEPTH=32
+
+.PHONY: all lint lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module $(TOP) \
+	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G$$p; done); \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang lint: $$b"; \
+	  slang --quiet -Weverything -Wno-unused-but-set-net -F $(RTL_LIST) --top $(TOP) \
+	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done); \
+	done
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elaboration: $$b"; \
+	  $(ELAB_CMD) $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done) \
+	    -F $(RTL_LIST); \
+	done
+
+test:
+	$(PYTHON) dv/run.py -j $(JOBS)
+
+print-params:
+	@echo $(PARAMS_$(B))
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,822 @@
+Interface specification
+=======================
+
+Susono-OFDM receives scheduled OFDM uplink bursts on ``NANT`` antenna ports, all
+in one clock domain (``clk_i``), and delivers each burst's decoded payload on a
+128-bit AXI4-Stream. Firmware posts a descriptor for every burst before it
+arrives and reads one completion record per descriptor afterwards, both over
+AXI4-Lite. This page defines everything that can be seen at the ports: the
+signals, the registers, the descriptor and completion formats, the air
+interface that the block expects, and the outcome wherever two requests meet on
+one resource. The reference model and the top-level tests are written from this
+page alone.
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Legal values
+     - Default
+     - Meaning
+   * - ``NANT``
+     - 1, 2, 4
+     - 2
+     - Antenna ports
+   * - ``LLR_W``
+     - 5, 6, 7
+     - 6
+     - Channel LLR width into the decoder, in bits
+   * - ``LANES``
+     - 96, 192, 384
+     - 384
+     - Decoder lanes. The largest lifting size that the build accepts.
+   * - ``DESC_DEPTH``
+     - 4 to 32
+     - 16
+     - Descriptor queue entries. The completion queue has the same depth.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - The only clock. 575 MHz in the reference flow.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset, released synchronously to ``clk_i``
+   * - ``s_axis_ant_tvalid_i``
+     - in
+     - ``NANT``
+     - Sample valid, one bit per antenna
+   * - ``s_axis_ant_tready_o``
+     - out
+     - ``NANT``
+     - High in every cycle outside reset
+   * - ``s_axis_ant_tdata_i``
+     - in
+     - ``NANT`` x 32
+     - Sample: bits 15:0 in-phase, bits 31:16 quadrature, two's complement
+   * - ``s_axis_ant_tuser_i``
+     - in
+     - ``NANT`` x 1
+     - Slot mark: high on the first sample of a slot
+   * - ``s_axil_awvalid_i``, ``s_axil_awready_o``
+     - in, out
+     - 1, 1
+     - AXI4-Lite write address handshake
+   * - ``s_axil_awaddr_i``
+     - in
+     - 13
+     - Write byte address
+   * - ``s_axil_awprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_wvalid_i``, ``s_axil_wready_o``
+     - in, out
+     - 1, 1
+     - Write data handshake
+   * - ``s_axil_wdata_i``, ``s_axil_wstrb_i``
+     - in
+     - 32, 4
+     - Write data and byte strobes
+   * - ``s_axil_bvalid_o``, ``s_axil_bready_i``
+     - out, in
+     - 1, 1
+     - Write response handshake
+   * - ``s_axil_bresp_o``
+     - out
+     - 2
+     - ``OKAY`` (0) or ``SLVERR`` (2)
+   * - ``s_axil_arvalid_i``, ``s_axil_arready_o``
+     - in, out
+     - 1, 1
+     - Read address handshake
+   * - ``s_axil_araddr_i``
+     - in
+     - 13
+     - Read byte address
+   * - ``s_axil_arprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``s_axil_rvalid_o``, ``s_axil_rready_i``
+     - out, in
+     - 1, 1
+     - Read data handshake
+   * - ``s_axil_rdata_o``, ``s_axil_rresp_o``
+     - out
+     - 32, 2
+     - Read data and response
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1, 1
+     - Payload handshake. Back-pressure is honoured at every beat.
+   * - ``m_axis_tdata_o``
+     - out
+     - 128
+     - Payload bytes, byte lane ``j`` in bits ``8j+7:8j``
+   * - ``m_axis_tkeep_o``
+     - out
+     - 16
+     - All ones except on the last beat of a packet
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - Last beat of a codeword's packet
+   * - ``m_axis_tuser_o``
+     - out
+     - 40
+     - Packet status, constant over a packet (see `Payload stream`_)
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+All outputs come from flops. No input reaches an output through logic only.
+
+Sample ports
+------------
+
+The digital front end delivers one sample per antenna every 1/30.72 us, as a
+beat with ``tvalid`` high for one cycle. The ports cannot be back-pressured and
+``tready`` is high in every cycle outside reset. All ``NANT`` ports are
+expected to carry a beat in the same cycle. A cycle in which some but not all
+ports carry a beat is a skew event: it is counted in ``CNT_SKEW``, sets
+``ERROR.SKEW`` and ``IRQ_STATUS.INPUT``, and the missing samples are taken as
+zero. The sample set still counts as one sample.
+
+Every sample set advances the sample count (``SAMPLE_COUNT``, 32 bits,
+wrapping) and the position in the slot. A slot mark (``tuser`` high on any port
+that carries a beat) starts a slot: the sample in slot becomes 0 and the slot
+number becomes the value firmware wrote to ``SLOT_NEXT`` since the previous
+mark, or the previous slot number plus one when nothing was written. When
+``SLOT_LEN`` samples pass without a mark, the block starts the next slot itself
+and reports a missing mark (``CNT_SLOT``, ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``).
+A mark that arrives before ``SLOT_LEN`` samples is reported the same way and is
+obeyed.
+
+Each antenna's DC offset is removed by a first-order average,
+``dc <- dc + (x - dc) / 4096`` per sample, starting from zero at reset.
+
+Descriptors
+-----------
+
+Firmware writes the four staging registers ``DESC0`` to ``DESC3`` and then
+writes any value to ``DESC_POST``. The post is answered ``OKAY`` when the
+descriptor is queued and ``SLVERR`` when it is refused. An accepted descriptor
+takes the next 8-bit sequence number (0 after reset, wrapping), which is
+readable in ``QUEUE.LAST_SEQ``. The staging registers keep their contents
+after a post.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Field
+     - Register bits
+     - Encoding and legal range
+   * - ``slot``
+     - ``DESC0[15:0]``
+     - Slot whose first sample opens the detection window
+   * - ``win``
+     - ``DESC0[31:16]``
+     - Window length in samples, 1 to 65535
+   * - ``nsym``
+     - ``DESC1[7:0]``
+     - Data symbols after the preamble, 4 to 255
+   * - ``ant``
+     - ``DESC1[11:8]``
+     - Antenna mask, nonzero, only antennas that the build has
+   * - ``nfft``
+     - ``DESC1[12]``
+     - 0 = 512 points, 1 = 1024 points
+   * - ``cp``
+     - ``DESC1[14:13]``
+     - 0 = 1/16, 1 = 1/8, 2 = 1/4 of ``nfft``; 3 is refused
+   * - ``qam``
+     - ``DESC1[17:16]``
+     - 0 = QPSK, 1 = 16-QAM, 2 = 64-QAM, 3 = 256-QAM (Qm = 2, 4, 6, 8)
+   * - ``z``
+     - ``DESC1[19:18]``
+     - 0 = 48, 1 = 96, 2 = 192, 3 = 384; at most ``LANES``
+   * - ``kb``
+     - ``DESC1[23:20]``
+     - 6, 8, 9 or 10 information columns
+   * - ``coef``
+     - ``DESC1[27:24]``
+     - Coefficient set, 0 to 15
+   * - ``e``
+     - ``DESC2[14:0]``
+     - Transmitted bits per codeword, (``kb`` + 2)·Z to 18,432, a multiple of Qm
+   * - ``iters``
+     - ``DESC2[20:16]``
+     - Iteration cap, 1 to 16
+   * - ``ncw``
+     - ``DESC3[11:0]``
+     - Codewords in the burst, at least 1, with ``ncw``·``e``/Qm at most ``nsym``
+       times the data carriers per symbol (770 at 1024 points, 385 at 512)
+
+Bits not listed are ignored. A post is refused, with ``SLVERR`` and without a
+sequence number or a completion, when any field is outside its range
+(``ERROR.FIELD``), when the descriptor queue holds ``DESC_DEPTH`` entries
+(``ERROR.FULL``), or when the credit rule below would be broken
+(``ERROR.CREDIT``). Every refused post counts once in ``CNT_REFUSED`` and
+sets every error bit that applies.
+
+The credit rule keeps the completion queue from ever overflowing. A descriptor
+is outstanding from its acceptance until its completion is popped. A post is
+accepted only while fewer than ``DESC_DEPTH`` descriptors are outstanding.
+
+Descriptors leave the queue in order. The block takes the head descriptor when
+the previous burst's preamble decision is made, so a descriptor posted ahead of
+time waits in the queue for its window.
+
+Burst timing and detection
+--------------------------
+
+The window of a descriptor is the ``win`` samples that start with the first
+sample of slot ``slot``. When the block takes a descriptor whose window start
+has already passed, the burst completes with status ``LATE`` without looking
+at any sample. Otherwise the window opens at its first sample and the block
+binds the coefficient set (see `Coefficients`_), then searches for a preamble
+whose first sample (the first sample of its cyclic prefix) lies inside the
+window. A preamble whose first sample is the window's last sample is found.
+When none is found the burst completes with status ``MISSED``.
+
+Detection uses the delayed autocorrelation of the preamble's two identical
+halves, summed over the burst's antennas,
+
+.. math::
+
+   P(d) = \sum_a \sum_{m=0}^{N/2-1} r_a(d+m)\, r_a^*(d+m+N/2), \qquad
+   R(d) = \sum_a \sum_{m=0}^{N/2-1} |r_a(d+m+N/2)|^2
+
+where ``d`` is the candidate position of the preamble's useful part. A position
+qualifies when ``|P(d)|^2 >= T·R(d)^2`` with ``T = DETECT.THRESHOLD / 65536``
+and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
+fractional CFO comes from the angle of ``P`` at the plateau and is estimated
+within half a subcarrier spacing. Fine timing is found by cross-correlation
+with the known preamble near the coarse peak. A burst whose preamble starts
+within the window with CFO up to ±0.45 subcarrier and an SNR of 0 dB or more per
+antenna is detected.
+
+The burst's last sample is the last sample of its last data symbol. The
+completion's ``t_done`` field counts the cycles from the cycle in which that
+sample is accepted on the ports to the cycle in which the completion record is
+written. For a burst that completes without data (``LATE``, ``MISSED``,
+``COEF_MISSING``, ``ABORTED`` in the queue) it counts from the cycle of that
+decision.
+
+Targets measured at the ports: ``t_done`` is at most 12,000 cycles at Z = 384,
+256-QAM and 10 iterations; the LLRs of data symbol ``n`` leave the demapper
+within 3,000 cycles of the last sample of data symbol ``n+3`` of the same
+burst. Back-to-back bursts with a one-symbol guard at the largest format lose
+no sample.
+
+Completions
+-----------
+
+Every accepted descriptor yields exactly one completion record, in post order.
+The head record is read from ``CPL0`` to ``CPL5``. Writing any value to
+``CPL_POP`` removes it. A pop of an empty queue is answered ``SLVERR`` and sets
+``ERROR.POP_EMPTY``. ``CPL0.VALID`` is 0 while the queue is empty, and the
+other fields then read 0.
+
+.. list-table:: Completion record
+   :header-rows: 1
+
+   * - Field
+     - Register bits
+     - Meaning
+   * - ``seq``
+     - ``CPL0[7:0]``
+     - Sequence number of the descriptor
+   * - ``status``
+     - ``CPL0[11:8]``
+     - Status code, below
+   * - ``flags``
+     - ``CPL0[17:12]``
+     - Every condition that occurred: bit 0 missed, 1 late, 2 coefficients
+       missing, 3 aborted, 4 timeout, 5 drop
+   * - ``valid``
+     - ``CPL0[31]``
+     - A record is present
+   * - ``slot``
+     - ``CPL1[15:0]``
+     - The descriptor's slot
+   * - ``iters_max``
+     - ``CPL1[20:16]``
+     - Largest iteration count of the burst's codewords, 0 without data
+   * - ``crc_pass``
+     - ``CPL2[11:0]``
+     - Codewords whose CRC matched
+   * - ``cw_done``
+     - ``CPL2[23:12]``
+     - Codewords delivered on the payload stream
+   * - ``snr_db``
+     - ``CPL3[15:0]``
+     - Signed, in 1/16 dB (see `Measurements`_)
+   * - ``cfo``
+     - ``CPL3[31:16]``
+     - Signed, in 2^-24 cycles per sample
+   * - ``t_done``
+     - ``CPL4[31:0]``
+     - Cycles from the burst's last sample to this record
+   * - ``noise``
+     - ``CPL5[15:0]``
+     - Noise power per antenna and carrier, in FFT output units
+   * - ``sat_count``
+     - ``CPL5[31:16]``
+     - FFT outputs saturated in this burst, saturating at 65535
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - Every codeword was decoded and delivered. CRC results are in ``crc_pass``.
+   * - 1
+     - ``MISSED``
+     - No preamble started inside the window
+   * - 2
+     - ``LATE``
+     - The window had started when the descriptor was taken
+   * - 3
+     - ``COEF_MISSING``
+     - The coefficient set was not valid in either bank when the window opened
+   * - 4
+     - ``ABORTED``
+     - Firmware aborted the burst
+   * - 5
+     - ``TIMEOUT``
+     - The burst had not completed ``TIMEOUT`` cycles after its last sample
+   * - 6
+     - ``DROP``
+     - Samples of the burst were lost in the history buffer. The payload is
+       delivered but may be wrong.
+
+When several conditions occur the code is the first of ``MISSED``, ``LATE``,
+``COEF_MISSING``, ``ABORTED``, ``TIMEOUT``, ``DROP``, ``OK``.
+
+Payload stream
+--------------
+
+Each codeword of a burst becomes one packet, in codeword order, and bursts
+follow in completion order. A burst's packets all leave before its completion
+record is written. Bursts without data send no packet.
+
+A codeword carries ``K = kb·Z`` information bits ``c_0 ... c_{K-1}``. The first
+``K - 16`` are the payload and the last 16 are its CRC. The payload is sent as
+``(K - 16)/8`` bytes: byte ``m`` holds ``c_{8m}`` in its most significant bit
+down to ``c_{8m+7}`` in its least significant bit, and goes to byte lane
+``m mod 16`` of beat ``m div 16``. On the last beat ``tkeep`` marks the lanes in
+use from lane 0 up. The packet is sent whether or not its CRC matches.
+
+.. list-table:: ``m_axis_tuser_o``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``seq``
+     - Burst sequence number
+   * - 23:8
+     - ``slot``
+     - The descriptor's slot
+   * - 35:24
+     - ``cw``
+     - Codeword index in the burst, from 0
+   * - 36
+     - ``last_cw``
+     - The burst's last codeword
+   * - 37
+     - ``crc_ok``
+     - The CRC matched (valid on every beat, computed before the first beat)
+   * - 38
+     - ``converged``
+     - The decoder's syndrome check passed
+   * - 39
+     - ``aborted``
+     - The packet was cut short by an abort or a timeout
+
+When a burst is aborted or times out while one of its packets is being sent,
+that packet ends at its next beat with ``tlast`` and ``aborted`` high, and no
+later packet of the burst is sent.
+
+AXI4-Lite
+---------
+
+The slave accepts a write when both ``awvalid`` and ``wvalid`` are high and no
+write response is waiting, raising ``awready`` and ``wready`` together in that
+cycle. It accepts a read when ``arvalid`` is high and no read data is waiting.
+It takes one write and one read at a time, and a write and a read can be
+accepted in the same cycle. In that case the read returns the state before the
+write. Responses are returned in the cycle after acceptance at the earliest and
+are held until taken.
+
+A write whose ``wstrb`` is not ``4'b1111``, a write to a read-only register, and
+a read or write of an address that is not in the map, are answered ``SLVERR``,
+change nothing else, and set ``ERROR.ACCESS``. Reads of write-only registers
+return 0 with ``OKAY``.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x53534E01
+     - Block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - ``[2:0]`` NANT, ``[7:4]`` LLR_W, ``[15:8]`` LANES/48, ``[23:16]`` DESC_DEPTH
+   * - 0x008
+     - ``SLOT_NEXT``
+     - RW
+     - 0
+     - ``[15:0]`` number that the next slot mark takes
+   * - 0x00C
+     - ``SLOT_LEN``
+     - RW
+     - 15360
+     - ``[15:0]`` samples per slot, for missing-mark detection
+   * - 0x010
+     - ``TIME``
+     - RO
+     - 0
+     - ``[15:0]`` sample in slot, ``[31:16]`` slot number
+   * - 0x014
+     - ``SAMPLE_COUNT``
+     - RO
+     - 0
+     - Sample sets received since reset, wrapping
+   * - 0x018
+     - ``TIMEOUT``
+     - RW
+     - 0
+     - Cycles from a burst's last sample to its timeout; 0 turns timeouts off
+   * - 0x01C
+     - ``BACKOFF``
+     - RW
+     - 8
+     - ``[10:0]`` samples by which the FFT window starts early, inside the
+       cyclic prefix; values above the prefix length act as the prefix length
+   * - 0x020
+     - ``DETECT``
+     - RW
+     - 0x0010_8000
+     - ``[15:0]`` THRESHOLD, ``[31:16]`` MIN_POWER
+   * - 0x030 to 0x03C
+     - ``DESC0`` to ``DESC3``
+     - RW
+     - 0
+     - Descriptor staging
+   * - 0x040
+     - ``DESC_POST``
+     - WO
+     -
+     - Posts the staged descriptor
+   * - 0x044
+     - ``QUEUE``
+     - RO
+     - 0
+     - ``[5:0]`` descriptors queued, ``[13:8]`` outstanding, ``[21:16]``
+       completions waiting, ``[31:24]`` LAST_SEQ (sequence of the last accepted
+       post)
+   * - 0x050 to 0x064
+     - ``CPL0`` to ``CPL5``
+     - RO
+     - 0
+     - Head completion record
+   * - 0x068
+     - ``CPL_POP``
+     - WO
+     -
+     - Pops the head completion
+   * - 0x070
+     - ``ABORT``
+     - WO
+     -
+     - ``[7:0]`` sequence number to abort
+   * - 0x074
+     - ``ABORT_RESULT``
+     - RO
+     - 0
+     - ``[1:0]`` result of the last abort (0 unknown, 1 queued, 2 in the chain,
+       3 already completed), ``[15:8]`` its sequence number
+   * - 0x080
+     - ``COEF_BANK``
+     - RW
+     - 0
+     - ``[0]`` bank that the coefficient window and ``COEF_COMMIT`` address
+   * - 0x084
+     - ``COEF_COMMIT``
+     - WO
+     -
+     - ``[3:0]`` set number, ``[9:8]`` lookahead L
+   * - 0x088
+     - ``COEF_STATUS``
+     - RO
+     - 0
+     - Per bank ``b`` at bit ``8b``: ``[0]`` valid, ``[1]`` bound, ``[5:2]`` set,
+       ``[7:6]`` lookahead
+   * - 0x090
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[0]`` CPL, ``[1]`` ERROR, ``[2]`` DROP, ``[3]`` TIMEOUT, ``[4]`` MISSED,
+       ``[5]`` INPUT
+   * - 0x094
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x098
+     - ``ERROR``
+     - W1C
+     - 0
+     - Sticky: ``[0]`` FIELD, ``[1]`` FULL, ``[2]`` CREDIT, ``[3]`` COEF_BOUND,
+       ``[4]`` COEF_COMMIT, ``[5]`` POP_EMPTY, ``[6]`` ACCESS, ``[7]`` SKEW,
+       ``[8]`` SLOT
+   * - 0x0A0 to 0x0C8
+     - counters
+     - RO
+     - 0
+     - 32-bit, saturating: ``CNT_REFUSED``, ``CNT_MISSED``, ``CNT_LATE``,
+       ``CNT_DROP``, ``CNT_TIMEOUT``, ``CNT_ABORTED``, ``CNT_OVERRUN``,
+       ``CNT_SKEW``, ``CNT_SLOT``, ``CNT_COEF_MISSING``, ``CNT_COMPLETED``
+       at consecutive words
+   * - 0x1000 to 0x1F3C
+     - coefficient window
+     - WO
+     -
+     - 976 words of the bank named by ``COEF_BANK``
+
+``IRQ_STATUS.CPL`` is set when a completion record is written,
+``IRQ_STATUS.ERROR`` when any ``ERROR`` bit is set, ``DROP``, ``TIMEOUT`` and
+``MISSED`` when a completion with that flag is written, and ``INPUT`` on a skew
+event or a slot-mark fault. ``CNT_OVERRUN`` counts history overruns,
+``CNT_DROP`` completions with the drop flag. The other counters count
+completions with that status code, and ``CNT_COMPLETED`` counts every
+completion.
+
+Aborts and timeouts
+-------------------
+
+Writing a sequence number to ``ABORT`` aborts that burst. If it is still in the
+descriptor queue it is marked there and later completes with ``ABORTED``
+without touching the coefficients or the samples (result 1). If it is in the
+chain, its work is dropped wherever it is and it completes with ``ABORTED``
+(result 2). If its completion was already written, or the number is not
+outstanding, nothing happens (result 3 or 0). When the abort meets the cycle in
+which the burst's completion is written, the completion wins and the result is
+3.
+
+With ``TIMEOUT`` nonzero, a burst whose completion is not written within
+``TIMEOUT`` cycles after its last sample is dropped in the same way and
+completes with ``TIMEOUT``. Packets cut by either are described in
+`Payload stream`_.
+
+Coefficients
+------------
+
+The channel estimator uses Wiener coefficient sets that firmware computes.
+There are two banks. Each holds one set, identified by a set number, a valid
+bit and the set's lookahead L (0 to 3).
+
+A load writes the 976 words of the window while ``COEF_BANK`` names the target
+bank. Every accepted window write clears that bank's valid bit. A window write
+to a bank that a burst has bound is refused with ``SLVERR`` and
+``ERROR.COEF_BOUND``, and changes neither the bank nor its valid bit. Writing
+``COEF_COMMIT`` marks the named bank valid with the given set number and
+lookahead, and clears the valid bit of the other bank if it holds the same set
+number. Bursts that have bound the other bank keep using it. A commit into a
+bound bank is refused with ``SLVERR`` and ``ERROR.COEF_COMMIT``.
+
+When a burst's window opens it binds the valid bank that holds its set. It
+keeps that bank until its channel estimation is finished, so a load posted
+during a burst never changes that burst's coefficients. When neither bank holds
+the set as valid, the burst completes with ``COEF_MISSING`` and reads no
+sample. Reset clears both valid bits. The outcome when two of these meet in one
+cycle is given in `Requests that meet`_.
+
+Each word is one complex tap, real part in bits 15:0 and imaginary part in bits
+31:16, signed with 14 fractional bits.
+
+.. list-table:: Coefficient bank map
+   :header-rows: 1
+
+   * - Words
+     - Contents
+   * - 0 to 111
+     - 28 time vectors of 4 taps: vector ``t = 4·(d+3) + (v-1)``, tap ``j`` at
+       word ``4t + j``
+   * - 112 to 975
+     - 72 frequency vectors of 12 taps: vector ``f``, tap ``i`` at word
+       ``112 + 12f + i``
+
+Time filter. Grid point ``g`` (carrier ``3g``) has a pilot in the data symbols
+``m`` with ``m mod 4 = g mod 4``. For data symbol ``n`` the filter uses the
+pilots of symbols ``m <= u(n)`` with ``u(n) = min(nsym-1, max(n+L, 3))``, so
+symbols 0 to 2 always look ahead to symbol 3. Of these it takes the ``v``
+newest (``v`` at most 4), newest first, as ``p_0 ... p_{v-1}``, and ``d`` is
+the newest one's symbol minus ``n`` (-3 to 3). The time estimate is
+``H_t(g, n) = sum_j w[t][j]·p_j`` over ``j < v``.
+
+Frequency filter. With ``G`` grid points (280 or 140) and ``Nu`` used carriers
+(840 or 420), carrier ``k`` uses the 12 grid points from
+``s(k) = min(max(k div 3 - 5, 0), G - 12)`` and
+``H(k, n) = sum_i w[f(k)][i]·H_t(s(k)+i, n)``. The vector ``f(k)`` is chosen
+as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Carriers
+     - Vector ``f(k)``
+   * - ``k < 18``
+     - ``3 + k`` (low band edge)
+   * - ``k >= Nu - 18``
+     - ``21 + k - (Nu - 18)`` (high band edge)
+   * - ``Nu/2 - 18 <= k <= Nu/2 + 14``
+     - ``39 + k - (Nu/2 - 18)`` (windows that span DC)
+   * - every other carrier
+     - ``k mod 3`` (interior, one per phase)
+
+Carriers are not evenly spaced across DC, because DC carries nothing, so the 33
+carriers whose window spans DC have their own vectors. The same set serves both
+FFT sizes, because the band edges and DC sit at the same places relative to the
+grid.
+
+Measurements
+------------
+
+``cfo`` is the estimated carrier frequency offset: the received signal is
+``exp(+j·2π·cfo·2^-24·t)`` times the transmitted one, with ``t`` in samples. It
+is within ±0.005 subcarrier of the true offset at 10 dB SNR or more.
+
+``snr_db`` is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` and ``N``
+the mean of ``|Y_a(k) - H_a(k)·X(k)|^2`` over the burst's pilots and active
+antennas, within ±1 dB from 0 to 30 dB. ``noise`` is ``N``.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which has one clock domain. While it is low
+no port accepts a transfer: ``s_axis_ant_tready_o``, ``s_axil_awready_o``,
+``s_axil_wready_o`` and ``s_axil_arready_o`` are low, and ``m_axis_tvalid_o``,
+``s_axil_bvalid_o``, ``s_axil_rvalid_o`` and ``irq_o`` are low. Reset empties
+both queues, drops every burst in the chain without a completion, clears both
+coefficient banks' valid bits, restarts the sequence numbers, the sample count
+and the slot number at 0, and sets every register to its reset value. RAM
+contents are not cleared, and nothing depends on them afterwards. The block
+accepts an AXI4-Lite request and samples in the first cycle after reset ends.
+
+Air interface
+-------------
+
+Frame. A burst is a preamble symbol followed by ``nsym`` data symbols, at 30.72
+Msps, every symbol being ``N`` useful samples (``N`` = ``nfft``) preceded by its
+cyclic prefix, a copy of its last ``N/4``, ``N/8`` or ``N/16`` samples.
+
+Carriers. ``N = 1024`` uses the 840 bins -420 to -1 and 1 to 420, ``N = 512``
+the 420 bins -210 to -1 and 1 to 210. Bin 0 (DC) carries nothing. Used
+carriers are numbered ``k = 0 ... Nu-1`` from the lowest bin up, so
+``bin(k) = k - Nu/2`` for ``k < Nu/2`` and ``k - Nu/2 + 1`` above.
+
+Sequences. ``c(n)`` is the binary sequence ``c(n+9) = c(n+4) xor c(n)``. The
+preamble sequence starts with ``c(0..8)`` all ones. The pilot sequence starts
+with ``c(0..8) = 1, 0, 1, 0, 0, 1, 0, 1, 0``.
+
+Preamble. Only even bins carry the preamble, so its useful part consists of two
+identical halves. The ``m``-th even used bin, counted from the lowest, carries
+``(1 - 2c(2m)) + j(1 - 2c(2m+1))`` from the preamble sequence, which gives
+the preamble the same mean power as a data symbol.
+
+Pilots. Data symbol ``n`` (from 0) carries a pilot on carrier ``k`` when
+``k mod 12 = 3·(n mod 4)``, with value ``1 - 2c(k)`` from the pilot sequence.
+That gives 70 pilots and 770 data carriers per symbol at 1024 points, 35 and
+385 at 512.
+
+Data. Data carriers are filled in carrier order, symbol by symbol. Codeword
+``c`` takes QAM symbols ``c·E/Qm`` to ``(c+1)·E/Qm - 1`` of the burst. Carriers
+after the last codeword carry QAM symbols of random bits. QPSK, 16-QAM,
+64-QAM and 256-QAM use the Gray mapping and normalization of the 3GPP physical
+channels and modulation specification (TS 38.211, section 5.1), with bit
+``b(i)`` of that section being bit ``i`` of the QAM symbol.
+
+Interleaver. Within a codeword, stream bit ``i·(E/Qm) + j`` is bit ``i`` of QAM
+symbol ``j`` (TS 38.212, section 5.4.2.2).
+
+Code. NR base graph 2 with shift set ``i_LS = 1`` (TS 38.212, section 5.3.2,
+Table 5.3.2-3), lifting size Z from the descriptor, shift ``V mod Z``. Columns 0
+to 9 are systematic, columns 10 to 51 parity, and row ``l`` of the base graph
+is layer ``l``. Columns 0 to ``kb-1`` carry the information bits ``c`` in
+order, column by column, and columns ``kb`` to 9 are filler bits of value 0.
+The CRC is CRC-16-CCITT (polynomial 0x1021, initial value 0xFFFF, no
+reflection, no final inversion) over ``c_0 ... c_{K-17}`` processed from
+``c_0``, and ``c_{K-16} ... c_{K-1}`` are the CRC from its most significant bit
+down.
+
+Rate matching. The circular buffer is the codeword without columns 0 and 1
+and without the filler columns, in column order, ``Ncb = (40 + kb)·Z`` bits.
+Stream bit ``e`` (``0 <= e < E``) is buffer bit ``e mod Ncb``, so a stream
+longer than ``Ncb`` wraps and repeats.
+
+Decoder
+-------
+
+The decoder's result is defined bit for bit, so that the reference model can
+predict every hard decision and iteration count.
+
+Channel LLRs are ``LLR_W``-bit signed values, positive for a 0 bit, saturated to
+``±(2^(LLR_W-1) - 1)``. Repeated buffer positions are combined by saturating
+addition in that range. The decoder's input for each codeword column is the
+combined LLR of its buffer position, 0 for columns 0 and 1, ``+(2^(LLR_W-1) -
+1)`` for filler columns, and 0 for positions that no stream bit reached.
+
+The decoder runs the layers 0 to ``Lr - 1`` with
+``Lr = min(42, max(4, ceil(p/Z)))`` and ``p = min(E, Ncb) - (kb - 2)·Z`` (all 42
+when the stream wraps). One iteration processes these layers in increasing
+order. Layered offset min-sum is used with APP values ``A`` of ``LLR_W + 2`` bits
+and check messages ``R`` that start at 0. For each edge of layer ``l``, in the
+order of an iteration:
+
+#. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(LLR_W+1) - 1)``.
+#. Over the layer's edges of one check row, ``min1`` and ``min2`` are the
+   smallest and second-smallest of ``min(|Q|, 2^(LLR_W-1) - 1)``, and ``S`` is the
+   product of the signs of ``Q`` (the sign of 0 is +).
+#. ``R_new = S·sign(Q)·max(m - 1, 0)``, where ``m`` is ``min2`` on the edge that
+   gave ``min1`` and ``min1`` on the others.
+#. ``A = sat(Q + R_new)``.
+
+All edges of a layer read ``A`` before any edge of that layer writes it. The
+hard decision of a column is 1 when its ``A`` is negative. A codeword has
+converged after iteration ``i`` when, during iteration ``i``, no write changed
+any hard decision and every check row of every run layer had even parity over
+the hard decisions written by that layer. Decoding of that codeword then stops
+and its iteration count is ``i``. A codeword that has not converged after
+``iters`` iterations stops with count ``iters`` and ``converged`` low.
+
+Codewords with Z below ``LANES`` are decoded side by side in groups of up to
+``G = LANES/Z``. With ``ncw = q·G + r``, the first group holds the first ``r``
+codewords when ``r > 0``, and every other group holds ``G``. Grouping changes no
+result.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - Post and the block taking the head descriptor
+     - Both happen. The count seen by the post is the count before the take.
+   * - Post with the queue full
+     - Refused, ``ERROR.FULL``
+   * - Completion written and completion popped
+     - Both happen. A pop of an empty queue is refused even if a record is
+       written in that cycle.
+   * - Read and write on AXI4-Lite
+     - The read returns the state before the write
+   * - Abort and the completion of that burst
+     - The completion wins, result 3
+   * - Abort of a queued descriptor and the block taking it
+     - The descriptor leaves marked as aborted, result 1
+   * - Commit and a window opening
+     - The window binds after the commit
+   * - Window write and a window opening that binds that bank
+     - The binding wins. The write is refused with ``SLVERR`` and changes
+       neither the bank nor its valid bit.
+   * - Window write or commit into a bank and the release of that bank's last
+       binding
+     - The write or commit sees the bank still bound and is refused
+   * - Timeout and the completion of that burst
+     - The completion wins

@@ -1,0 +1,22 @@
+#!/usr/bin/env bash
+# Verilator build and run: vlt.sh build OBJ_DIR TOP FILELIST [OPTIONS...] | vlt.sh run OBJ_DIR TOP SEED RUN_DIR [PLUSARGS...]
+set -euo pipefail
+mode=$1
+obj=$(realpath -m "$2")
+top=$3
+shift 3
+if [[ $mode == build ]]; then
+  flist=$(realpath "$1")
+  shift
+  mkdir -p "$obj"
+  exec verilator --binary --timing --assert -O1 -j 4 \
+    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+    --x-assign unique --x-initial unique \
+    "$@" -F "$flist" --top-module "$top" --Mdir "$obj" -o "V$top"
+fi
+seed=$1
+run=$2
+shift 2
+mkdir -p "$run"
+cd "$run"
+exec "$obj/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 "$@"

@@ -1,0 +1,5 @@
+ssn_pkg.sv
+ssn_ram_1p.sv
+ssn_ram_1r1w.sv
+ssn_fifo.sv
+ssn_pipe.sv

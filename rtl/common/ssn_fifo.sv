@@ -1,0 +1,61 @@
+// Synchronous FIFO in flops with valid/ready on both sides
+module ssn_fifo #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               in_valid_i,
+    output logic               in_ready_o,
+    input  logic [  WIDTH-1:0] in_data_i,
+    output logic               out_valid_o,
+    input  logic               out_ready_i,
+    output logic [  WIDTH-1:0] out_data_o,
+    output logic [COUNT_W-1:0] count_o
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic push;
+  logic pop;
+
+  assign push = in_valid_i && in_ready_o;
+  assign pop = out_valid_o && out_ready_i;
+  assign in_ready_o = (count_q != COUNT_W'(DEPTH));
+  assign out_valid_o = (count_q != '0);
+  assign out_data_o = mem_q[read_ptr_q];
+  assign count_o = count_q;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      mem_q[write_ptr_q] <= in_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= next_ptr(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= next_ptr(read_ptr_q);
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+endmodule
