@@ -1,0 +1,7 @@
+# Commands of the team's simulator, synthesis, router and equivalence tools.
+# The project Makefile includes this file and names none of them itself.
+
+SIM_RUN := tools/sim.sh
+
+# Design read by synthesis: no latch, loop, undriven or multiply driven net
+ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --top ssn_top
