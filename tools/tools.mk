@@ -5,3 +5,6 @@ SIM_RUN := tools/sim.sh
 
 # Design read by synthesis: no latch, loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --top ssn_top
+
+# Commands that the checks call
+TOOL_COMMANDS := poppy gatesyn
