@@ -13,6 +13,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 SIMULATORS = ("poppy", "verilator")
+SCRIPTED = "python"
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "ASSERTION FAILED")
 
@@ -25,7 +26,8 @@ def load_tests():
             if not line:
                 continue
             fields = dict(word.split("=", 1) for word in shlex.split(line))
-            missing = {"name", "top", "flist"} - fields.keys()
+            needed = {"name", "cmd"} if fields.get("sims") == SCRIPTED else {"name", "top", "flist"}
+            missing = needed - fields.keys()
             if missing:
                 sys.exit(f"{listing}:{number}: missing {sorted(missing)}")
             fields.setdefault("seeds", "1")
@@ -83,6 +85,15 @@ def run_one(test, sim, seed, build, obj):
         code, _ = run(["bash", "-c", gen_cmd], run_dir, run_dir / "gen.log", 900, env)
         if code != 0:
             return False, f"generator exited {code}", run_dir / "gen.log"
+    if sim == SCRIPTED:
+        cmd_text = test["cmd"].replace("{seed}", str(seed))
+        code, elapsed = run(["bash", "-c", cmd_text], run_dir, log, int(test["timeout"]), env)
+        text = log.read_text(errors="replace")
+        if code != 0:
+            return False, f"exit {code} after {elapsed:.0f} s", log
+        if PASS_MARK not in text:
+            return False, "no pass line", log
+        return True, f"{elapsed:.0f} s", log
     args = shlex.split(test["args"].replace("{seed}", str(seed)))
     args += [f"+data={run_dir}"]
     if sim == "poppy":
@@ -105,7 +116,8 @@ def run_one(test, sim, seed, build, obj):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--sim", choices=SIMULATORS + ("both",), default="both")
+    parser.add_argument("--sim", choices=SIMULATORS + ("both",), default="both",
+                        help="scripted checks (sims=python) always run")
     parser.add_argument("--filter", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
@@ -114,7 +126,7 @@ def main():
 
     build = pathlib.Path(opts.build).resolve()
     tests = [t for t in load_tests() if re.search(opts.filter, t["name"])]
-    sims = SIMULATORS if opts.sim == "both" else (opts.sim,)
+    sims = (SIMULATORS if opts.sim == "both" else (opts.sim,)) + (SCRIPTED,)
     if opts.list:
         for test in tests:
             print(test["name"], test["top"], test["seeds"], test["sims"])
