@@ -1,0 +1,277 @@
+#!/usr/bin/env python3
+"""Writes the sample streams and expected results of one scenario into the current folder."""
+
+import argparse
+import json
+import os
+import sys
+from dataclasses import replace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from ssn_model import channel, regs, rx, tx, wiener  # noqa: E402
+
+QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
+QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
+QAM256 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10 coef=2"
+
+LEAD = 200
+RMS = 2048
+BACKOFF = 8
+
+
+def plan(name, rng):
+    """Bursts of a scenario: (descriptor, offset in window or None for no burst, channel), slot
+    length and the DETECT register value."""
+    off = int(rng.integers(0, 200))
+    detect = 0x0010_8000
+    awgn = channel.Channel(snr_db=20.0, seed=int(rng.integers(1 << 30)))
+    slot_len = 15360
+    if name == "qpsk":
+        bursts = [(regs.parse_descriptor(QPSK), off, awgn)]
+    elif name == "qpsk_awgn":
+        bursts = [(regs.parse_descriptor(QPSK), off, replace(awgn, snr_db=1.0))]
+        # the reset threshold (0.5) needs about 5 dB, so this one runs at 0.125
+        detect = 0x0010_2000
+    elif name == "qpsk_rayleigh":
+        bursts = [(regs.parse_descriptor(QPSK), off,
+                   channel.two_path(snr_db=30.0, doppler_hz=50.0, sfo_ppm=10.0, seed=awgn.seed))]
+    elif name in ("b2b", "b2b_max"):
+        desc = regs.parse_descriptor(QPSK if name == "b2b" else QAM256)
+        slot_len = desc.nfft + desc.cp_len
+        second = replace(desc, slot=desc.slot + desc.nsym + 2)
+        snr = 20.0 if name == "b2b" else 35.0
+        bursts = [(desc, off, replace(awgn, snr_db=snr)), (second, off, replace(awgn, snr_db=snr))]
+    elif name == "qam64":
+        bursts = [(regs.parse_descriptor(QAM64), off, replace(awgn, snr_db=30.0))]
+    elif name == "missed":
+        bursts = [(regs.parse_descriptor(QPSK), None, awgn)]
+    elif name == "window_end":
+        desc = regs.parse_descriptor(QPSK)
+        bursts = [(desc, desc.win - 1, awgn)]
+    elif name in ("cfo_pos", "cfo_neg"):
+        desc = regs.parse_descriptor(QPSK)
+        sign = 1 if name == "cfo_pos" else -1
+        bursts = [(desc, off, replace(awgn, cfo=sign * 0.45 / desc.nfft))]
+    elif name == "fade":
+        bursts = [(regs.parse_descriptor(QPSK), off,
+                   channel.Channel(snr_db=20.0, fade_antenna=1, seed=awgn.seed))]
+    elif name == "nonconv":
+        # a high-rate codeword at 10 dB that cannot converge, then at once a burst at Z=384
+        slot_len = 128
+        bursts = listed(["win=256 nfft=1024 cp=1/8 nsym=4 qam=256 z=48 kb=10 ncw=1 e=576 iters=16",
+                         QAM64.replace("slot=1184 ", "")], 1, slot_len, 30.0, 1184, rng)
+        d, o, ch = bursts[0]
+        bursts[0] = (d, o, replace(ch, snr_db=10.0, extra={"undecodable": True}))
+    elif name == "list":
+        bursts = []
+    else:
+        raise SystemExit(f"unknown scenario {name}")
+    return bursts, slot_len, detect
+
+
+def listed(texts, guard, slot_len, snr, first_slot, rng):
+    """Bursts of the given descriptors one after another, guard symbols apart.
+
+    Each burst's slot and offset are chosen so that its preamble lies in its
+    window; slot_len must not exceed the smallest window.
+    """
+    bursts = []
+    formats = []
+    pos = int(rng.integers(0, slot_len))
+    for n, text in enumerate(texts):
+        d = regs.parse_descriptor(text)
+        if "coef=" not in text:
+            # one coefficient set per FFT size and prefix, because the delays map differently
+            if (d.nfft, d.cp) not in formats:
+                formats.append((d.nfft, d.cp))
+            d.coef = formats.index((d.nfft, d.cp))
+        assert len(formats) <= 2, "more than two coefficient sets"
+        d.slot = first_slot + pos // slot_len
+        off = pos % slot_len
+        assert off < d.win, "slot length larger than the window"
+        ch = channel.Channel(snr_db=snr, seed=int(rng.integers(1 << 30)))
+        bursts.append((d, off, ch))
+        pos += (d.nsym + 1 + guard) * (d.nfft + d.cp_len)
+    return bursts
+
+
+def beats(payload, tuser_value):
+    """Payload beats of one packet: (tuser, tkeep, tlast, tdata)."""
+    out = []
+    count = payload.size
+    for start in range(0, count, 16):
+        chunk = payload[start:start + 16]
+        data = 0
+        for lane, byte in enumerate(chunk.tolist()):
+            data |= byte << (8 * lane)
+        keep = (1 << chunk.size) - 1
+        out.append((tuser_value, keep, int(start + 16 >= count), data))
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--scenario", default="qpsk")
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("SSN_SEED", "1")))
+    parser.add_argument("--out", default=".")
+    parser.add_argument("--rms", type=float, default=RMS)
+    parser.add_argument("--desc", action="append", default=[],
+                        help="descriptor in firmware notation, repeatable (scenario list)")
+    parser.add_argument("--guard", type=int, default=1, help="symbols between listed bursts")
+    parser.add_argument("--slot-len", type=int, default=128, help="slot length of scenario list")
+    parser.add_argument("--snr", type=float, default=None, help="SNR per carrier in dB for every burst")
+    parser.add_argument("--cfo", type=float, default=None, help="CFO in subcarriers for every burst")
+    parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
+    opts = parser.parse_args()
+
+    rng = np.random.default_rng(opts.seed)
+    bursts, slot_len, detect = plan(opts.scenario, rng)
+    if opts.scenario == "list":
+        slot_len = opts.slot_len
+        bursts = listed(opts.desc, opts.guard, slot_len, 25.0, 1000, rng)
+    if opts.snr is not None:
+        bursts = [(d, off, replace(ch, snr_db=opts.snr)) for d, off, ch in bursts]
+    if opts.cfo is not None:
+        bursts = [(d, off, replace(ch, cfo=opts.cfo / d.nfft)) for d, off, ch in bursts]
+    first_slot = min(d.slot for d, _, _ in bursts)
+    nant = 2
+    nfft = bursts[0][0].nfft
+
+    # tx stream, one channel per burst
+    spans = []
+    for d, off, ch in bursts:
+        window = LEAD + (d.slot - first_slot) * slot_len
+        start = None if off is None else window + off
+        spans.append((window, start))
+    length = max(w + d.win + (d.nsym + 1) * (d.nfft + d.cp_len) for (d, _, _), (w, _) in zip(bursts, spans))
+    length += 2 * (nfft + nfft // 8)
+    rx_streams = np.zeros((nant, length), dtype=complex)
+    sigma2 = np.full(length, 10 ** (-bursts[0][2].snr_db / 10))
+    sent = []
+    for index, ((d, off, ch), (window, start)) in enumerate(zip(bursts, spans)):
+        x = np.zeros(length, dtype=complex)
+        b = None
+        if start is not None:
+            b = tx.burst(d, seed=opts.seed * 1000 + index)
+            x[start:start + b.samples.size] = b.samples
+            sigma2[start:] = 10 ** (-ch.snr_db / 10)
+        _, info = channel.apply(x, ch, nant, d.nfft)
+        rx_streams += info["clean"]
+        sent.append((b, info))
+
+    # the noise level follows each burst from its first sample on
+    noise = rng.normal(size=(2, nant, length))
+    rx_streams += (noise[0] + 1j * noise[1]) * np.sqrt(sigma2 / 2)[None, :]
+
+    gain = tx.gain_for_rms(opts.rms, nfft)
+    i_part, q_part = tx.quantize(rx_streams, gain)
+    words = tx.sample_words(i_part, q_part)
+    received = (i_part + 1j * q_part.astype(float))
+    for a in range(nant):
+        np.savetxt(os.path.join(opts.out, f"ant{a}.hex"), words[a], fmt="%08x")
+
+    marks = list(range(LEAD, length, slot_len))
+    with open(os.path.join(opts.out, "marks.txt"), "w") as f:
+        for n, m in enumerate(marks):
+            f.write(f"{m} {first_slot + n}\n")
+
+    with open(os.path.join(opts.out, "desc.hex"), "w") as f:
+        for d, _, _ in bursts:
+            f.write(" ".join(f"{w:08x}" for w in regs.desc_words(d)) + "\n")
+
+    # one coefficient set per set number, from the first burst that uses it
+    sets = {}
+    for d, _, ch in bursts:
+        if d.coef in sets:
+            continue
+        delays, power = ch.pdp()
+        lookahead = 0
+        t_taps, f_taps = wiener.coefficients(delays, power, ch.doppler_hz, ch.snr_db, d.nfft,
+                                             d.cp_len, lookahead, BACKOFF)
+        coef_words = wiener.to_words(t_taps, f_taps)
+        np.savetxt(os.path.join(opts.out, f"coef_{d.coef}.hex"), coef_words, fmt="%08x")
+        sets[d.coef] = {"bank": len(sets) % 2, "lookahead": lookahead,
+                        "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
+
+    payload_lines, cpl_lines, summary_bursts = [], [], []
+    for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
+        entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
+                 "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo}
+        if b is None:
+            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
+            entry["status"] = "MISSED"
+            summary_bursts.append(entry)
+            continue
+
+        # measurements the completion must report
+        last_sample = start + b.samples.size - 1
+        mid = [start + (n + 1) * (d.nfft + d.cp_len) + d.cp_len + d.nfft // 2 for n in range(d.nsym)]
+        sig = []
+        for n, t in enumerate(mid):
+            h = channel.frequency_response(ch, info["gains"], d.nfft, min(t, length - 1))
+            sig.append(np.abs(h[:, tx.pilot_mask(d.nfft, n)]) ** 2)
+        snr_true = 10 * np.log10(np.mean(np.concatenate([s.reshape(-1) for s in sig])) / info["sigma2"])
+        cfo_field = regs.cfo_field(ch.cfo)
+        cfo_tol = int(np.ceil(0.005 / d.nfft * 2 ** 24))
+
+        # the model's own receiver confirms the burst is decodable
+        model = {}
+        if not opts.no_check:
+            t_taps, f_taps = wiener.from_words(sets[d.coef]["words"])
+            out = rx.receive(received, d, t_taps, f_taps, sets[d.coef]["lookahead"],
+                             window_start=window, backoff=BACKOFF,
+                             threshold=detect & 0xFFFF, min_power=detect >> 16)
+            if out["detected"]:
+                model = {"start": int(out["start"]), "cfo": regs.cfo_field(out["cfo"]),
+                         "evm_db": round(float(rx.evm_db(out["equalized"], b.data_symbols)), 2),
+                         "snr_db": round(float(out["result"].snr_db), 2),
+                         "float_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
+                                      in zip(out["float"], b.info)],
+                         "fixed_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
+                                      in zip(out["fixed"], b.info)],
+                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]]}
+            else:
+                model = {"start": None}
+            decoded = all(model.get("fixed_ok", [False]))
+            if model.get("start") != start or (decoded == bool(ch.extra.get("undecodable"))):
+                print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
+
+        # data of an undecodable codeword is unknown, so only its framing is checked
+        check = 0 if ch.extra.get("undecodable") else 1
+        for c, payload in enumerate(b.payloads):
+            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check)
+            for tuser_value, keep, last, data in beats(payload, user):
+                payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
+        # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
+        # the SNR bound from 0 to 30 dB, and a faded third of the band leaves estimation
+        # error in the pilot residual.
+        snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
+        cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
+        crc_pass = d.ncw if check else 0
+        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
+                         f"{cfo_field} {cfo_tol}")
+        entry.update({"status": "OK", "last_sample": last_sample, "snr_true_db": round(snr_true, 2),
+                      "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
+                      "undecodable": not check, "model": model})
+        summary_bursts.append(entry)
+
+    with open(os.path.join(opts.out, "payload.txt"), "w") as f:
+        f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
+    with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
+        f.write("\n".join(cpl_lines) + "\n")
+    summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
+               "slot_len": slot_len, "first_slot": first_slot, "first_mark": LEAD, "rms": opts.rms,
+               "backoff": BACKOFF, "detect": detect,
+               "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
+                             for k, s in sets.items()},
+               "bursts": summary_bursts}
+    with open(os.path.join(opts.out, "summary.json"), "w") as f:
+        json.dump(summary, f, indent=1)
+    print(json.dumps(summary["bursts"], default=str)[:2000])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
