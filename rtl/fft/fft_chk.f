@@ -1,0 +1,2 @@
+ssn_fft_chk.sv
+ssn_fft_bind.sv

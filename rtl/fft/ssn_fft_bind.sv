@@ -1,0 +1,24 @@
+// Checker binding of the FFT unit
+bind ssn_fft ssn_fft_chk #(
+    .NANT(NANT)
+) u_chk (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .ingress_fft_valid_i     (ingress_fft_valid_i),
+    .ingress_fft_ready_o     (ingress_fft_ready_o),
+    .ingress_fft_beat_i      (ingress_fft_beat_i),
+    .fft_pilot_valid_o       (fft_pilot_valid_o),
+    .fft_pilot_ready_i       (fft_pilot_ready_i),
+    .fft_pilot_beat_o        (fft_pilot_beat_o),
+    .eq_fft_ring_rd_en_i     (eq_fft_ring_rd_en_i),
+    .eq_fft_ring_rd_slot_i   (eq_fft_ring_rd_slot_i),
+    .eq_fft_ring_free_valid_i(eq_fft_ring_free_valid_i),
+    .eq_fft_ring_free_slot_i (eq_fft_ring_free_slot_i),
+    .pipe_take_valid         (pipe_take_valid),
+    .pipe_take_slot          (pipe_take_slot),
+    .pipe_self_release       (pipe_self_release),
+    .pipe_release_valid      (pipe_release_valid),
+    .pipe_release_slot       (pipe_release_slot),
+    .pipe_ring_we            (pipe_ring_we),
+    .pipe_ring_slot          (pipe_ring_slot)
+);

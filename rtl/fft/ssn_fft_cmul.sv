@@ -1,0 +1,173 @@
+// Twiddle multiply after the second butterfly of a radix-2^2 pair. The
+// exponent comes from the sample's position, the factor from a quarter-wave
+// table, and the product is split into high and low halves of the data so
+// that no cycle holds more than one multiply or one add. Five ticks deep.
+module ssn_fft_cmul
+  import ssn_pkg::*;
+  import ssn_fft_pkg::*;
+  import ssn_fft_twiddle_pkg::*;
+#(
+    parameter int unsigned STAGE = 1,
+    parameter int unsigned W_IN  = 18,
+    parameter int unsigned W_OUT = 19
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    adv_i,
+    input  logic                    restart_i,
+    input  logic                    n1024_i,
+    input  logic                    l2_i,
+    input  logic signed [ W_IN-1:0] x_re_i,
+    input  logic signed [ W_IN-1:0] x_im_i,
+    output logic signed [W_OUT-1:0] y_re_o,
+    output logic signed [W_OUT-1:0] y_im_o
+);
+
+  localparam int unsigned HIGH_BIT = STAGES - STAGE;
+  localparam int unsigned LOW_BIT = STAGES - 1 - STAGE;
+  localparam int unsigned N3_W = LOW_BIT;
+  localparam int unsigned EXP_W = LOG2_NFFT_MAX;
+  localparam int unsigned HI_W = W_IN - SPLIT_W;
+  localparam int unsigned PROD_HI_W = HI_W + TW_W;
+  localparam int unsigned PROD_LO_W = SPLIT_W + 1 + TW_W + 1;
+  localparam int unsigned ACC_W = PROD_HI_W + 1;
+  localparam int unsigned ROUND = 1 << (TW_FRAC - 1);
+
+  logic [OUT_POS_W-1:0] pos_q;
+  logic [OUT_POS_W-1:0] init_pos;
+  logic [OUT_POS_W-1:0] lane_pos;
+  logic k1;
+  logic k2;
+  logic [N3_W-1:0] n3;
+  logic [EXP_W-1:0] exponent;
+
+  assign init_pos = unit_init(
+      int'(bf_delay_before(STAGE + 1)), int'(cmul_regs_before(STAGE)), n1024_i, l2_i
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (adv_i) begin
+      pos_q <= restart_i ? init_pos : pos_q + 1'b1;
+    end
+  end
+
+  // Exponent n3*(k1 + 2*k2) in steps of 1024/M
+  assign lane_pos = l2_i ? (pos_q >> 1) : pos_q;
+  assign k1 = (HIGH_BIT == STAGES - 1) ? (lane_pos[HIGH_BIT] && n1024_i) : lane_pos[HIGH_BIT];
+  assign k2 = lane_pos[LOW_BIT];
+  assign n3 = lane_pos[N3_W-1:0];
+  assign exponent = EXP_W'(((k1 ? EXP_W'(n3) : '0) + (k2 ? EXP_W'(n3) << 1 : '0)) << (STAGE - 1));
+
+  // Tick 1: table lookup
+  logic signed [W_IN-1:0] a1_re_q;
+  logic signed [W_IN-1:0] a1_im_q;
+  tw_entry_t entry_q;
+  logic [1:0] quadrant_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      a1_re_q <= x_re_i;
+      a1_im_q <= x_im_i;
+      entry_q <= twiddle(exponent[TW_INDEX_W-1:0]);
+      quadrant_q <= exponent[EXP_W-1:TW_INDEX_W];
+    end
+  end
+
+  // Tick 2: quadrant, exp(-j*theta) times (-j)^quadrant
+  logic signed [W_IN-1:0] a2_re_q;
+  logic signed [W_IN-1:0] a2_im_q;
+  logic signed [TW_W-1:0] w_re_q;
+  logic signed [TW_W-1:0] w_im_q;
+  logic signed [TW_W-1:0] cos_s;
+  logic signed [TW_W-1:0] sin_s;
+
+  assign cos_s = TW_W'(entry_q.cos);
+  assign sin_s = TW_W'(entry_q.sin);
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      a2_re_q <= a1_re_q;
+      a2_im_q <= a1_im_q;
+      case (quadrant_q)
+        2'd1: begin
+          w_re_q <= -sin_s;
+          w_im_q <= -cos_s;
+        end
+        2'd2: begin
+          w_re_q <= -cos_s;
+          w_im_q <= sin_s;
+        end
+        default: begin
+          w_re_q <= cos_s;
+          w_im_q <= -sin_s;
+        end
+      endcase
+    end
+  end
+
+  // Tick 3: partial products of the high and low data halves
+  logic signed [HI_W-1:0] re_hi;
+  logic signed [HI_W-1:0] im_hi;
+  logic signed [SPLIT_W:0] re_lo;
+  logic signed [SPLIT_W:0] im_lo;
+  logic signed [PROD_HI_W-1:0] rr_hi_q;
+  logic signed [PROD_HI_W-1:0] ii_hi_q;
+  logic signed [PROD_HI_W-1:0] ri_hi_q;
+  logic signed [PROD_HI_W-1:0] ir_hi_q;
+  logic signed [PROD_LO_W-1:0] rr_lo_q;
+  logic signed [PROD_LO_W-1:0] ii_lo_q;
+  logic signed [PROD_LO_W-1:0] ri_lo_q;
+  logic signed [PROD_LO_W-1:0] ir_lo_q;
+
+  assign re_hi = a2_re_q[W_IN-1:SPLIT_W];
+  assign im_hi = a2_im_q[W_IN-1:SPLIT_W];
+  assign re_lo = $signed({1'b0, a2_re_q[SPLIT_W-1:0]});
+  assign im_lo = $signed({1'b0, a2_im_q[SPLIT_W-1:0]});
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      rr_hi_q <= PROD_HI_W'(re_hi * w_re_q);
+      ii_hi_q <= PROD_HI_W'(im_hi * w_im_q);
+      ri_hi_q <= PROD_HI_W'(re_hi * w_im_q);
+      ir_hi_q <= PROD_HI_W'(im_hi * w_re_q);
+      // The rounding constant rides in the low products
+      rr_lo_q <= PROD_LO_W'(re_lo * w_re_q) + PROD_LO_W'(ROUND);
+      ii_lo_q <= PROD_LO_W'(im_lo * w_im_q);
+      ri_lo_q <= PROD_LO_W'(re_lo * w_im_q) + PROD_LO_W'(ROUND);
+      ir_lo_q <= PROD_LO_W'(im_lo * w_re_q);
+    end
+  end
+
+  // Tick 4: real and imaginary sums of each half
+  logic signed [  ACC_W-1:0] sum_re_hi_q;
+  logic signed [  ACC_W-1:0] sum_im_hi_q;
+  logic signed [PROD_LO_W:0] sum_re_lo_q;
+  logic signed [PROD_LO_W:0] sum_im_lo_q;
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      sum_re_hi_q <= ACC_W'(rr_hi_q) - ACC_W'(ii_hi_q);
+      sum_im_hi_q <= ACC_W'(ri_hi_q) + ACC_W'(ir_hi_q);
+      sum_re_lo_q <= (PROD_LO_W + 1)'(rr_lo_q) - (PROD_LO_W + 1)'(ii_lo_q);
+      sum_im_lo_q <= (PROD_LO_W + 1)'(ri_lo_q) + (PROD_LO_W + 1)'(ir_lo_q);
+    end
+  end
+
+  // Tick 5: combine and drop the fraction
+  localparam int unsigned FULL_W = ACC_W + 1;
+  logic signed [FULL_W-1:0] full_re;
+  logic signed [FULL_W-1:0] full_im;
+
+  assign full_re = FULL_W'(sum_re_hi_q) + FULL_W'(sum_re_lo_q >>> SPLIT_W);
+  assign full_im = FULL_W'(sum_im_hi_q) + FULL_W'(sum_im_lo_q >>> SPLIT_W);
+
+  always_ff @(posedge clk_i) begin
+    if (adv_i) begin
+      y_re_o <= W_OUT'(full_re >>> (TW_FRAC - SPLIT_W));
+      y_im_o <= W_OUT'(full_im >>> (TW_FRAC - SPLIT_W));
+    end
+  end
+
+endmodule

@@ -1,0 +1,89 @@
+// FFT unit widths, pipeline layout and internal event format
+package ssn_fft_pkg;
+
+  import ssn_pkg::*;
+
+  // Pipeline layout
+  localparam int unsigned STAGES = LOG2_NFFT_MAX;
+  localparam int unsigned POS_W = LOG2_NFFT_MAX + 1;
+  localparam int unsigned OUT_POS_W = POS_W + 2;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned CMUL_LAT = 5;
+  localparam int unsigned SPLIT_W = 12;
+  localparam int unsigned TW_W = 18;
+  localparam int unsigned RAM_MIN_DELAY = 16;
+  localparam int unsigned FIRST_DELAY = NFFT_MAX / 2;
+
+  // Data widths: one bit of growth per butterfly, one guard bit after the
+  // first non-trivial twiddle, so that no schedule can overflow inside
+  localparam int unsigned IN_W = IQ_W;
+  localparam int unsigned OUT_W = IN_W + STAGES + 1;
+
+  // The preamble borrows the last ring slot to put its bins in carrier order
+  localparam int unsigned PRE_SLOT = RING_SLOTS - 1;
+
+  // Queues
+  localparam int unsigned EVT_DEPTH = 8;
+  localparam int unsigned BURST_DEPTH = 2;
+
+  function automatic int unsigned bf_in_w(int unsigned stage);
+    return (stage == 0) ? IN_W : (stage == 1) ? IN_W + 1 : IN_W + 1 + stage;
+  endfunction
+
+  function automatic int unsigned bf_out_w(int unsigned stage);
+    return bf_in_w(stage) + 1;
+  endfunction
+
+  function automatic int unsigned stage_delay(int unsigned stage);
+    return FIRST_DELAY >> stage;
+  endfunction
+
+  // Sum of the per-lane delays and the register count from the input
+  // register to the input of a unit, at 1024 points. At 512 points the first
+  // stage is bypassed, which removes FIRST_DELAY and one register.
+  function automatic int unsigned bf_delay_before(int unsigned stage);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned j = 0; j < stage; j++) sum += stage_delay(j);
+    return sum;
+  endfunction
+
+  function automatic int unsigned odd_below(int unsigned stage);
+    return stage / 2;
+  endfunction
+
+  function automatic int unsigned bf_regs_before(int unsigned stage);
+    return stage + ((stage + 1) / 2) + CMUL_LAT * odd_below(stage);
+  endfunction
+
+  function automatic int unsigned rot_regs_before(int unsigned stage);
+    return stage + odd_below(stage) + CMUL_LAT * odd_below(stage);
+  endfunction
+
+  function automatic int unsigned cmul_regs_before(int unsigned stage);
+    return stage + 1 + ((stage + 1) / 2) + CMUL_LAT * odd_below(stage);
+  endfunction
+
+  localparam int unsigned OUT_REGS = bf_regs_before(STAGES - 1) + 1;
+  localparam int unsigned OUT_DELAY = bf_delay_before(STAGES);
+
+  // Position of the sample in a unit's input register right after a restart
+  function automatic logic [OUT_POS_W-1:0] unit_init(int delay, int regs, logic n1024, logic l2);
+    int lead;
+    lead = n1024 ? delay : delay - int'(FIRST_DELAY);
+    lead = (l2 ? 2 * lead : lead) + (n1024 ? regs : regs - 1);
+    return OUT_POS_W'(-lead);
+  endfunction
+
+  // Event queue entry between a pipeline and the pilot merge
+  typedef struct packed {
+    beat_e                kind;
+    logic [ANT_W-1:0]     ant;
+    logic                 pre;
+    logic [SYM_W-1:0]     sym;
+    logic [CARRIER_W-1:0] carrier;
+    ssn_iq_t              iq;
+    logic [SAT_W-1:0]     sat;
+  } fft_event_t;
+
+endpackage
