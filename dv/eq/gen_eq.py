@@ -1,0 +1,254 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the equalizer testbench."""
+
+import argparse
+import math
+import pathlib
+
+import numpy as np
+
+IQ_MAX = 32767
+X_FRAC = 12
+NOISE_SHIFT = 8
+CSI_BASE = 8
+CSI_MANT = 12
+DEN_W = 34
+
+
+def pilot_sequence(count):
+    c = [1, 0, 1, 0, 0, 1, 0, 1, 0]
+    while len(c) < count:
+        n = len(c) - 9
+        c.append(c[n + 4] ^ c[n])
+    return np.array(c[:count])
+
+
+def qam_points(qm, bits):
+    """TS 38.211 section 5.1 mapping, bits shaped (count, qm)."""
+    b = 1 - 2 * bits.astype(float)
+    if qm == 2:
+        return (b[:, 0] + 1j * b[:, 1]) / math.sqrt(2)
+    if qm == 4:
+        i = b[:, 0] * (2 - b[:, 2])
+        q = b[:, 1] * (2 - b[:, 3])
+        return (i + 1j * q) / math.sqrt(10)
+    if qm == 6:
+        i = b[:, 0] * (4 - b[:, 2] * (2 - b[:, 4]))
+        q = b[:, 1] * (4 - b[:, 3] * (2 - b[:, 5]))
+        return (i + 1j * q) / math.sqrt(42)
+    i = b[:, 0] * (8 - b[:, 2] * (4 - b[:, 4] * (2 - b[:, 6])))
+    q = b[:, 1] * (8 - b[:, 3] * (4 - b[:, 5] * (2 - b[:, 7])))
+    return (i + 1j * q) / math.sqrt(170)
+
+
+def bins(nu):
+    k = np.arange(nu)
+    return np.where(k < nu // 2, k - nu // 2, k - nu // 2 + 1)
+
+
+def quantize(values):
+    re = np.clip(np.round(values.real), -IQ_MAX, IQ_MAX).astype(np.int64)
+    im = np.clip(np.round(values.imag), -IQ_MAX, IQ_MAX).astype(np.int64)
+    return re, im
+
+
+def csi_code(den):
+    if den == 0:
+        return 0
+    lzc = DEN_W - den.bit_length()
+    if lzc >= DEN_W - CSI_MANT - CSI_BASE:
+        return (den >> CSI_BASE) & 0xFFF
+    exp = DEN_W - CSI_MANT - CSI_BASE - lzc
+    return (exp << CSI_MANT) | ((den << lzc) >> (DEN_W - CSI_MANT))
+
+
+def make_burst(rng, nant, spec, pilots):
+    nu = 840 if spec["nfft"] else 420
+    nsym = spec["nsym"]
+    mask = spec["ant"]
+    active = [a for a in range(nant) if (mask >> a) & 1]
+    npts = 1024 if spec["nfft"] else 512
+    kbin = bins(nu)
+    amp = spec["amp"]
+    h = np.zeros((nsym, nu, nant), complex)
+    for a in range(nant):
+        g = (rng.standard_normal(2) + 1j * rng.standard_normal(2)) / math.sqrt(2)
+        delay = rng.integers(1, 24)
+        path = g[0] + g[1] * np.exp(-2j * np.pi * kbin * delay / npts)
+        path /= math.sqrt(0.5 * (abs(g[0]) ** 2 + abs(g[1]) ** 2) + 0.5)
+        h[:, :, a] = amp * path[None, :]
+    if spec["weak"] and nant > 1:
+        band = slice(nu // 3, 2 * nu // 3)
+        h[:, band, 1] *= 10 ** (-30 / 20)
+    qm = spec["qm"]
+    bits = rng.integers(0, 2, (nsym * nu, qm))
+    x = qam_points(qm, bits).reshape(nsym, nu)
+    is_pilot = np.zeros((nsym, nu), bool)
+    for n in range(nsym):
+        k = np.arange(nu)
+        sel = (k % 12) == 3 * (n % 4)
+        is_pilot[n, sel] = True
+        x[n, sel] = 1 - 2 * pilots[:nu][sel]
+    sigma2 = spec["sigma2"]
+    noise = np.sqrt(sigma2 / 2) * (rng.standard_normal((nsym, nu, nant))
+                                   + 1j * rng.standard_normal((nsym, nu, nant)))
+    cpe = rng.integers(-32768, 32768, nsym)
+    slope = rng.integers(-2000, 2001, nsym)
+    theta = (cpe[:, None] * 2.0 ** -16 + slope[:, None] * kbin[None, :] * 2.0 ** -22)
+    rot = np.exp(2j * np.pi * theta)
+    y = (h * x[:, :, None] + noise) * rot[:, :, None]
+    if spec.get("dead"):
+        # No channel at all: the bins hold noise only, or nothing
+        h[:] = 0
+        y = noise * rot[:, :, None] if sigma2 > 0 else np.zeros_like(y)
+    hi, hq = quantize(h)
+    yi, yq = quantize(y)
+    if spec.get("tiny"):
+        # A few data carriers of symbol 1 in a fade so deep that x saturates
+        n = 1
+        data = [k for k in range(nu) if not is_pilot[n, k]]
+        for k in rng.choice(data, 6, replace=False):
+            for a in active:
+                hi[n, k, a] = rng.integers(-2, 3)
+                hq[n, k, a] = rng.integers(1, 3)
+    for a in range(nant):
+        if a not in active:
+            yi[:, :, a] = rng.integers(-IQ_MAX, IQ_MAX, (nsym, nu))
+            yq[:, :, a] = rng.integers(-IQ_MAX, IQ_MAX, (nsym, nu))
+            hi[:, :, a] = rng.integers(-IQ_MAX, IQ_MAX, (nsym, nu))
+            hq[:, :, a] = rng.integers(-IQ_MAX, IQ_MAX, (nsym, nu))
+    return dict(nu=nu, nsym=nsym, active=active, x=x, is_pilot=is_pilot, cpe=cpe,
+                slope=slope, theta=theta, hi=hi, hq=hq, yi=yi, yq=yq, sigma2=sigma2,
+                h=h, y=y)
+
+
+def float_model(burst):
+    act = burst["active"]
+    hq_ = burst["hi"][:, :, act] + 1j * burst["hq"][:, :, act]
+    yq_ = burst["yi"][:, :, act] + 1j * burst["yq"][:, :, act]
+    derot = np.exp(-2j * np.pi * burst["theta"])[:, :, None]
+    yr = yq_ * derot
+    num = np.sum(np.conj(hq_) * yr, axis=2)
+    den_int = np.sum(burst["hi"][:, :, act] ** 2 + burst["hq"][:, :, act] ** 2, axis=2)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        xf = np.where(den_int > 0, num / np.maximum(den_int, 1), 0)
+    resid = yr - hq_ * burst["x"][:, :, None]
+    pil = burst["is_pilot"]
+    n_sum = np.sum(np.abs(resid[pil]) ** 2)
+    s_sum = np.sum(np.abs(hq_[pil]) ** 2)
+    count = pil.sum() * len(act)
+    # Unquantized reference: the same combiner on the channel before the FFT output rounding
+    h_true = burst["h"][:, :, act]
+    y_true = burst["y"][:, :, act] * derot
+    with np.errstate(divide="ignore", invalid="ignore"):
+        x_true = np.sum(np.conj(h_true) * y_true, axis=2) / np.sum(np.abs(h_true) ** 2, axis=2)
+    return xf, den_int, n_sum, s_sum, count, x_true
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--nant", type=int, default=2)
+    parser.add_argument("--out", default=".")
+    opts = parser.parse_args()
+    rng = np.random.default_rng(opts.seed + 1000 * opts.nant)
+    nant = opts.nant
+    full = (1 << nant) - 1
+    pilots = pilot_sequence(840)
+    amp = 6000.0
+    snr30 = amp ** 2 / 1000.0
+
+    # Burst list: EVM at 30 dB, weak antenna, 512 points, kill, reset, noise report
+    specs = [
+        dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
+        dict(nfft=1, nsym=4, ant=full, qm=6, sigma2=snr30, weak=True, kill=-1, reset=-1, evm=0),
+        dict(nfft=0, nsym=5, ant=1 if nant > 1 else full, qm=4, sigma2=amp ** 2 / 100, weak=False,
+             kill=-1, reset=-1, evm=0),
+        dict(nfft=0, nsym=0, ant=full, qm=2, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0),
+        dict(nfft=1, nsym=0, ant=full, qm=2, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0),
+        dict(nfft=0, nsym=4, ant=full, qm=2, sigma2=snr30, weak=False, kill=1, reset=-1, evm=0),
+        dict(nfft=1, nsym=4, ant=full, qm=4, sigma2=snr30, weak=False, kill=-1, reset=2, evm=0),
+        dict(nfft=0, nsym=4, ant=(2 if nant > 1 else 1), qm=8, sigma2=amp ** 2 / 10, weak=False,
+             kill=-1, reset=-1, evm=0, tiny=True),
+        dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=2.0 ** 27, weak=False, kill=-1, reset=-1, evm=0),
+        dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=amp ** 2 / 100, weak=False, kill=-1, reset=-1,
+             evm=0, dead=True),
+        dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=0.0, weak=False, kill=-1, reset=-1, evm=0,
+             dead=True),
+        dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
+    ]
+    out = pathlib.Path(opts.out)
+    stim = [f"NB {len(specs)}"]
+    exp = []
+    evm_float = [0.0, 0.0]
+    evm_true = [0.0, 0.0]
+    for index, spec in enumerate(specs):
+        spec["amp"] = amp * (0.25 + rng.random())
+        if spec["sigma2"] == snr30:
+            spec["sigma2"] = spec["amp"] ** 2 / 1000.0
+        burst = make_burst(rng, nant, spec, pilots)
+        seq = (17 * index + opts.seed) & 0xFF
+        stim.append(f"B {seq} {spec['nfft']} {spec['nsym']} {spec['ant']} {spec['kill']} "
+                    f"{spec['reset']} {spec['evm']}")
+        xf, den, n_sum, s_sum, count, x_true = float_model(burst)
+        for n in range(burst["nsym"]):
+            stim.append(f"S {burst['cpe'][n]} {burst['slope'][n]}")
+            for k in range(burst["nu"]):
+                words = []
+                for a in range(nant):
+                    words += [burst["hi"][n, k, a], burst["hq"][n, k, a],
+                              burst["yi"][n, k, a], burst["yq"][n, k, a]]
+                stim.append(" ".join(str(int(w)) for w in words))
+        exp.append(f"B {seq} {spec['evm']}")
+        nact = len(burst["active"])
+        limit = IQ_MAX / 2 ** X_FRAC
+        for n in range(burst["nsym"]):
+            data = [k for k in range(burst["nu"]) if not burst["is_pilot"][n, k]]
+            for k in data:
+                pair_count = sum(1 for j in (k & ~1, k | 1) if not burst["is_pilot"][n, j])
+                value = xf[n, k]
+                d = int(den[n, k])
+                if d > 0:
+                    tol = 4 * 2.0 ** -X_FRAC + 2e-3 * abs(value) + 1.5 * math.sqrt(nact / d)
+                else:
+                    tol = 0.0
+                if abs(value.real) > 1.5 * limit and abs(value.imag) > 1.5 * limit:
+                    tol = 1e-6
+                xr = min(max(value.real, -limit), limit)
+                xi = min(max(value.imag, -limit), limit)
+                tx = burst["x"][n, k]
+                last = 1 if k == data[-1] else 0
+                exp.append(f"D {n} {k} {last} {pair_count} {xr:.9f} {xi:.9f} {csi_code(d)} "
+                           f"{tx.real:.9f} {tx.imag:.9f} {tol:.9f}")
+                if spec["evm"]:
+                    evm_float[0] += abs(value - tx) ** 2
+                    evm_float[1] += abs(tx) ** 2
+                    evm_true[0] += abs(x_true[n, k] - tx) ** 2
+                    evm_true[1] += abs(tx) ** 2
+        if count == 0:
+            # A burst without data, as a missed or late burst passes the chain
+            exp.append("T 0 0 0 0 0")
+            continue
+        noise = min(65535.0, n_sum / count / 2 ** NOISE_SHIFT)
+        known_noise = spec["sigma2"] / 2 ** NOISE_SHIFT
+        tol_db = 4 * 10 * math.log10(1 + 1 / math.sqrt(count)) + 0.1
+        if n_sum == 0:
+            snr = 32767.0
+        elif s_sum == 0:
+            snr = -32768.0
+        else:
+            snr = 160 * math.log10(s_sum / n_sum)
+        if s_sum == 0 or n_sum == 0 or known_noise * 1.5 > 65535:
+            # Degenerate or saturated report: only the exact values are checked
+            known_noise = known_snr = tol_db = -1.0
+        else:
+            known_snr = 160 * math.log10((s_sum / count) / spec["sigma2"])
+        exp.append(f"T {noise:.6f} {snr:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
+    (out / "eq_stim.txt").write_text("\n".join(stim) + "\n")
+    (out / "eq_exp.txt").write_text("\n".join(exp) + "\n")
+    print(f"float EVM {10 * math.log10(evm_float[0] / evm_float[1]):.2f} dB, "
+          f"unquantized {10 * math.log10(evm_true[0] / evm_true[1]):.2f} dB")
+
+
+if __name__ == "__main__":
+    main()

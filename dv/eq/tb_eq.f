@@ -1,0 +1,4 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/eq/eq.f
+-F ../../rtl/eq/eq_chk.f
+ssn_eq_tb.sv

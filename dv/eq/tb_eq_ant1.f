@@ -1,0 +1,5 @@
+-F ../../rtl/common/common.f
+-F ../../rtl/eq/eq.f
+-F ../../rtl/eq/eq_chk.f
+ssn_eq_tb.sv
+ssn_eq_tb_ant1.sv

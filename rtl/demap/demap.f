@@ -1,0 +1,4 @@
+ssn_demap_pkg.sv
+ssn_demap_tables_pkg.sv
+ssn_demap_scale.sv
+ssn_demap.sv

@@ -1,0 +1,2 @@
+ssn_demap_chk.sv
+ssn_demap_bind.sv

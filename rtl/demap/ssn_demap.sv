@@ -1,0 +1,385 @@
+// Max-log demapper for Gray square QAM. Each dimension of x is scaled to
+// constellation units, the unit interval it falls in selects the nearest
+// levels with the bit at 0 and at 1, and the difference of squared distances
+// is formed as delta (x' - sigma) times the per-carrier weight K A^2 csi/noise.
+// The whole pipeline holds while the output slice is full.
+module ssn_demap
+  import ssn_pkg::*;
+  import ssn_demap_pkg::*;
+#(
+    parameter int unsigned LLR_W = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       eq_demap_valid_i,
+    output logic       eq_demap_ready_o,
+    input  ssn_eqout_t eq_demap_beat_i,
+
+    output logic                              demap_deint_valid_o,
+    input  logic                              demap_deint_ready_i,
+    output ssn_llr_t                          demap_deint_beat_o,
+    output logic signed [1:0][7:0][LLR_W-1:0] demap_deint_llr_o,
+
+    input logic [SEQ_N-1:0] ctl_kill_i
+);
+
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned HOLD_W = 4;
+  localparam logic signed [LLR_W-1:0] LLR_MAX = LLR_W'((1 << (LLR_W - 1)) - 1);
+
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+
+  // Admission and burst settings
+  logic run_q;
+  logic advance;
+  logic accept;
+  logic insert;
+  logic [HOLD_W-1:0] hold_q;
+  logic [1:0] context_used_q;
+  logic context_pop;
+  logic [SEQ_W-1:0] seq_q;
+  qam_e qam_q;
+  logic scale_done;
+  logic [MANT_W-1:0] scale_mant;
+  logic signed [EXP_W-1:0] scale_exp;
+  logic is_header;
+
+  assign eq_demap_ready_o = run_q && advance && (hold_q == '0) && (context_used_q < 2'd2);
+  assign accept = eq_demap_valid_i && eq_demap_ready_o;
+  assign is_header = accept && (eq_demap_beat_i.kind == BEAT_HDR);
+  assign insert = accept && !((eq_demap_beat_i.kind == BEAT_DATA) && ctl_kill_i[seq_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      hold_q <= '0;
+      seq_q <= '0;
+      qam_q <= QAM_4;
+      context_used_q <= '0;
+    end else begin
+      run_q <= 1'b1;
+      if (is_header) begin
+        hold_q <= HOLD_W'(SETUP_CYCLES);
+        seq_q  <= eq_demap_beat_i.burst.seq;
+        qam_q  <= eq_demap_beat_i.burst.desc.qam;
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+      context_used_q <= context_used_q + 2'(accept && (eq_demap_beat_i.kind != BEAT_DATA))
+          - 2'(context_pop);
+    end
+  end
+
+  ssn_demap_scale #(
+      .LLR_W(LLR_W)
+  ) u_scale (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (is_header),
+      .noise_i     (eq_demap_beat_i.burst.sync_noise),
+      .qam_i       (eq_demap_beat_i.burst.desc.qam),
+      .nfft_i      (eq_demap_beat_i.burst.desc.nfft),
+      .scale_i     (eq_demap_beat_i.burst.scale),
+      .ant_i       (eq_demap_beat_i.burst.desc.ant),
+      .done_o      (scale_done),
+      .scale_mant_o(scale_mant),
+      .scale_exp_o (scale_exp)
+  );
+
+  // Stage valids and control
+  logic [STAGES:1] valid_q;
+  demap_ctl_t ctl_q[STAGES+1];
+  demap_ctl_t ctl_d;
+
+  assign ctl_d.kind  = eq_demap_beat_i.kind;
+  assign ctl_d.sym   = eq_demap_beat_i.sym;
+  assign ctl_d.last  = eq_demap_beat_i.last;
+  assign ctl_d.count = eq_demap_beat_i.count;
+  assign ctl_d.qam   = qam_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (advance) begin
+      valid_q <= {valid_q[STAGES-1:1], insert};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      ctl_q[1] <= ctl_d;
+      for (int s = 2; s <= STAGES; s++) begin
+        ctl_q[s] <= ctl_q[s-1];
+      end
+    end
+  end
+
+  // Stage 1: input
+  ssn_eqsym_t [1:0] sym_s1;
+  logic [INV_A_W-1:0] inv_a_s1;
+  logic [MANT_W-1:0] scale_mant_s1;
+  logic signed [EXP_W-1:0] scale_exp_s1;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      sym_s1 <= eq_demap_beat_i.lane;
+      inv_a_s1 <= INV_A[qam_q];
+      scale_mant_s1 <= scale_mant;
+      scale_exp_s1 <= scale_exp;
+    end
+  end
+
+  // Stage 2: x times 1/A, csi mantissa times the burst scale
+  localparam int unsigned XA_W = IQ_W + INV_A_W + 1;
+  logic signed [XA_W-1:0] xa_s2[2][2];
+  logic [G_W-1:0] g_s2[2];
+  logic signed [EXP_W-1:0] g_exp_s2[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        xa_s2[l][0] <= sym_s1[l].x.i * $signed({1'b0, inv_a_s1});
+        xa_s2[l][1] <= sym_s1[l].x.q * $signed({1'b0, inv_a_s1});
+        g_s2[l] <= sym_s1[l].csi[CSI_MANT_W-1:0] * scale_mant_s1;
+        g_exp_s2[l] <= scale_exp_s1 + EXP_W'(sym_s1[l].csi[CSI_W-1-:CSI_EXP_W]);
+      end
+    end
+  end
+
+  // Stage 3: x' rounded to 12 fraction bits, leading zeros of the weight
+  localparam logic signed [XA_W-1:0] XA_HALF = XA_W'(1 << (X_FRAC - 1));
+  logic signed [XA_W-1:0] xa_rounded[2][2];
+  logic signed [XP_W-1:0] xp_s3[2][2];
+  logic [G_W-1:0] g_s3[2];
+  logic [4:0] g_lzc[2];
+  logic [4:0] g_lzc_s3[2];
+  logic signed [EXP_W-1:0] g_exp_s3[2];
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int d = 0; d < 2; d++) begin
+        xa_rounded[l][d] = (xa_s2[l][d] + XA_HALF) >>> X_FRAC;
+      end
+      g_lzc[l] = 5'(G_W - 1);
+      for (int b = 0; b < G_W; b++) begin
+        if (g_s2[l][b]) g_lzc[l] = 5'(G_W - 1 - b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
+        end
+        g_s3[l] <= g_s2[l];
+        g_lzc_s3[l] <= g_lzc[l];
+        g_exp_s3[l] <= g_exp_s2[l];
+      end
+    end
+  end
+
+  // Stage 4: interval terms, normalized weight and the final shift
+  localparam int unsigned INTERVALS = 32;
+  logic [4:0] interval[2][2];
+  logic [39:0] terms_s4[2][2];
+  logic signed [XP_W-1:0] xp_s4[2][2];
+  logic [WEIGHT_W-1:0] g_mant_s4[2];
+  logic signed [EXP_W-1:0] shift_s4[2];
+  logic [G_W-1:0] g_norm[2];
+
+  function automatic logic [4:0] clamp_interval(logic signed [XP_W-XP_FRAC-1:0] floor_xp,
+                                                qam_e qam);
+    logic signed [XP_W-XP_FRAC-1:0] whole;
+    logic signed [XP_W-XP_FRAC-1:0] limit;
+    whole = floor_xp;
+    limit = (XP_W - XP_FRAC)'(2 << int'(qam));
+    if (whole >= limit) whole = limit - 1'b1;
+    if (whole < -limit) whole = -limit;
+    return 5'(whole + (XP_W - XP_FRAC)'(INTERVALS / 2));
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      g_norm[l] = g_s3[l] << g_lzc_s3[l];
+      for (int d = 0; d < 2; d++) begin
+        interval[l][d] = clamp_interval(xp_s3[l][d][XP_W-1:XP_FRAC], ctl_q[3].qam);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          terms_s4[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[3].qam, interval[l][d]}];
+          xp_s4[l][d] <= xp_s3[l][d];
+        end
+        g_mant_s4[l] <= g_norm[l][G_W-1-:WEIGHT_W];
+        // The weight is g_mant 2^(exp + 12 - lzc); the product below carries
+        // 2^-10 from x' and the factor 4, so the LLR is p 2^-(shift).
+        shift_s4[l]  <= EXP_W'(10 - (G_W - WEIGHT_W)) - g_exp_s3[l] + EXP_W'(g_lzc_s3[l]);
+      end
+    end
+  end
+
+  // Stage 5: x' times the weight, sigma times the weight
+  localparam int unsigned SG_W = TERM_W + WEIGHT_W + 1;
+  logic signed [Y_W-1:0] y_s5[2][2];
+  logic signed [SG_W-1:0] sg_s5[2][2][DIM_BITS];
+  term_t delta_s5[2][2][DIM_BITS];
+  logic signed [EXP_W-1:0] shift_s5[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          y_s5[l][d] <= xp_s4[l][d] * $signed({1'b0, g_mant_s4[l]});
+          for (int j = 0; j < DIM_BITS; j++) begin
+            sg_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+:TERM_W]) * $signed({1'b0, g_mant_s4[l]});
+            delta_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+TERM_W+:TERM_W]);
+          end
+        end
+        shift_s5[l] <= shift_s4[l];
+      end
+    end
+  end
+
+  // Stage 6: x' - sigma, scaled
+  logic signed [V_W-1:0] v_s6[2][2][DIM_BITS];
+  term_t delta_s6[2][2][DIM_BITS];
+  logic signed [EXP_W-1:0] shift_s6[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int j = 0; j < DIM_BITS; j++) begin
+            v_s6[l][d][j] <= V_W'(y_s5[l][d]) - (V_W'(sg_s5[l][d][j]) <<< XP_FRAC);
+            delta_s6[l][d][j] <= delta_s5[l][d][j];
+          end
+        end
+        shift_s6[l] <= shift_s5[l];
+      end
+    end
+  end
+
+  // Stage 7: times delta
+  logic signed [P_W-1:0] p_s7[2][2][DIM_BITS];
+  logic signed [EXP_W-1:0] shift_s7[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int j = 0; j < DIM_BITS; j++) begin
+            p_s7[l][d][j] <= P_W'(v_s6[l][d][j]) * P_W'(delta_s6[l][d][j]);
+          end
+        end
+        shift_s7[l] <= shift_s6[l];
+      end
+    end
+  end
+
+  // Stage 8: round, scale and saturate
+  function automatic llr_t to_llr(logic signed [P_W-1:0] p, logic signed [EXP_W-1:0] shift);
+    logic signed [P_W+3:0] wide;
+    logic signed [P_W+3:0] half;
+    if (shift <= 0) begin
+      wide = (P_W + 4)'(p) <<< (-shift);
+    end else if (shift > EXP_W'(P_W)) begin
+      wide = '0;
+    end else begin
+      half = (P_W + 4)'(1) <<< (shift - 1);
+      wide = ((P_W + 4)'(p) + half) >>> shift;
+    end
+    if (wide > (P_W + 4)'(LLR_MAX)) return LLR_MAX;
+    if (wide < -(P_W + 4)'(LLR_MAX)) return -LLR_MAX;
+    return wide[LLR_W-1:0];
+  endfunction
+
+  llr_t [1:0][7:0] llr_s8;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int j = 0; j < DIM_BITS; j++) begin
+            llr_s8[l][2*j+d] <= (ctl_q[7].kind == BEAT_DATA && l < int'(ctl_q[7].count)) ?
+                to_llr(p_s7[l][d][j], shift_s7[l]) : '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Burst context queue and output slice
+  ssn_burst_t context_head;
+  logic context_valid;
+  logic context_ready;
+  logic [1:0] unused_context_count;
+  ssn_burst_t burst_q;
+  localparam int unsigned OUT_W = $bits(ssn_llr_t) + 2 * 8 * LLR_W;
+  ssn_llr_t out_beat;
+  logic out_valid;
+  logic out_ready;
+  logic [OUT_W-1:0] out_data;
+  logic unused_scale_done;
+  logic unused_context_ready;
+
+  assign unused_scale_done = scale_done;
+  assign unused_context_ready = context_ready;
+
+  ssn_fifo #(
+      .WIDTH($bits(ssn_burst_t)),
+      .DEPTH(2)
+  ) u_context (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (accept && (eq_demap_beat_i.kind != BEAT_DATA)),
+      .in_ready_o (context_ready),
+      .in_data_i  (eq_demap_beat_i.burst),
+      .out_valid_o(context_valid),
+      .out_ready_i(context_pop),
+      .out_data_o (context_head),
+      .count_o    (unused_context_count)
+  );
+
+  assign out_valid = valid_q[STAGES] && ((ctl_q[STAGES].kind == BEAT_DATA) || context_valid);
+  assign advance = out_ready;
+  assign context_pop = valid_q[STAGES] && advance && (ctl_q[STAGES].kind != BEAT_DATA);
+
+  always_ff @(posedge clk_i) begin
+    if (context_pop && (ctl_q[STAGES].kind == BEAT_HDR)) begin
+      burst_q <= context_head;
+    end
+  end
+
+  always_comb begin
+    out_beat.kind  = ctl_q[STAGES].kind;
+    out_beat.burst = (ctl_q[STAGES].kind == BEAT_DATA) ? burst_q : context_head;
+    out_beat.sym   = ctl_q[STAGES].sym;
+    out_beat.last  = ctl_q[STAGES].last;
+    out_beat.count = ctl_q[STAGES].count;
+  end
+
+  ssn_pipe #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_valid),
+      .in_ready_o (out_ready),
+      .in_data_i  ({out_beat, llr_s8}),
+      .out_valid_o(demap_deint_valid_o),
+      .out_ready_i(demap_deint_ready_i),
+      .out_data_o (out_data)
+  );
+
+  assign demap_deint_beat_o = out_data[OUT_W-1-:$bits(ssn_llr_t)];
+  assign demap_deint_llr_o  = out_data[2*8*LLR_W-1:0];
+
+endmodule

@@ -1,0 +1,2 @@
+ssn_eq_chk.sv
+ssn_eq_bind.sv
