@@ -1,0 +1,126 @@
+Control unit
+============
+
+``ssn_ctl`` is where firmware meets the chain. It owns the AXI4-Lite
+registers, the descriptor and completion queues, the coefficient bank state,
+the per-burst timing that gives ``t_done`` and the timeouts, and the kill bits.
+Everything it does is specified in the interface specification (sections
+Descriptors, Completions, AXI4-Lite, Register map, Aborts and timeouts,
+Coefficients, Reset and Requests that meet). This note explains how the RTL
+does it.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``ssn_ctl_axil``
+     - AXI4-Lite handshakes. Readies and responses come from flops. A request
+       is seen in one cycle and accepted in the next, and the register side
+       gets a one-cycle pulse with the captured address and data.
+   * - ``ssn_ctl_regs``
+     - Address decode, settings, staging registers, sticky errors, interrupt
+       status, the eleven counters and the read mux. It hands posts, pops,
+       aborts and coefficient accesses to the modules below.
+   * - ``ssn_ctl_check``
+     - Static descriptor checks, three register stages.
+   * - ``ssn_ctl_burst``
+     - Sequence counters, both queues, abort marks, completion records.
+   * - ``ssn_ctl_queue``
+     - First-word-fall-through queue on ``ssn_ram_1r1w`` with a two-entry
+       output buffer in flops. It is used three times.
+   * - ``ssn_ctl_track``
+     - Schedule queue, last-sample stamps, timeout walker, kill bits.
+   * - ``ssn_ctl_coef``
+     - Valid bit, set, lookahead and holder count of each bank.
+
+Queues and credit
+-----------------
+
+Four 8-bit counters carry the whole queue state: the next sequence number to
+post, the head of the descriptor queue, the next trailer expected and the head
+of the completion queue. Queued, in-chain, waiting and outstanding counts are
+differences of these, so they can never disagree with each other. A post is
+checked in three stages (the ``ncw``·E against ``nsym``·ndata·Qm product needs
+most of a cycle), and the verdict in the third cycle after acceptance compares
+the queue and outstanding counts with ``DESC_DEPTH``. A descriptor stays
+outstanding until firmware pops its completion, so the completion queue can
+never overflow and ``out_ctl`` needs no ready.
+
+The queues keep their two oldest entries in flops. This lets the head change
+in the cycle after a pop and a record written into an empty queue be readable
+in the next cycle. The rest sit in the RAM and are read ahead. At
+``DESC_DEPTH`` = 32 the completion queue (155 bits wide) maps onto four
+``fakeregfile_32x46`` macros.
+
+Abort marks of queued descriptors are a bit vector indexed by position behind
+the head, shifted on each take. An abort in the cycle of the take is ORed into
+the outgoing ``flags.aborted``, which is the one field of ``ctl_sync_burst``
+that may change while it is offered.
+
+Coefficient banks
+-----------------
+
+Each bank has a holder count instead of a single bound bit, because a burst
+can bind a bank while an earlier one still holds it. A commit is applied
+before the binding decision of its cycle, and the binding decision comes before
+the window write's check. This gives the outcomes of the specification's table
+without any extra state. A release is counted after both, so a write or commit
+in the cycle of the last release still sees the bank bound.
+
+Timing, timeouts and kill
+-------------------------
+
+Sync reports each burst's last sample count in order. The schedule queue holds
+these, and its head is compared with the live sample count every cycle. When
+the count reaches it, the cycle number is stored in a stamp table indexed by
+the low bits of the sequence number. Outstanding bursts never share an index,
+because there are at most ``DESC_DEPTH`` of them. ``t_done`` is the cycle
+number minus the stamp of the burst at the head of the chain, read from flops
+in the trailer's cycle.
+
+Only the oldest burst in the chain that is not yet killed can time out
+first, so one walker checks one burst at a time. Its deadline is registered
+from the stamp and ``TIMEOUT``, so the compare is one subtraction. The price
+is that a kill lands at least two cycles after the stamp and one cycle after
+the walker reaches the burst. The specification states this exactly.
+
+The 256 kill bits are flops. Abort and timeout set them only for sequence
+numbers in the chain, and the trailer clears its bit. The trailer's clear is
+written last, so it wins over a set in the same cycle. The reason bits for the
+record live in the stamp table.
+
+RAM mapping
+-----------
+
+``ssn_ram_1p`` and ``ssn_ram_1r1w`` keep a flop array up to 4,096 bits. Above
+that, a constant function picks the macro shape with the fewest total macro
+bits (then the fewest macros), and a generate tiles it in width and depth with
+a registered row select. The models in ``rtl/common/macros`` are our own and
+are for simulation only. Synthesis must take the macros as black boxes from
+their LEF and Liberty views.
+
+Verification
+------------
+
+``dv/ctl/tb_ssn_ctl.sv`` drives the unit through a class-based AXI4-Lite
+manager and an emulation of sync (take, bind, schedule), chest (release) and
+out (trailers). ``tb_ssn_ctl_pkg`` holds a cycle-level reference model written
+from the specification. It steps on every clock edge with what the unit saw
+there, checks every output (descriptor offered, bind answer, kill bits,
+``irq_o``, coefficient port, settings), and predicts every read and every
+response. Directed cases cover every register and refused access, each static
+check alone (the smallest E at every ``kb`` and Z, z above ``LANES``, an
+antenna the build lacks, ``nsym`` = 3), full queue and credit, each row of
+the meeting table, aborts in every state, timeouts at and after the trailer's
+cycle, and reset with an access in the first cycle after it. Random traffic
+follows, with a reset in the middle. Three builds run: the default, 96 lanes
+with 4 entries, and 4 antennas at 192 lanes with 32 entries. ``ssn_ctl_chk``
+checks the handshakes, the queue counts and order, the credit rule, the
+descriptor stream and the kill bits. ``dv/ctl/tb_ssn_ram.sv`` runs both RAM
+wrappers at flop and macro sizes against a plain array.
+
+Counter saturation at 0xFFFFFFFF is not reached by any test.

@@ -1,0 +1,8 @@
+// Control unit testbench, build with NANT=1, LANES=96, DESC_DEPTH=4
+module tb_ctl_lanes96;
+  tb_ssn_ctl #(
+      .NANT(1),
+      .LANES(96),
+      .DESC_DEPTH(4)
+  ) u_tb ();
+endmodule

@@ -1,0 +1,2 @@
+ssn_common_chk.sv
+ssn_common_bind.sv

@@ -1,0 +1,23 @@
+// Simulation model of the fakeram7_128x64 macro (128 words of 64 bits)
+module fakeram7_128x64 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 6:0] addr_in,
+    input  logic [63:0] wd_in,
+    output logic [63:0] rd_out
+);
+
+  ssn_fakeram_model #(
+      .WIDTH(64),
+      .DEPTH(128)
+  ) u_model (
+      .clk_i  (clk),
+      .ce_i   (ce_in),
+      .we_i   (we_in),
+      .addr_i (addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
+
+endmodule

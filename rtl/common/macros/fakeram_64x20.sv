@@ -1,0 +1,23 @@
+// Simulation model of the fakeram_64x20 macro (64 words of 20 bits)
+module fakeram_64x20 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [19:0] wd_in,
+    output logic [19:0] rd_out
+);
+
+  ssn_fakeram_model #(
+      .WIDTH(20),
+      .DEPTH(64)
+  ) u_model (
+      .clk_i  (clk),
+      .ce_i   (ce_in),
+      .we_i   (we_in),
+      .addr_i (addr_in),
+      .wdata_i(wd_in),
+      .rdata_o(rd_out)
+  );
+
+endmodule

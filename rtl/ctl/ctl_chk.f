@@ -1,0 +1,2 @@
+ssn_ctl_chk.sv
+ssn_ctl_bind.sv

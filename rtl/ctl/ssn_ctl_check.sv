@@ -1,0 +1,140 @@
+// Static descriptor checks, four stages from a post to its verdict. The size
+// rule ncw·E/Qm <= nsym·ndata is checked as ncw·E <= nsym·ndata·Qm, which
+// needs no divider: stage 1 forms both products' first factors, stage 2 the
+// right-hand side, stage 3 the compare. The staging registers hold still while
+// the check runs because the write channel is busy with the post.
+module ssn_ctl_check
+  import ssn_pkg::*;
+#(
+    parameter int unsigned NANT  = 2,
+    parameter int unsigned LANES = 384
+) (
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  logic      start_i,
+    input  ssn_desc_t desc_i,
+    output logic      done_o,
+    output logic      ok_o
+);
+
+  localparam int unsigned LHS_W = NCW_W + E_W;
+  localparam int unsigned DATA_W = SYM_W + CARRIER_W;
+  localparam int unsigned RHS_W = DATA_W + 3;
+  localparam int unsigned EMIN_W = E_W;
+  localparam logic [NANT_MAX-1:0] ANT_MASK = NANT_MAX'((1 << NANT) - 1);
+  localparam int unsigned LANES_CODE = (LANES >= 384) ? 3 : (LANES >= 192) ? 2 : (LANES >= 96) ? 1 : 0;
+
+  logic [2:0] valid_q;
+  logic fields_s1_q;
+  logic fields_s2_q;
+  logic [LHS_W-1:0] lhs_s1_q;
+  logic [LHS_W-1:0] lhs_s2_q;
+  logic [DATA_W-1:0] data_s1_q;
+  qam_e qam_s1_q;
+  logic [RHS_W-1:0] rhs_s2_q;
+  logic ok_s3_q;
+
+  // Residue mod 3 by summing base-4 digits, since 4 = 1 mod 3
+  function automatic logic mult_of_3(logic [E_W-1:0] value);
+    logic [15:0] padded;
+    logic [ 4:0] sum;
+    logic [ 2:0] fold;
+    padded = 16'(value);
+    sum = '0;
+    for (int i = 0; i < 8; i++) begin
+      sum = sum + 5'(padded[2*i+:2]);
+    end
+    fold = 3'(sum[1:0]) + 3'(sum[3:2]) + 3'(sum[4]);
+    return (fold == 3'd0) || (fold == 3'd3) || (fold == 3'd6);
+  endfunction
+
+  // Smallest E: (kb + 2)·Z
+  function automatic logic [EMIN_W-1:0] e_min(logic [KB_W-1:0] kb, lift_e z);
+    logic [EMIN_W-1:0] base;
+    case (kb)
+      4'd6:    base = EMIN_W'(8 * Z_MIN);
+      4'd8:    base = EMIN_W'(10 * Z_MIN);
+      4'd9:    base = EMIN_W'(11 * Z_MIN);
+      default: base = EMIN_W'(12 * Z_MIN);
+    endcase
+    return base << z;
+  endfunction
+
+  function automatic logic e_multiple(logic [E_W-1:0] e, qam_e qam);
+    case (qam)
+      QAM_4:   return !e[0];
+      QAM_16:  return e[1:0] == 2'b00;
+      QAM_64:  return !e[0] && mult_of_3(e);
+      QAM_256: return e[2:0] == 3'b000;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Slot, window start and coefficient set take any value
+  wire [SLOT_W+SET_W-1:0] unused_desc;
+  assign unused_desc = {desc_i.slot, desc_i.coef};
+
+  logic fields_ok;
+  always_comb begin
+    fields_ok = 1'b1;
+    if (desc_i.win == '0) fields_ok = 1'b0;
+    if (desc_i.nsym < SYM_W'(NSYM_MIN)) fields_ok = 1'b0;
+    if (desc_i.ant == '0 || (desc_i.ant & ~ANT_MASK) != '0) fields_ok = 1'b0;
+    if (desc_i.cp == CP_RSVD) fields_ok = 1'b0;
+    if (32'(desc_i.z) > LANES_CODE) fields_ok = 1'b0;
+    if (!(desc_i.kb inside {4'd6, 4'd8, 4'd9, 4'd10})) fields_ok = 1'b0;
+    if (desc_i.e < e_min(desc_i.kb, desc_i.z)) fields_ok = 1'b0;
+    if (desc_i.e > E_W'(E_MAX)) fields_ok = 1'b0;
+    if (!e_multiple(desc_i.e, desc_i.qam)) fields_ok = 1'b0;
+    if (desc_i.iters == '0 || desc_i.iters > ITER_W'(ITER_MAX)) fields_ok = 1'b0;
+    if (desc_i.ncw == '0) fields_ok = 1'b0;
+  end
+
+  // Stage 1: ncw·E and nsym·ndata (770 = 512 + 256 + 2, 385 is half of it)
+  logic [DATA_W-1:0] data_1024;
+  assign data_1024 = (DATA_W'(desc_i.nsym) << 9) + (DATA_W'(desc_i.nsym) << 8) +
+      (DATA_W'(desc_i.nsym) << 1);
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      fields_s1_q <= fields_ok;
+      lhs_s1_q    <= LHS_W'(desc_i.ncw) * LHS_W'(desc_i.e);
+      data_s1_q   <= (desc_i.nfft == NFFT_1024) ? data_1024 : (data_1024 >> 1);
+      qam_s1_q    <= desc_i.qam;
+    end
+  end
+
+  // Stage 2: times Qm
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      fields_s2_q <= fields_s1_q;
+      lhs_s2_q    <= lhs_s1_q;
+      case (qam_s1_q)
+        QAM_4:   rhs_s2_q <= RHS_W'(data_s1_q) << 1;
+        QAM_16:  rhs_s2_q <= RHS_W'(data_s1_q) << 2;
+        QAM_64:  rhs_s2_q <= (RHS_W'(data_s1_q) << 2) + (RHS_W'(data_s1_q) << 1);
+        QAM_256: rhs_s2_q <= RHS_W'(data_s1_q) << 3;
+        default: rhs_s2_q <= '0;
+      endcase
+    end
+  end
+
+  // Stage 3: compare
+  always_ff @(posedge clk_i) begin
+    if (valid_q[1]) begin
+      ok_s3_q <= fields_s2_q && (lhs_s2_q <= LHS_W'(rhs_s2_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], start_i};
+    end
+  end
+
+  assign done_o = valid_q[2];
+  assign ok_o   = ok_s3_q;
+
+endmodule
