@@ -176,10 +176,12 @@ Descriptors
 
 Firmware writes the four staging registers ``DESC0`` to ``DESC3`` and then
 writes any value to ``DESC_POST``. The post is answered ``OKAY`` when the
-descriptor is queued and ``SLVERR`` when it is refused. An accepted descriptor
-takes the next 8-bit sequence number (0 after reset, wrapping), which is
-readable in ``QUEUE.LAST_SEQ``. The staging registers keep their contents
-after a post.
+descriptor is queued and ``SLVERR`` when it is refused. The decision is made in
+the third cycle after the post is accepted and the response follows in the
+next cycle. An accepted descriptor takes the next 8-bit sequence number (0
+after reset, wrapping), which is readable in ``QUEUE.LAST_SEQ``. The staging
+registers keep their contents after a post and read back only the bits of the
+fields below.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -233,7 +235,9 @@ sequence number or a completion, when any field is outside its range
 (``ERROR.FIELD``), when the descriptor queue holds ``DESC_DEPTH`` entries
 (``ERROR.FULL``), or when the credit rule below would be broken
 (``ERROR.CREDIT``). Every refused post counts once in ``CNT_REFUSED`` and
-sets every error bit that applies.
+sets every error bit that applies. A full queue always breaks the credit rule
+too, so ``ERROR.FULL`` never comes alone. The counts that decide a post are
+those before any take, trailer or pop in the cycle of the decision.
 
 The credit rule keeps the completion queue from ever overflowing. A descriptor
 is outstanding from its acceptance until its completion is popped. A post is
@@ -289,10 +293,22 @@ Completions
 -----------
 
 Every accepted descriptor yields exactly one completion record, in post order.
-The head record is read from ``CPL0`` to ``CPL5``. Writing any value to
-``CPL_POP`` removes it. A pop of an empty queue is answered ``SLVERR`` and sets
-``ERROR.POP_EMPTY``. ``CPL0.VALID`` is 0 while the queue is empty, and the
-other fields then read 0.
+The record is written in the cycle in which the burst's trailer reaches the
+controller. The head record is read from ``CPL0`` to ``CPL5``. Writing any
+value to ``CPL_POP`` removes it. A pop of an empty queue is answered ``SLVERR``
+and sets ``ERROR.POP_EMPTY``. ``CPL0.VALID`` is 0 while the queue is empty, and
+the other fields then read 0.
+
+``flags`` holds the flags that the trailer brings from the chain, plus
+``aborted`` or ``timeout`` when the controller killed the burst in the chain
+for that reason. Units pass a killed burst's trailer with its flags unchanged.
+
+``t_done`` starts at the cycle in which the sample count reaches the value
+that sync reported for the burst's last sample, while the burst is the oldest
+one waiting for it. For a burst without data sync reports the current count, so
+the count starts in the cycle after that report, or at the previous burst's
+last sample if that is later. A record written before its start (a burst
+killed early) has ``t_done`` 0.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -336,7 +352,8 @@ other fields then read 0.
      - Cycles from the burst's last sample to this record
    * - ``noise``
      - ``CPL5[15:0]``
-     - Noise power per antenna and carrier, in FFT output units
+     - Noise power per antenna and carrier, in units of 256 squared FFT output
+       LSBs, saturating at 65535
    * - ``sat_count``
      - ``CPL5[31:16]``
      - FFT outputs saturated in this burst, saturating at 65535
@@ -422,18 +439,23 @@ later packet of the burst is sent.
 AXI4-Lite
 ---------
 
-The slave accepts a write when both ``awvalid`` and ``wvalid`` are high and no
-write response is waiting, raising ``awready`` and ``wready`` together in that
-cycle. It accepts a read when ``arvalid`` is high and no read data is waiting.
-It takes one write and one read at a time, and a write and a read can be
-accepted in the same cycle. In that case the read returns the state before the
-write. Responses are returned in the cycle after acceptance at the earliest and
-are held until taken.
+Every ready comes from a flop. In the cycle after the slave sees both
+``awvalid`` and ``wvalid`` high with no write outstanding, it raises
+``awready`` and ``wready`` together for one cycle and accepts the write. In the
+cycle after it sees ``arvalid`` high with no read data waiting, it raises
+``arready`` for one cycle and accepts the read. A request is therefore
+accepted in its second cycle at the earliest. The slave takes one write and
+one read at a time. A write and a read offered in the same cycle are accepted
+in the same cycle, and the read returns the state before the write. Read data
+and every write response except a post's are returned in the cycle after
+acceptance and held until taken. A write takes effect in its accepting cycle.
 
 A write whose ``wstrb`` is not ``4'b1111``, a write to a read-only register, and
 a read or write of an address that is not in the map, are answered ``SLVERR``,
-change nothing else, and set ``ERROR.ACCESS``. Reads of write-only registers
-return 0 with ``OKAY``.
+change nothing else, and set ``ERROR.ACCESS``. An address that is not a
+multiple of 4 is not in the map. Reads of write-only registers, the window
+included, return 0 with ``OKAY``. Bits outside the listed fields of a register
+read as 0 and ignore writes.
 
 Register map
 ------------
@@ -579,9 +601,12 @@ Register map
      - 976 words of the bank named by ``COEF_BANK``
 
 ``IRQ_STATUS.CPL`` is set when a completion record is written,
-``IRQ_STATUS.ERROR`` when any ``ERROR`` bit is set, ``DROP``, ``TIMEOUT`` and
-``MISSED`` when a completion with that flag is written, and ``INPUT`` on a skew
-event or a slot-mark fault. ``CNT_OVERRUN`` counts history overruns,
+``IRQ_STATUS.ERROR`` by every event that sets an ``ERROR`` bit (also one that
+is already set), ``DROP``, ``TIMEOUT`` and ``MISSED`` when a completion with
+that flag is written, and ``INPUT`` on a skew event or a slot-mark fault. A
+write of 1 to a bit of ``IRQ_STATUS`` or ``ERROR`` clears it unless an event
+sets it in the same cycle. ``irq_o`` equals ``|(IRQ_STATUS & IRQ_ENABLE)`` in
+every cycle. ``CNT_OVERRUN`` counts history overruns,
 ``CNT_DROP`` completions with the drop flag. The other counters count
 completions with that status code, and ``CNT_COMPLETED`` counts every
 completion.
@@ -598,10 +623,23 @@ outstanding, nothing happens (result 3 or 0). When the abort meets the cycle in
 which the burst's completion is written, the completion wins and the result is
 3.
 
+While a burst is in the chain the controller holds its kill bit
+(``ctl_kill[seq]``) set from the cycle after the abort or timeout until its
+trailer arrives. No kill bit is set for a sequence number that is not in the
+chain.
+
 With ``TIMEOUT`` nonzero, a burst whose completion is not written within
 ``TIMEOUT`` cycles after its last sample is dropped in the same way and
-completes with ``TIMEOUT``. Packets cut by either are described in
-`Payload stream`_.
+completes with ``TIMEOUT``. With ``S`` the cycle in which ``t_done`` starts
+counting, the timeout fires in the first cycle ``t`` with ``t >= S + TIMEOUT``
+and ``t >= S + 2`` in which the burst is the oldest in the chain that is not
+yet killed and has been so for at least one cycle. A burst becomes the oldest
+in the cycle after the one before it completes or times out, and two cycles
+after it is aborted. ``TIMEOUT`` applies as it stands in the cycle before, so
+a new value also moves the deadline of a burst already waiting. A timeout is
+not reported for a burst that firmware has already aborted. An abort of a burst
+that has timed out is result 2 and adds ``aborted`` to its flags. Packets cut
+by either are described in `Payload stream`_.
 
 Coefficients
 ------------
@@ -611,13 +649,16 @@ There are two banks. Each holds one set, identified by a set number, a valid
 bit and the set's lookahead L (0 to 3).
 
 A load writes the 976 words of the window while ``COEF_BANK`` names the target
-bank. Every accepted window write clears that bank's valid bit. A window write
-to a bank that a burst has bound is refused with ``SLVERR`` and
-``ERROR.COEF_BOUND``, and changes neither the bank nor its valid bit. Writing
-``COEF_COMMIT`` marks the named bank valid with the given set number and
-lookahead, and clears the valid bit of the other bank if it holds the same set
-number. Bursts that have bound the other bank keep using it. A commit into a
-bound bank is refused with ``SLVERR`` and ``ERROR.COEF_COMMIT``.
+bank. Every accepted window write clears that bank's valid bit and reaches the
+estimator one cycle later. A window write to a bank that a burst has bound is
+refused with ``SLVERR`` and ``ERROR.COEF_BOUND``, and changes neither the bank
+nor its valid bit. Writing ``COEF_COMMIT`` marks the named bank valid with the
+given set number and lookahead, and clears the valid bit of the other bank if
+it holds the same set number. Bursts that have bound the other bank keep using
+it. A commit into a bound bank is refused with ``SLVERR`` and
+``ERROR.COEF_COMMIT``. A bank is bound while at least one burst holds it. Each
+window opening that binds it adds one holder and each release by the
+estimator removes one.
 
 When a burst's window opens it binds the valid bank that holds its set. It
 keeps that bank until its channel estimation is finished, so a load posted
@@ -647,7 +688,9 @@ pilots of symbols ``m <= u(n)`` with ``u(n) = min(nsym-1, max(n+L, 3))``, so
 symbols 0 to 2 always look ahead to symbol 3. Of these it takes the ``v``
 newest (``v`` at most 4), newest first, as ``p_0 ... p_{v-1}``, and ``d`` is
 the newest one's symbol minus ``n`` (-3 to 3). The time estimate is
-``H_t(g, n) = sum_j w[t][j]·p_j`` over ``j < v``.
+``H_t(g, n) = sum_j w[t][j]·p_j`` over ``j < v``. Only pilots of the same
+burst count, so ``v`` is below 4 near the start of a burst, and taps ``j >= v``
+of vector ``t`` are never used. ``L`` is the lookahead committed with the set.
 
 Frequency filter. With ``G`` grid points (280 or 140) and ``Nu`` used carriers
 (840 or 420), carrier ``k`` uses the 12 grid points from
@@ -670,7 +713,8 @@ as follows.
      - ``k mod 3`` (interior, one per phase)
 
 Carriers are not evenly spaced across DC, because DC carries nothing, so the 33
-carriers whose window spans DC have their own vectors. The same set serves both
+carriers whose window spans DC have their own vectors. The rows of the table
+do not overlap at either FFT size. The same set serves both
 FFT sizes, because the band edges and DC sit at the same places relative to the
 grid.
 
@@ -696,7 +740,8 @@ both queues, drops every burst in the chain without a completion, clears both
 coefficient banks' valid bits, restarts the sequence numbers, the sample count
 and the slot number at 0, and sets every register to its reset value. RAM
 contents are not cleared, and nothing depends on them afterwards. The block
-accepts an AXI4-Lite request and samples in the first cycle after reset ends.
+takes samples in the first cycle after reset ends. An AXI4-Lite request
+offered in that cycle is accepted in the next one, as any request is.
 
 Air interface
 -------------
@@ -797,8 +842,10 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - Post and the block taking the head descriptor
+   * - Post decision and the block taking the head descriptor
      - Both happen. The count seen by the post is the count before the take.
+   * - Post decision and a completion written
+     - Both happen. The post sees the counts before the completion.
    * - Post with the queue full
      - Refused, ``ERROR.FULL``
    * - Completion written and completion popped
@@ -820,3 +867,13 @@ Requests that meet
      - The write or commit sees the bank still bound and is refused
    * - Timeout and the completion of that burst
      - The completion wins
+   * - Abort and timeout of one burst
+     - Both happen. The record has both flags and status ``ABORTED``.
+   * - Start of a burst's ``t_done`` count and its completion
+     - The completion wins, ``t_done`` is 0
+   * - Window opening and the release of the same bank
+     - Both are counted. The bank stays bound if another burst holds it.
+   * - Write of 1 to an ``IRQ_STATUS`` or ``ERROR`` bit and an event that sets it
+     - The bit stays set
+   * - Counter at 0xFFFFFFFF and its event
+     - The counter stays at 0xFFFFFFFF
