@@ -7,6 +7,8 @@ PYTHON ?= python3
 
 TOP := ssn_top
 RTL_LIST := rtl/ssn.f
+MACRO_LIST := rtl/common/macros/macros.f
+MACRO_MODELS := $(addprefix rtl/common/macros/,$(shell cat $(MACRO_LIST)))
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # Shipped builds: name and parameter overrides
@@ -29,21 +31,21 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) --top-module $(TOP) \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) --top-module $(TOP) \
 	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G$$p; done); \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang lint: $$b"; \
-	  slang --quiet -Weverything -Wno-unused-but-set-net -F $(RTL_LIST) --top $(TOP) \
+	  slang --quiet -Weverything -Wno-unused-but-set-net -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) \
 	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done); \
 	done
 
 elab:
 	@set -e; for b in $(BUILDS); do \
 	  echo "elaboration: $$b"; \
-	  $(ELAB_CMD) $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done) \
+	  $(ELAB_CMD) $(ELAB_MACROS) $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done) \
 	    -F $(RTL_LIST); \
 	done
 

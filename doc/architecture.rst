@@ -104,6 +104,9 @@ before the beat moves and never changes the beat while valid is high.
      - ``ctl_chest_coef_we``, ``ctl_chest_coef_bank``, ``ctl_chest_coef_addr``,
        ``ctl_chest_coef_data``
      - Accepted coefficient window writes
+   * - ctl to chest, lookahead
+     - ``ctl_chest_lookahead[2]``
+     - Lookahead L of each bank, from its last commit
    * - eq to demap
      - ``eq_demap_valid/ready``, ``eq_demap_beat``
      - HDR; data carriers in carrier order, one or two per beat from lane 0,

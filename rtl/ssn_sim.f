@@ -1,0 +1,3 @@
+-F ssn.f
+-F common/macros/macros.f
+-F ssn_chk.f
