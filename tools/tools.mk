@@ -6,5 +6,8 @@ SIM_RUN := tools/sim.sh
 # Design read by synthesis: no latch, loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --top ssn_top
 
+# Macro models are read as trusted black boxes
+ELAB_MACROS = $(foreach m,$(MACRO_MODELS),--ours $(m)) --empty-blackboxes
+
 # Commands that the checks call
 TOOL_COMMANDS := poppy gatesyn
