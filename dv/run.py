@@ -12,7 +12,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-SIMULATORS = ("poppy", "verilator")
+SIMULATORS = ("sim", "verilator")
 SCRIPTED = "python"
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "ASSERTION FAILED")
@@ -80,6 +80,8 @@ def run_one(test, sim, seed, build, obj):
     run_dir.mkdir(parents=True, exist_ok=True)
     log = run_dir / "run.log"
     env = dict(os.environ, SSN_ROOT=str(ROOT), SSN_SEED=str(seed), SSN_RUN_DIR=str(run_dir))
+    if test.get("random_state"):
+        env["SIM_RANDOM_STATE_MODULE"] = test["random_state"]
     if test["gen"]:
         gen_cmd = test["gen"].replace("{seed}", str(seed))
         code, _ = run(["bash", "-c", gen_cmd], run_dir, run_dir / "gen.log", 900, env)
@@ -96,7 +98,7 @@ def run_one(test, sim, seed, build, obj):
         return True, f"{elapsed:.0f} s", log
     args = shlex.split(test["args"].replace("{seed}", str(seed)))
     args += [f"+data={run_dir}"]
-    if sim == "poppy":
+    if sim == "sim":
         cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(run_dir), test["top"], str(seed),
                str(ROOT / test["flist"])] + args
     else:
