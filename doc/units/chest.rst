@@ -1,0 +1,179 @@
+Channel estimator (ssn_chest)
+=============================
+
+``ssn_chest`` is the two-dimensional Wiener filter. It keeps the last four
+corrected pilots of every grid point and antenna, and for each data symbol runs
+one pass: a time filter over those pilots on each grid point, then a 12-tap
+frequency filter over the time-filtered grid, two carriers per cycle for every
+antenna. The filter equations and the coefficient map are those of the
+Coefficients section of the interface specification.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock, asynchronous active-low reset
+   * - ``pilot_chest_valid_i``, ``pilot_chest_ready_o``, ``pilot_chest_beat_i``
+     - in, out, in
+     - Corrected pilots and phase terms (``ssn_pilot_t``)
+   * - ``chest_eq_valid_o``, ``chest_eq_ready_i``, ``chest_eq_beat_o``
+     - out, in, out
+     - One beat per carrier pair (``ssn_chest_t``)
+   * - ``chest_eq_h_o[NANT][2]``
+     - out
+     - Estimates of carriers ``2·pair`` and ``2·pair+1``, zero outside the mask
+   * - ``chest_ctl_release_valid_o``, ``chest_ctl_release_bank_o``
+     - out
+     - Pulse in the cycle after a bound burst's TRL has left
+   * - ``ctl_chest_coef_we_i``, ``ctl_chest_coef_bank_i``,
+       ``ctl_chest_coef_addr_i``, ``ctl_chest_coef_data_i``
+     - in
+     - Coefficient window writes
+   * - ``ctl_chest_lookahead_i[BANKS]``
+     - in
+     - Lookahead L of each bank's committed set, 2 bits per bank
+   * - ``ctl_kill_i``
+     - in
+     - Kill bit per sequence number
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organisation
+   * - Pilot history
+     - Per antenna four ``ssn_ram_1r1w`` of 280 x 32 bits, one per slot. The
+       pilot of symbol ``m`` goes to slot ``(m div 4) mod 4`` at its grid point,
+       so one read returns all four pilots of a grid point.
+   * - Time taps
+     - Four ``ssn_ram_1r1w`` of 64 x 32 bits, one per tap, bank in the top
+       address bit
+   * - Frequency taps
+     - Two copies of twelve ``ssn_ram_1r1w`` of 144 x 32 bits, one per tap,
+       bank ``b`` at offset ``72·b``. Each copy serves one carrier of the pair.
+
+A word of the coefficient window goes to exactly one RAM (two for frequency
+taps, one per copy), so the word-wide control writes need no write mask.
+Reads go only to the bank that the burst has bound, and control refuses writes
+to a bound bank, so a read and a write never meet on one address. The checker
+asserts both.
+
+A valid bit per chain and slot (16 flops) is cleared by each header and set by
+each SYM beat. The count ``v`` of a chain is the number of its valid slots,
+which never depends on RAM contents from an earlier burst.
+
+The pass
+--------
+
+The pass for data symbol ``n`` starts once the SYM beat of symbol
+``u(n) = min(nsym-1, max(n+L, 3))`` has arrived. After the last symbol's SYM
+beat, the remaining passes follow back to back. At its start the pass works out,
+for each of the four chains, the newest pilot symbol ``m0 <= u(n)``, the count
+``v`` and the time vector ``t = 4·(d+3) + v - 1`` with ``d = m0 - n``.
+
+One issue stage then drives a single pipeline of 13 stages. In each cycle it
+issues at most one grid point to the time filter and at most one carrier pair
+to the frequency filter:
+
+* The time filter reads the four history slots and the four taps of the grid
+  point's chain, multiplies, adds and rounds, and shifts the result into a
+  13-entry window per antenna.
+* Carrier ``k`` needs grid points ``s(k)`` to ``s(k)+11`` with
+  ``s(k) = min(max(k div 3 - 5, 0), G - 12)``. For a pair the highest needed
+  point rises by at most one per pair, so the issue stage first fills grid
+  points 0 to 10 and then issues every pair together with the grid point it
+  needs next. Carrier ``2p+1`` uses window entries 11 down to 0, and carrier
+  ``2p`` starts one entry further back when its window starts one grid point
+  lower.
+* Both coefficient copies are read two stages before the multiply, at the
+  vectors ``f(2p)`` and ``f(2p+1)``, so the pass never waits for coefficients.
+
+A pass takes 1 set-up cycle, 11 fill cycles and ``Nu/2`` pair cycles, plus the
+13-stage latency once. At 840 carriers the last beat of a pass leaves 445
+cycles after the SYM beat that started it. The whole pipeline, RAM read
+enables included, holds while ``ssn_pipe`` at the output is full, so
+back-pressure from the equalizer loses nothing.
+
+Header, pass and trailer tokens share the pipeline, so the output order is
+HDR, passes in symbol order, TRL. The cpe and slope of each symbol are kept in
+an eight-entry table indexed by ``sym mod 8`` and put on every beat of that
+symbol's pass.
+
+History overwrite
+-----------------
+
+The pilots of symbol ``m`` overwrite those of ``m-16``. The pass for ``n``
+reads pilots down to symbol ``u(n)-15``, so a pilot of symbol ``m`` is
+accepted only after every pass with ``u(n) < m`` has read the history, that is
+after ``m - L`` passes for ``m >= 4``. In normal operation the next symbol
+arrives about 20,000 cycles after a pass ends and this never stalls. A SYM beat
+for symbol ``m`` also waits until fewer than eight symbols are ahead of the
+last pass sent.
+
+Bursts, kill and release
+------------------------
+
+A header is taken only when the previous burst's TRL has left. The lookahead of
+the bound bank is latched with the header. When the burst's kill bit is set,
+passes that have not started are dropped, pilot beats are accepted and
+discarded, and the TRL is forwarded. A pass that has started is finished. When
+a TRL arrives, passes whose ``u(n)`` never arrived are dropped. A TRL leaving
+with ``burst.bound`` set pulses ``chest_ctl_release_valid_o`` with
+``burst.bank`` one cycle later, also for killed bursts.
+
+Fixed point
+-----------
+
+Pilots and estimates are 16-bit I/Q, taps 16-bit with 14 fractional bits. The
+time filter keeps full 32-bit products, adds four complex terms and rounds to
+18 bits (half up, ``(x + 2^13) >> 14``) with saturation. The two extra bits
+cover tap sums up to 4 on full-scale pilots. The frequency filter multiplies 18
+by 16 bits, adds twelve complex terms in 39 bits, and rounds and saturates to
+16 bits.
+
+Each output component is therefore within ``0.5 + 0.5·Σ(|Re w_i| + |Im w_i|)``
+LSB of the exact result of the filter equations on the same pilots and taps,
+which is the tolerance that the testbench applies per carrier. That error is
+far below the noise. ``dv/chest/evm_check.py`` equalizes QPSK on two antennas
+over a two-path Rayleigh channel at 30 dB SNR with the rounded and the exact
+estimator, using the same taps. At a channel level of 2000 (rms, in FFT output
+units) the EVM differs by less than 0.01 dB, and at 128 by 0.06 dB. The 0.5 dB
+budget is met with margin as long as the FFT output keeps the channel above
+about 7 bits.
+
+Verification
+------------
+
+``tb_chest`` drives pilots and coefficient loads from ``gen_chest.py``. The
+generator computes Wiener sets with ``scipy.linalg`` (time vectors for every
+``(d, v)`` from a Jakes correlation with a Doppler shift, the 72 frequency
+vectors from the true bin positions for an exponential or two-path delay
+profile) and the expected estimates from the filter equations in
+``chest_model.py``. The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``chest_main``
+     - L = 3, 1024 points, a 14-symbol and a 6-symbol burst sharing one set,
+       antenna 1 30 dB down on the lowest third of the carriers, random
+       back-pressure
+   * - ``chest_head``
+     - L = 0, nsym = 4 at 512 and 1024 points (head and tail passes together),
+       an unbound burst without data, a burst with one antenna outside the mask,
+       no back-pressure, pass time at most 450 cycles
+   * - ``chest_abort``
+     - Kill at symbol 7 of a 14-symbol burst, reset in the middle of a pass and
+       a replay after reloading both banks, two sets with L = 3 and 0

@@ -1,0 +1,3 @@
+ssn_chest_coef.sv
+ssn_chest_ant.sv
+ssn_chest.sv

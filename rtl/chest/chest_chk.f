@@ -1,0 +1,2 @@
+ssn_chest_chk.sv
+ssn_chest_bind.sv

@@ -1,0 +1,2 @@
+ssn_pilot_chk.sv
+ssn_pilot_bind.sv

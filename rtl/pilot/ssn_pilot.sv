@@ -1,0 +1,785 @@
+// Pilot estimator. The preamble's even bins give a least-squares reference
+// on every grid point; each data symbol's pilots are compared against a
+// smoothed copy of that reference to find the common phase error and the
+// sampling-offset slope, then sent on corrected, followed by a SYM beat with
+// both terms. The corrected pilots are folded back into the reference, so
+// all four pilot positions share one phase reference.
+module ssn_pilot
+  import ssn_pkg::*;
+  import ssn_pilot_pkg::*;
+#(
+    parameter int unsigned NANT = 2
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   fft_pilot_valid_i,
+    output logic                   fft_pilot_ready_o,
+    input  ssn_bin_t               fft_pilot_beat_i,
+    output logic                   pilot_chest_valid_o,
+    input  logic                   pilot_chest_ready_i,
+    output ssn_pilot_t             pilot_chest_beat_o,
+    input  logic       [SEQ_N-1:0] ctl_kill_i
+);
+
+  localparam int unsigned REF_W = 2 * $bits(ssn_iq_t);
+  localparam int unsigned PILOT_W = $clog2(NPILOT_MAX);
+  localparam int unsigned Z_W = 20;
+  localparam int unsigned ZROT_W = Z_W + 2;
+  localparam int unsigned ROT_LAT = CORDIC_ITERS / 2 + 1;
+  localparam int unsigned FLIGHT_W = 5;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned AI_W = (NANT > 1) ? $clog2(NANT) : 1;
+
+  typedef enum logic [2:0] {
+    ST_IN,
+    ST_DRAIN,
+    ST_PHASE,
+    ST_OUT,
+    ST_SYM
+  } state_e;
+
+  typedef logic signed [IQ_W-1:0] sample_t;
+
+  // Helpers
+  function automatic logic [CARRIER_W-1:0] div3(logic [CARRIER_W-1:0] value);
+    logic [CARRIER_W+10:0] product;
+    product = (CARRIER_W + 11)'(value) * (CARRIER_W + 11)'(683);
+    return CARRIER_W'(product >> 11);
+  endfunction
+
+  function automatic sample_t sat16(logic signed [IQ_W+1:0] value);
+    if (value > $signed((IQ_W + 2)'(2 ** (IQ_W - 1) - 1))) return sample_t'(2 ** (IQ_W - 1) - 1);
+    if (value < -$signed((IQ_W + 2)'(2 ** (IQ_W - 1)))) return sample_t'(-(2 ** (IQ_W - 1)));
+    return value[IQ_W-1:0];
+  endfunction
+
+  function automatic logic signed [CARRIER_W:0] bin_of(logic [CARRIER_W-1:0] k,
+                                                       logic [CARRIER_W-1:0] half);
+    logic signed [CARRIER_W:0] diff;
+    diff = $signed({1'b0, k}) - $signed({1'b0, half});
+    return (k < half) ? diff : diff + 1'sb1;
+  endfunction
+
+
+  // Correlations LS·conj(R) are shifted by 2·msb(peak) - 15 into Z_W bits
+  function automatic logic [SHIFT_W-1:0] peak_shift(logic [IQ_W-2:0] peak);
+    logic [SHIFT_W-1:0] shift;
+    shift = '0;
+    for (int b = 0; b < IQ_W - 1; b++) begin
+      if (peak[b] && 2 * b > 15) shift = SHIFT_W'(2 * b - 15);
+    end
+    return shift;
+  endfunction
+
+  // Burst context and state
+  state_e state_q;
+  ssn_burst_t burst_q;
+  logic kill_q;
+  logic [SYM_W-1:0] sym_q;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic [CARRIER_W-1:0] half_used;
+  logic [PILOT_W-1:0] pilot_last;
+  logic [IQ_W-2:0] pre_peak_q;
+  logic [SHIFT_W-1:0] z_shift_q;
+  logic signed [SLOPE_W-1:0] slope_prev_q;
+  logic signed [SLOPE_W-1:0] slope_q;
+  logic signed [PHASE_W-1:0] cpe_q;
+
+  logic pipe_in_valid;
+  logic pipe_in_ready;
+  ssn_pilot_t pipe_in_beat;
+  logic in_fire;
+  logic in_hdr;
+  logic in_trl;
+  logic in_pre_bin;
+  logic in_data_bin;
+  logic in_pre_sym;
+  logic in_data_sym;
+
+  assign half_used = (burst_q.desc.nfft == NFFT_1024) ? CARRIER_W'(NUSED_MAX / 2) : CARRIER_W'(NUSED_MAX / 4);
+  assign pilot_last = (burst_q.desc.nfft == NFFT_1024) ? PILOT_W'(NPILOT_MAX - 1) : PILOT_W'(NPILOT_MAX / 2 - 1);
+
+  assign fft_pilot_ready_o = (state_q == ST_IN) && pipe_in_ready;
+  assign in_fire = fft_pilot_valid_i && fft_pilot_ready_o;
+  assign in_hdr = in_fire && (fft_pilot_beat_i.kind == BEAT_HDR);
+  assign in_trl = in_fire && (fft_pilot_beat_i.kind == BEAT_TRL);
+  assign in_pre_bin = in_fire && (fft_pilot_beat_i.kind == BEAT_DATA) && fft_pilot_beat_i.pre && !kill_q;
+  assign in_data_bin = in_fire && (fft_pilot_beat_i.kind == BEAT_DATA) && !fft_pilot_beat_i.pre && !kill_q;
+  assign in_pre_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && fft_pilot_beat_i.pre && !kill_q;
+  assign in_data_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && !fft_pilot_beat_i.pre && !kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= 1'b0;
+    end else begin
+      kill_q <= ctl_kill_i[burst_q.seq] && !in_hdr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q <= '0;
+    end else if (in_hdr) begin
+      burst_q <= fft_pilot_beat_i.burst;
+    end
+  end
+
+  // Preamble reference, stage 1
+  logic pre1_valid_q;
+  logic [ANT_W-1:0] pre1_ant_q;
+  logic [CARRIER_W-1:0] pre1_carrier_q;
+  ssn_iq_t pre1_ls_q;
+  ssn_iq_t pre_prev_q[NANT];
+
+  ssn_iq_t pre_ls;
+  always_comb begin
+    logic [CARRIER_W-1:0] even;
+    logic neg_re;
+    logic neg_im;
+    logic signed [IQ_W:0] sum_re;
+    logic signed [IQ_W:0] sum_im;
+    even = {fft_pilot_beat_i.carrier[CARRIER_W-1:1], 1'b0};
+    neg_re = PREAMBLE_SEQ[even];
+    neg_im = PREAMBLE_SEQ[even+1];
+    sum_re = (neg_re ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.i) : (IQ_W + 1)'(fft_pilot_beat_i.iq.i))
+           + (neg_im ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.q) : (IQ_W + 1)'(fft_pilot_beat_i.iq.q));
+    sum_im = (neg_re ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.q) : (IQ_W + 1)'(fft_pilot_beat_i.iq.q))
+           - (neg_im ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.i) : (IQ_W + 1)'(fft_pilot_beat_i.iq.i));
+    pre_ls.i = sat16((IQ_W + 2)'(sum_re >>> 1));
+    pre_ls.q = sat16((IQ_W + 2)'(sum_im >>> 1));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre1_valid_q <= 1'b0;
+    end else begin
+      pre1_valid_q <= in_pre_bin;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_pre_bin) begin
+      pre1_ant_q <= fft_pilot_beat_i.ant;
+      pre1_carrier_q <= fft_pilot_beat_i.carrier;
+      pre1_ls_q <= pre_ls;
+    end
+  end
+
+  // Preamble reference, stage 2: grid point of the bin or of the odd bin below
+  logic pre2_valid_q;
+  logic [ANT_W-1:0] pre2_ant_q;
+  logic [GRID_W-1:0] pre2_grid_q;
+  ssn_iq_t pre2_value_q;
+  logic [CARRIER_W-1:0] pre1_third;
+  logic [1:0] pre1_rest;
+  ssn_iq_t pre1_prev;
+  ssn_iq_t pre1_mean;
+
+  assign pre1_third  = div3(pre1_carrier_q);
+  assign pre1_rest   = 2'(pre1_carrier_q - 3 * pre1_third);
+  assign pre1_prev   = pre_prev_q[pre1_ant_q[AI_W-1:0]];
+  assign pre1_mean.i = sample_t'(((IQ_W + 1)'(pre1_prev.i) + (IQ_W + 1)'(pre1_ls_q.i)) >>> 1);
+  assign pre1_mean.q = sample_t'(((IQ_W + 1)'(pre1_prev.q) + (IQ_W + 1)'(pre1_ls_q.q)) >>> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre2_valid_q <= 1'b0;
+    end else begin
+      pre2_valid_q <= pre1_valid_q && (pre1_rest != 2'd2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre1_valid_q) begin
+      pre2_ant_q  <= pre1_ant_q;
+      pre2_grid_q <= GRID_W'(pre1_third);
+      if (pre1_rest == 2'd0 || pre1_carrier_q == half_used + 1'b1) begin
+        pre2_value_q <= pre1_ls_q;
+      end else begin
+        pre2_value_q <= pre1_mean;
+      end
+      pre_prev_q[pre1_ant_q[AI_W-1:0]] <= pre1_ls_q;
+    end
+  end
+
+  // Preamble peak sets the shift of the pilot correlations
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_peak_q <= '0;
+      z_shift_q  <= '0;
+    end else begin
+      if (in_hdr) begin
+        pre_peak_q <= '0;
+      end else if (pre1_valid_q) begin
+        pre_peak_q <= pre_peak_q | (pre1_ls_q.i[IQ_W-2:0] ^ {(IQ_W - 1) {pre1_ls_q.i[IQ_W-1]}})
+                                 | (pre1_ls_q.q[IQ_W-2:0] ^ {(IQ_W - 1) {pre1_ls_q.q[IQ_W-1]}});
+      end
+      if (in_pre_sym) begin
+        z_shift_q <= peak_shift(pre_peak_q);
+      end
+    end
+  end
+
+  // Data pilots, stage 1: least squares Y·p
+  logic d1_valid_q;
+  logic [ANT_W-1:0] d1_ant_q;
+  logic [CARRIER_W-1:0] d1_carrier_q;
+  ssn_iq_t d1_ls_q;
+  ssn_iq_t data_ls;
+
+  always_comb begin
+    if (PILOT_SEQ[fft_pilot_beat_i.carrier]) begin
+      data_ls.i = sat16(-(IQ_W + 2)'(fft_pilot_beat_i.iq.i));
+      data_ls.q = sat16(-(IQ_W + 2)'(fft_pilot_beat_i.iq.q));
+    end else begin
+      data_ls = fft_pilot_beat_i.iq;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= in_data_bin;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_data_bin) begin
+      d1_ant_q <= fft_pilot_beat_i.ant;
+      d1_carrier_q <= fft_pilot_beat_i.carrier;
+      d1_ls_q <= data_ls;
+    end
+  end
+
+  // Stage 2: grid point, neighbours and bin
+  logic d2_valid_q;
+  logic [ANT_W-1:0] d2_ant_q;
+  logic [CARRIER_W-1:0] d2_carrier_q;
+  logic [GRID_W-1:0] d2_grid_q;
+  logic signed [CARRIER_W:0] d2_bin_q;
+  ssn_iq_t d2_ls_q;
+  logic [GRID_W-1:0] d1_grid;
+
+  assign d1_grid = GRID_W'(div3(d1_carrier_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d2_valid_q <= 1'b0;
+    end else begin
+      d2_valid_q <= d1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d1_valid_q) begin
+      d2_ant_q <= d1_ant_q;
+      d2_carrier_q <= d1_carrier_q;
+      d2_grid_q <= d1_grid;
+      d2_bin_q <= bin_of(d1_carrier_q, half_used);
+      d2_ls_q <= d1_ls_q;
+    end
+  end
+
+  // Stage 3: reference read
+  logic d3_valid_q;
+  logic [ANT_W-1:0] d3_ant_q;
+  logic [CARRIER_W-1:0] d3_carrier_q;
+  logic [GRID_W-1:0] d3_grid_q;
+  logic signed [SLOPE_W+CARRIER_W:0] d3_turn_q;
+  ssn_iq_t d3_ls_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d3_valid_q <= 1'b0;
+    end else begin
+      d3_valid_q <= d2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d2_valid_q) begin
+      d3_ant_q <= d2_ant_q;
+      d3_carrier_q <= d2_carrier_q;
+      d3_grid_q <= d2_grid_q;
+      d3_turn_q <= slope_prev_q * d2_bin_q;
+      d3_ls_q <= d2_ls_q;
+    end
+  end
+
+  // Reference RAM: preamble reference P and running reference S per grid point
+  logic ref_en[NANT];
+  logic ref_we[NANT];
+  logic [GRID_W-1:0] ref_addr[NANT];
+  logic [REF_W-1:0] ref_wdata[NANT];
+  logic [REF_W-1:0] ref_rdata[NANT];
+
+  logic out_write;
+  logic [ANT_W-1:0] out_write_ant;
+  logic [GRID_W-1:0] out_write_grid;
+  logic [REF_W-1:0] out_write_value;
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      ref_en[a] = 1'b0;
+      ref_we[a] = 1'b0;
+      ref_addr[a] = d3_grid_q;
+      ref_wdata[a] = {pre2_value_q, pre2_value_q};
+      if (pre2_valid_q && pre2_ant_q == ANT_W'(a)) begin
+        ref_en[a]   = 1'b1;
+        ref_we[a]   = 1'b1;
+        ref_addr[a] = pre2_grid_q;
+      end else if (out_write && out_write_ant == ANT_W'(a)) begin
+        ref_en[a] = 1'b1;
+        ref_we[a] = 1'b1;
+        ref_addr[a] = out_write_grid;
+        ref_wdata[a] = out_write_value;
+      end else if (d3_valid_q && d3_ant_q == ANT_W'(a)) begin
+        ref_en[a] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar a = 0; a < NANT; a++) begin : g_ant
+    ssn_ram_1p #(
+        .WIDTH(REF_W),
+        .DEPTH(NGRID_MAX)
+    ) u_reference (
+        .clk_i  (clk_i),
+        .en_i   (ref_en[a]),
+        .we_i   (ref_we[a]),
+        .addr_i (ref_addr[a]),
+        .wdata_i(ref_wdata[a]),
+        .rdata_o(ref_rdata[a])
+    );
+  end
+
+  // Stage 4: reference R = (P + S) / 2
+  logic d4_valid_q;
+  logic [ANT_W-1:0] d4_ant_q;
+  logic [CARRIER_W-1:0] d4_carrier_q;
+  logic [GRID_W-1:0] d4_grid_q;
+  logic [ANGLE_W-1:0] d4_angle_q;
+  ssn_iq_t d4_ls_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d4_valid_q <= 1'b0;
+    end else begin
+      d4_valid_q <= d3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d3_valid_q) begin
+      d4_ant_q <= d3_ant_q;
+      d4_carrier_q <= d3_carrier_q;
+      d4_grid_q <= d3_grid_q;
+      d4_angle_q <= ANGLE_W'(-(d3_turn_q >>> 2));
+      d4_ls_q <= d3_ls_q;
+    end
+  end
+
+  logic d5_valid_q;
+  logic [ANT_W-1:0] d5_ant_q;
+  logic [CARRIER_W-1:0] d5_carrier_q;
+  logic [GRID_W-1:0] d5_grid_q;
+  logic [ANGLE_W-1:0] d5_angle_q;
+  ssn_iq_t d5_ls_q;
+  ssn_iq_t d5_ref_q;
+  logic [REF_W-1:0] d5_stored_q;
+  ssn_iq_t d4_preamble;
+  ssn_iq_t d4_running;
+
+  assign d4_preamble = ref_rdata[d4_ant_q[AI_W-1:0]][REF_W-1:REF_W/2];
+  assign d4_running  = ref_rdata[d4_ant_q[AI_W-1:0]][REF_W/2-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d5_valid_q <= 1'b0;
+    end else begin
+      d5_valid_q <= d4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d4_valid_q) begin
+      d5_ant_q <= d4_ant_q;
+      d5_carrier_q <= d4_carrier_q;
+      d5_grid_q <= d4_grid_q;
+      d5_angle_q <= d4_angle_q;
+      d5_ls_q <= d4_ls_q;
+      d5_stored_q <= ref_rdata[d4_ant_q[AI_W-1:0]];
+      d5_ref_q.i <= sample_t'(((IQ_W + 1)'(d4_preamble.i) + (IQ_W + 1)'(d4_running.i)) >>> 1);
+      d5_ref_q.q <= sample_t'(((IQ_W + 1)'(d4_preamble.q) + (IQ_W + 1)'(d4_running.q)) >>> 1);
+    end
+  end
+
+  // Pilot buffer: estimate and reference centre, read again once the phase is known
+  logic buffer_en[NANT];
+  logic buffer_we[NANT];
+  logic [PILOT_W-1:0] buffer_addr[NANT];
+  logic [REF_W+$bits(ssn_iq_t)-1:0] buffer_rdata[NANT];
+  logic out_read;
+  logic [ANT_W-1:0] out_ant_q;
+  logic [PILOT_W-1:0] out_pilot_q;
+
+  for (genvar a = 0; a < NANT; a++) begin : g_buffer
+    assign buffer_we[a]   = d5_valid_q && d5_ant_q == ANT_W'(a);
+    assign buffer_en[a]   = buffer_we[a] || (out_read && out_ant_q == ANT_W'(a));
+    assign buffer_addr[a] = buffer_we[a] ? PILOT_W'(d5_grid_q >> 2) : out_pilot_q;
+
+    ssn_ram_1p #(
+        .WIDTH(REF_W + $bits(ssn_iq_t)),
+        .DEPTH(NPILOT_MAX)
+    ) u_buffer (
+        .clk_i  (clk_i),
+        .en_i   (buffer_en[a]),
+        .we_i   (buffer_we[a]),
+        .addr_i (buffer_addr[a]),
+        .wdata_i({d5_stored_q, d5_ls_q}),
+        .rdata_o(buffer_rdata[a])
+    );
+  end
+
+  // Stage 5: correlation with the reference, LS·conj(R)
+  logic d6_valid_q;
+  logic [CARRIER_W-1:0] d6_carrier_q;
+  logic [ANGLE_W-1:0] d6_angle_q;
+  logic signed [2*IQ_W-1:0] d6_product_q[4];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d6_valid_q <= 1'b0;
+    end else begin
+      d6_valid_q <= d5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d5_valid_q) begin
+      d6_carrier_q <= d5_carrier_q;
+      d6_angle_q <= d5_angle_q;
+      d6_product_q[0] <= d5_ls_q.i * d5_ref_q.i;
+      d6_product_q[1] <= d5_ls_q.q * d5_ref_q.q;
+      d6_product_q[2] <= d5_ls_q.q * d5_ref_q.i;
+      d6_product_q[3] <= d5_ls_q.i * d5_ref_q.q;
+    end
+  end
+
+  function automatic logic signed [Z_W-1:0] shift_sat(logic signed [2*IQ_W:0] value,
+                                                      logic [SHIFT_W-1:0] shift);
+    logic signed [2*IQ_W:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > $signed((2 * IQ_W + 1)'(2 ** (Z_W - 1) - 1))) return Z_W'(2 ** (Z_W - 1) - 1);
+    if (shifted < -$signed((2 * IQ_W + 1)'(2 ** (Z_W - 1)))) return Z_W'(-(2 ** (Z_W - 1)));
+    return shifted[Z_W-1:0];
+  endfunction
+
+  // Stage 6: shift into the correlation width, then derotate by the previous slope
+  logic d7_valid_q;
+  logic [CARRIER_W-1:0] d7_carrier_q;
+  logic [ANGLE_W-1:0] d7_angle_q;
+  logic signed [Z_W-1:0] d7_re_q;
+  logic signed [Z_W-1:0] d7_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d7_valid_q <= 1'b0;
+    end else begin
+      d7_valid_q <= d6_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d6_valid_q) begin
+      d7_carrier_q <= d6_carrier_q;
+      d7_angle_q <= d6_angle_q;
+      d7_re_q <= shift_sat(
+          (2 * IQ_W + 1)'(d6_product_q[0]) + (2 * IQ_W + 1)'(d6_product_q[1]), z_shift_q
+      );
+      d7_im_q <= shift_sat(
+          (2 * IQ_W + 1)'(d6_product_q[2]) - (2 * IQ_W + 1)'(d6_product_q[3]), z_shift_q
+      );
+    end
+  end
+
+  logic rot_valid;
+  logic [ANGLE_W-1:0] derotate_angle_unused;
+  logic signed [ZROT_W-1:0] rot_re;
+  logic signed [ZROT_W-1:0] rot_im;
+  logic [CARRIER_W-1:0] rot_carrier_q[ROT_LAT];
+
+  ssn_pilot_cordic #(
+      .WIDTH (Z_W),
+      .VECTOR(1'b0)
+  ) u_derotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .valid_i(d7_valid_q),
+      .x_i    (d7_re_q),
+      .y_i    (d7_im_q),
+      .angle_i(d7_angle_q),
+      .valid_o(rot_valid),
+      .x_o    (rot_re),
+      .y_o    (rot_im),
+      .angle_o(derotate_angle_unused)
+  );
+
+  always_ff @(posedge clk_i) begin
+    rot_carrier_q[0] <= d7_carrier_q;
+    for (int s = 1; s < ROT_LAT; s++) begin
+      rot_carrier_q[s] <= rot_carrier_q[s-1];
+    end
+  end
+
+  // Phase terms
+  logic cpe_valid;
+  logic moment_valid_q;
+
+  ssn_pilot_phase #(
+      .ZROT_W(ZROT_W)
+  ) u_phase (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (in_hdr),
+      .rot_valid_i  (rot_valid),
+      .rot_re_i     (rot_re),
+      .rot_im_i     (rot_im),
+      .rot_carrier_i(rot_carrier_q[ROT_LAT-1]),
+      .half_used_i  (half_used),
+      .nfft_1024_i  (burst_q.desc.nfft == NFFT_1024),
+      .start_i      (state_q == ST_DRAIN && flight_q == '0 && !moment_valid_q),
+      .slope_prev_i (slope_prev_q),
+      .busy_o       (moment_valid_q),
+      .done_o       (cpe_valid),
+      .slope_o      (slope_q),
+      .cpe_o        (cpe_q)
+  );
+
+  // Output: corrected estimates LS·exp(-j(cpe + slope·bin)), one per cycle
+  localparam int unsigned OUT_LAT = ROT_LAT + 4;
+
+  logic out_en;
+  logic out_issue;
+  logic out_last_issue;
+  logic [NANT-1:0] ant_mask;
+  logic [ANT_W-1:0] ant_first;
+  logic [ANT_W-1:0] ant_next;
+  logic ant_more;
+  logic [GRID_W-1:0] out_grid;
+  logic [OUT_LAT-1:0] ov_valid_q;
+  logic [OUT_LAT-1:0] ov_last_q;
+  logic [ANT_W-1:0] ov_ant_q[OUT_LAT];
+  logic [GRID_W-1:0] ov_grid_q[OUT_LAT];
+  logic [REF_W-1:0] ov_stored_q[OUT_LAT];
+  logic signed [SLOPE_W+CARRIER_W:0] o1_turn_q;
+  ssn_iq_t o2_ls_q;
+  logic [ANGLE_W-1:0] o2_angle_q;
+  logic signed [IQ_W+20:0] o_gain_re_q;
+  logic signed [IQ_W+20:0] o_gain_im_q;
+  ssn_iq_t o_est_q;
+
+  assign ant_mask = burst_q.desc.ant[NANT-1:0];
+  assign out_en   = pipe_in_ready;
+  assign out_read = out_issue && out_en;
+  assign out_grid = GRID_W'({out_pilot_q, 2'b00}) + GRID_W'(sym_q[1:0]);
+
+  always_comb begin
+    ant_first = '0;
+    for (int a = NANT - 1; a >= 0; a--) begin
+      if (ant_mask[a]) ant_first = ANT_W'(a);
+    end
+    ant_next = out_ant_q;
+    ant_more = 1'b0;
+    for (int a = NANT - 1; a >= 0; a--) begin
+      if (ant_mask[a] && ANT_W'(a) > out_ant_q) begin
+        ant_next = ANT_W'(a);
+        ant_more = 1'b1;
+      end
+    end
+  end
+
+  assign out_last_issue = (out_pilot_q == pilot_last) && !ant_more;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_issue   <= 1'b0;
+      out_ant_q   <= '0;
+      out_pilot_q <= '0;
+    end else if (cpe_valid) begin
+      out_issue   <= 1'b1;
+      out_ant_q   <= ant_first;
+      out_pilot_q <= '0;
+    end else if (out_read) begin
+      if (out_pilot_q == pilot_last) begin
+        out_pilot_q <= '0;
+        out_ant_q   <= ant_next;
+        if (!ant_more) out_issue <= 1'b0;
+      end else begin
+        out_pilot_q <= out_pilot_q + 1'b1;
+      end
+    end
+  end
+
+  // Stage valid and side band
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ov_valid_q <= '0;
+      ov_last_q  <= '0;
+    end else if (out_en) begin
+      ov_valid_q <= {ov_valid_q[OUT_LAT-2:0], out_issue};
+      ov_last_q  <= {ov_last_q[OUT_LAT-2:0], out_issue && out_last_issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_en) begin
+      ov_ant_q[0] <= out_ant_q;
+      ov_grid_q[0] <= out_grid;
+      ov_stored_q[0] <= buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W+:REF_W];
+      for (int s = 1; s < OUT_LAT; s++) begin
+        ov_ant_q[s] <= ov_ant_q[s-1];
+        ov_grid_q[s] <= ov_grid_q[s-1];
+        ov_stored_q[s] <= (s == 1) ? buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W+:REF_W] : ov_stored_q[s-1];
+      end
+      o1_turn_q <= slope_q * bin_of(CARRIER_W'(3 * out_grid), half_used);
+      o2_ls_q <= buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W-1:0];
+      o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + (o1_turn_q >>> 2)));
+    end
+  end
+
+  // Two guard bits below the sample LSB keep the rotation error under one LSB
+  logic orot_valid_unused;
+  logic [ANGLE_W-1:0] correct_angle_unused;
+  logic signed [IQ_W+3:0] orot_x;
+  logic signed [IQ_W+3:0] orot_y;
+
+  ssn_pilot_cordic #(
+      .WIDTH (IQ_W + 2),
+      .VECTOR(1'b0)
+  ) u_correct (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (out_en),
+      .valid_i(ov_valid_q[1]),
+      .x_i    ({o2_ls_q.i, 2'b00}),
+      .y_i    ({o2_ls_q.q, 2'b00}),
+      .angle_i(o2_angle_q),
+      .valid_o(orot_valid_unused),
+      .x_o    (orot_x),
+      .y_o    (orot_y),
+      .angle_o(correct_angle_unused)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (out_en) begin
+      o_gain_re_q <= orot_x * $signed({1'b0, CORDIC_INV_GAIN});
+      o_gain_im_q <= orot_y * $signed({1'b0, CORDIC_INV_GAIN});
+      o_est_q.i   <= sat16((IQ_W + 2)'((o_gain_re_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
+      o_est_q.q   <= sat16((IQ_W + 2)'((o_gain_im_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
+    end
+  end
+
+  // Reference update with the corrected estimate: S = (S + c) / 2, P kept
+  logic out_done;
+  ssn_iq_t out_running;
+  ssn_iq_t out_running_next;
+
+  assign out_done = out_en && ov_valid_q[OUT_LAT-1];
+  assign out_write = out_done;
+  assign out_write_ant = ov_ant_q[OUT_LAT-1];
+  assign out_write_grid = ov_grid_q[OUT_LAT-1];
+  assign out_running = ov_stored_q[OUT_LAT-1][REF_W/2-1:0];
+  assign out_running_next.i = sample_t'(((IQ_W + 1)'(out_running.i) + (IQ_W + 1)'(o_est_q.i)) >>> 1);
+  assign out_running_next.q = sample_t'(((IQ_W + 1)'(out_running.q) + (IQ_W + 1)'(o_est_q.q)) >>> 1);
+  assign out_write_value = {ov_stored_q[OUT_LAT-1][REF_W-1:REF_W/2], out_running_next};
+
+  // Pilots between the input and the moment sum; the phase terms wait for none
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (in_data_bin != rot_valid) begin
+      flight_q <= in_data_bin ? flight_q + 1'b1 : flight_q - 1'b1;
+    end
+  end
+
+  // State
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ST_IN;
+      sym_q <= '0;
+      slope_prev_q <= '0;
+    end else begin
+      case (state_q)
+        ST_IN: begin
+          if (in_hdr) begin
+            slope_prev_q <= '0;
+          end
+          if (in_data_sym) begin
+            state_q <= ST_DRAIN;
+            sym_q   <= fft_pilot_beat_i.sym;
+          end
+        end
+        ST_DRAIN: begin
+          if (flight_q == '0 && !moment_valid_q) state_q <= ST_PHASE;
+        end
+        ST_PHASE: begin
+          if (cpe_valid) state_q <= ST_OUT;
+        end
+        ST_OUT: begin
+          if (out_done && ov_last_q[OUT_LAT-1]) state_q <= ST_SYM;
+        end
+        ST_SYM: begin
+          if (pipe_in_ready) begin
+            state_q <= ST_IN;
+            slope_prev_q <= slope_q;
+          end
+        end
+        default: state_q <= ST_IN;
+      endcase
+    end
+  end
+
+  // Output register slice
+  always_comb begin
+    pipe_in_beat = '0;
+    pipe_in_beat.burst = burst_q;
+    pipe_in_beat.sym = sym_q;
+    pipe_in_beat.cpe = cpe_q;
+    pipe_in_beat.slope = slope_q;
+    pipe_in_valid = 1'b0;
+    if (state_q == ST_IN && (in_hdr || in_trl)) begin
+      pipe_in_valid = 1'b1;
+      pipe_in_beat.kind = fft_pilot_beat_i.kind;
+      pipe_in_beat.burst = fft_pilot_beat_i.burst;
+      pipe_in_beat.cpe = '0;
+      pipe_in_beat.slope = '0;
+      pipe_in_beat.sym = '0;
+    end else if (state_q == ST_OUT && out_done) begin
+      pipe_in_valid = 1'b1;
+      pipe_in_beat.kind = BEAT_DATA;
+      pipe_in_beat.ant = ov_ant_q[OUT_LAT-1];
+      pipe_in_beat.grid = ov_grid_q[OUT_LAT-1];
+      pipe_in_beat.iq = o_est_q;
+    end else if (state_q == ST_SYM) begin
+      pipe_in_valid = 1'b1;
+      pipe_in_beat.kind = BEAT_SYM;
+    end
+  end
+
+  ssn_pipe #(
+      .WIDTH($bits(ssn_pilot_t))
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pipe_in_valid),
+      .in_ready_o (pipe_in_ready),
+      .in_data_i  (pipe_in_beat),
+      .out_valid_o(pilot_chest_valid_o),
+      .out_ready_i(pilot_chest_ready_i),
+      .out_data_o (pilot_chest_beat_o)
+  );
+
+endmodule
