@@ -1,0 +1,324 @@
+Decoder (ssn_ldpc)
+==================
+
+``ssn_ldpc`` is the layered offset min-sum decoder of the Decoder section of
+the interface specification. It takes one codeword group at a time from the
+column pool, loads it into the APP memory, runs layers 0 to ``Lr - 1`` one
+circulant per cycle until every codeword of the group has converged or the
+iteration cap is reached, and copies the information columns' hard decisions
+into one of two output buffers. While that buffer drains to ``ssn_out`` the
+next group loads and decodes. A group of ``LANES/Z`` codewords decodes side by
+side, each in its own ``Z``-lane slice, so the cycle count of a group is that
+of one codeword at every lifting size.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Clock, asynchronous active-low reset
+   * - ``deint_ldpc_valid_i``, ``deint_ldpc_ready_o``, ``deint_ldpc_beat_i``
+     - in, out, in
+     - HDR, one DATA beat per codeword group, TRL (``ssn_group_t``)
+   * - ``ldpc_deint_rd_valid_o``, ``ldpc_deint_rd_ready_i``,
+       ``ldpc_deint_rd_col_o``
+     - out, in, out
+     - Pool read request, ``POOL_COL_W`` bits of column
+   * - ``deint_ldpc_rd_data_i``
+     - in
+     - ``[LANES-1:0][LLR_W-1:0]``, all lanes of the column two cycles after the
+       accepting cycle
+   * - ``ldpc_deint_free_valid_o``, ``ldpc_deint_free_cols_o``
+     - out
+     - Frees ``COL_W``-bit count of columns at the pool's tail
+   * - ``ldpc_out_valid_o``, ``ldpc_out_ready_i``, ``ldpc_out_beat_o``
+     - out, in, out
+     - HDR, one beat per information column of each codeword, TRL
+       (``ssn_hard_t``)
+   * - ``ldpc_out_bits_o``
+     - out
+     - ``[LANES-1:0]``, row ``r`` of the column in bit ``r``, zero above ``Z``
+   * - ``ctl_kill_i``
+     - in
+     - Kill bit per sequence number
+
+Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7). The APP
+width is ``LLR_W + 2`` bits and a check magnitude ``LLR_W - 1`` bits.
+
+Group flow
+----------
+
+A DATA beat is taken only while the decoder is idle. The loader reads the
+group's stored columns from the pool in ring order, at whatever rate the pool
+grants, and writes each one into the APP memory when its data arrives, sign
+extended. Every pool column is freed (count 1) in the cycle its data arrives.
+In the cycles between arrivals the loader writes the constant columns the run
+layers need, 0 to ``9 + Lr``: zero for columns 0 and 1 and for parity columns
+that no stream bit reached, ``+(2^(LLR_W-1) - 1)`` for filler columns ``kb`` to
+9. A load of a 42-layer group therefore takes about 55 cycles when the pool
+never stalls.
+
+After the decode the information columns 0 to ``kb - 1`` are read once more and
+their sign bits written to a hard-decision buffer (``kb`` cycles). The group
+then becomes an output job. Header and trailer beats become jobs when they
+arrive, so the job queue keeps them in order with the groups. The output side
+sends each codeword of a job in index order, columns 0 to ``kb - 1``, moving
+the codeword's slice down to lane 0. Back-pressure on ``ldpc_out`` only holds
+the output side. With two hard-decision buffers, a second group can decode and
+be copied while the first one waits. The trailer carries ``iters_max``, the
+largest iteration count among the codewords sent for its burst. Every other
+field of the header and trailer passes unchanged.
+
+Decoding pipeline
+-----------------
+
+Each edge of the schedule (one circulant) goes through the read side and,
+once its layer's minimum search is complete, through the write side. The cycle
+an edge is issued is ``t``, and ``t_last`` is the issue cycle of its layer's
+last edge. ``k`` is the edge's position in its layer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - RD0
+     - ``t``
+     - Scoreboard check, APP read; on the layer's first edge the check word read
+   * - RD1
+     - ``t + 1``
+     - APP data, rotation by shift bits 4 to 0
+   * - RD2
+     - ``t + 2``
+     - Rotation by shift bits 8 to 5; old check message ``R_old`` from the
+       check word (zero in the first iteration)
+   * - RD3
+     - ``t + 3``
+     - ``Q = sat(A - R_old)``
+   * - RD4
+     - ``t + 4``
+     - ``min(|Q|, 2^(LLR_W-1) - 1)`` into the running min1, min2, index and
+       sign product; ``Q`` and ``A`` into the Q memory
+   * - RD5
+     - ``t_last + 5``
+     - New check word written
+   * - WR0
+     - ``t_last + 4 + k``
+     - Q memory read
+   * - WR1
+     - ``t_last + 5 + k``
+     - ``A = sat(Q + R_new)``, or the old ``A`` in a frozen slice
+   * - WR2, WR3
+     - ``t_last + 6 + k``, ``+ 7``
+     - Rotation back by ``Z - shift`` in two stages; parity and change folds
+   * - WR4
+     - ``t_last + 8 + k``
+     - APP write, scoreboard bit cleared
+
+The rotator is a logarithmic shifter in which every level turns each
+``Z``-lane slice by a power of two modulo ``Z``. The source lane of every
+level and lane is fixed at elaboration for each of the four lifting sizes, so
+a level is a 4:1 select on ``z`` followed by a 2:1 select on the shift bit.
+Rotations compose, so a rotation by ``s`` is the product of the levels of its
+set bits. In check-row order lane ``i`` of a slice holds bit ``(i + V) mod Z``
+of the column, as in the lifting of the specification.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Organisation (``LANES`` = 384, ``LLR_W`` = 6)
+     - Ports
+   * - APP
+     - 52 x 3,072 bits, one column per word
+     - 1R1W
+   * - Check
+     - 42 layers, four banks of 96 lanes x 25 bits (min1, min2, position of
+       min1, sign product, ten edge signs)
+     - 1R1W each
+   * - Q
+     - 32 x 6,165 bits: ``Q`` and ``A`` of every lane and the edge's column,
+       shift, position and flags
+     - 1R1W
+   * - Hard decisions
+     - 32 x 384 bits, two buffers of 16 rows
+     - 1R1W
+
+The check word of a layer is read at its first edge and written five cycles
+after its last. The write side takes ``min1``, ``min2``, the index and the
+sign product from a register loaded at the last edge's RD4, and each edge's
+own sign from its ``Q``.
+
+Scheduling
+----------
+
+Layers run in order 0 to ``Lr - 1``. Inside a layer the column order is free,
+and ``gen_ssn_ldpc_table.py`` chooses it offline: it simulates the issue rules
+below cycle by cycle and searches column swaps (simulated annealing from a
+greedy start, fixed seed) to minimise the 42-layer iteration, with a sample of
+shorter codes breaking ties. The generated ``ssn_ldpc_table_pkg.sv`` holds the
+197 edges in issue order with their columns, positions and shifts ``V mod Z``
+for each lifting size.
+
+Three rules hold an edge at RD0:
+
+* Scoreboard. A column has a pending bit from its read until its write. A read
+  of a pending column waits, so it issues at the earliest one cycle after the
+  write, which is never in the cycle of the write.
+* Write sides never overlap. A layer's last edge issues at the earliest
+  ``d`` cycles after the previous layer's last edge, ``d`` being the previous
+  layer's degree. This keeps one result register and a fixed eight-cycle
+  distance from ``t_last`` to the first write.
+* Iteration boundary. After the last layer of an iteration the hold is two
+  cycles longer, so that the first write of the next iteration already sees
+  the convergence decision of this one.
+
+The rules do not depend on ``Z``, so the count is the same at every lifting
+size. The table below gives the cycles between the ends of two iterations in
+steady state, as printed by the generator and confirmed cycle for cycle by the
+testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers
+     - Edges
+     - Cycles per iteration
+     - Stall cycles
+   * - 4
+     - 36
+     - 68
+     - 32
+   * - 10
+     - 67
+     - 136
+     - 69
+   * - 20
+     - 113
+     - 236
+     - 123
+   * - 30
+     - 150
+     - 295
+     - 145
+   * - 35
+     - 170
+     - 322
+     - 152
+   * - 40
+     - 189
+     - 346
+     - 157
+   * - 42
+     - 197
+     - 353
+     - 156
+
+The budget is under 400 cycles at 42 layers, which the schedule meets with 3.7
+stall cycles per layer (the natural column order needs 399). The largest
+stream that does not wrap runs 42 layers at every lifting size (``kb`` = 6,
+``E`` = ``Ncb``, and ``kb`` = 8, ``E`` = 48·Z), so it also takes 353 cycles
+per iteration. Most stalls come from the scoreboard on columns 0 and 1, which
+almost every parity layer shares with its neighbours. A group adds about 55
+load cycles, ten copy cycles and the 13-cycle pipeline drain to its iterations.
+
+Timing
+------
+
+Every stage of the table above holds one operation: the rotator's two halves,
+the subtraction, the magnitude and minimum search, and the addition with its
+saturation each have their own register. Synthesis for the slow corner meets
+the 1,739 ps period at 96 lanes (about 92,000 cells, 18,700 of them flops) and
+at 384 lanes (about 318,000 cells, 53,800 flops), by the synthesis estimate of
+wires and clock tree. The longest path runs from the Q memory's read data
+through the APP update of stage WR1. Per-lane arithmetic is about 57 % of the
+gates and the two rotators about 20 %.
+
+Convergence
+-----------
+
+Write stage WR2 sees every written edge's new and old hard decision in
+check-row order. The row parity of the layer is folded lane by lane over its
+edges. A lane whose decision changed, or, at the layer's last edge, a lane
+with odd parity, marks its 48-lane chunk, and the chunks fold into slices of
+``Z`` lanes. At the last edge of an iteration each slice that is not yet frozen
+either converges (no mark during the iteration) or, at the cap, stops with
+``converged`` low. Its count is the iteration number and it is frozen. A
+frozen slice writes back the ``A`` it read, which keeps its hard decisions
+exactly as they were at convergence, also for edges of the next iteration
+that were issued before the decision. Slices past the group's last codeword
+are frozen from the start. Issue stops when every slice is frozen, after the
+last layer of iteration ``iters``, or on a kill, and the group ends when the
+pipeline has drained.
+
+Kill and reset
+--------------
+
+A group whose burst is killed when its DATA beat arrives is not loaded. Its
+columns are freed at once with one pulse. A kill during a decode stops issue
+and the group is dropped after the drain, with no output job. On the output
+side a killed burst's codewords are dropped at the next beat, so at most the
+three beats already in the output queue follow the kill. Header and trailer
+are always sent. Reset returns every control flop to idle, and
+``deint_ldpc_ready_o`` rises in the second cycle after reset. No memory
+content is relied on afterwards: the first iteration ignores the check
+memory, and every other memory is written before it is read.
+
+Verification
+------------
+
+``dv/ldpc`` holds the testbench ``tb_ldpc``, which plays the deinterleaver
+(HDR, groups, TRL, the pool read port with random ready and the two-cycle data
+latency, free tracking) and the output unit (random back-pressure).
+``gen_ldpc.py`` draws codewords with the reference model (encode, BPSK noise,
+quantization to ``LLR_W``, rate recovery), writes the pool contents and the
+model's hard decisions, iteration counts and convergence flags. Lanes of a
+group past its last codeword carry random values. Every output beat is
+compared in full. The testbench also checks the issue cycle of every iteration
+end against the generator's schedule model and fails an iteration of 400
+cycles or more at 42 layers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Content
+   * - ``ldpc_l96``
+     - ``LANES`` = 96
+     - Every layer count 4 to 42 at Z = 96 (including a stream ending at
+       ``Ncb`` and wrapped streams), a codeword that never converges (16
+       iterations) followed at once by bursts at Z = 48 (groups of two), kill
+       before the groups, during a decode and during the output, reset in
+       mid-decode followed by a header in the first cycle after it
+   * - ``ldpc_l384``
+     - ``LANES`` = 384
+     - The same at Z = 96 in groups of one to four codewords, partial first
+       groups, Z = 48 in groups of up to eight, Z = 192 and Z = 384
+   * - ``ldpc_llr5``, ``ldpc_llr7``
+     - ``LANES`` = 96
+     - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs
+   * - ``ldpc_table``
+     - none
+     - Reruns the schedule search, compares it with the committed table and
+       fails a 42-layer iteration of 400 cycles or more
+
+Iteration caps of 1 and 2 are among the bursts. The 192-lane build is not in
+the list. It passed the same testbench once when the unit was written.
+
+``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
+in ring order within the group, one free per column read (or one free of the
+whole group when it is dropped) and no group taken while columns are still
+held, and, with its own copy of the pending set, that no decode read hits a
+column with a write in flight and that the APP memory never sees a read and a
+write of one column in one cycle.

@@ -1,0 +1,543 @@
+// Decoder testbench against the reference model and the schedule model
+module tb_ldpc #(
+    parameter int unsigned LANES = 384,
+    parameter int unsigned LLR_W = 6
+);
+  import ssn_pkg::*;
+
+  localparam int KILL_NONE = 0;
+  localparam int KILL_HEADER = 1;
+  localparam int KILL_DECODE = 2;
+  localparam int KILL_OUTPUT = 3;
+  localparam int RESET_DECODE = 4;
+  localparam int KILL_SLACK = 3;
+  localparam int CYCLE_BUDGET = 400;
+
+  typedef struct {
+    int seq;
+    int z_code;
+    int kb;
+    int e;
+    int iters;
+    int ncw;
+    int kill;
+    int kill_arg;
+    int first_group;
+    int groups;
+  } burst_s;
+
+  typedef struct {
+    int burst;
+    int size;
+    int base;
+    int stored;
+    int wrapped;
+    int layers;
+    int last;
+    int data_offset;
+  } group_s;
+
+  typedef struct {
+    beat_e kind;
+    int burst;
+    int cw;
+    int col;
+    int last_col;
+    int last_cw;
+    int iters;
+    int conv;
+    logic [LANES-1:0] bits;
+  } item_s;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #5 clk = !clk;
+  initial #1 rst_n = 1'b0;
+
+  logic deint_valid;
+  logic deint_ready;
+  ssn_group_t deint_beat;
+  logic rd_valid;
+  logic rd_ready;
+  logic [POOL_COL_W-1:0] rd_col;
+  logic [LANES-1:0][LLR_W-1:0] rd_data;
+  logic free_valid;
+  logic [COL_W-1:0] free_cols;
+  logic out_valid;
+  logic out_ready;
+  ssn_hard_t out_beat;
+  logic [LANES-1:0] out_bits;
+  logic [SEQ_N-1:0] kill;
+
+  ssn_ldpc #(
+      .LANES(LANES),
+      .LLR_W(LLR_W)
+  ) dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .deint_ldpc_valid_i     (deint_valid),
+      .deint_ldpc_ready_o     (deint_ready),
+      .deint_ldpc_beat_i      (deint_beat),
+      .ldpc_deint_rd_valid_o  (rd_valid),
+      .ldpc_deint_rd_ready_i  (rd_ready),
+      .ldpc_deint_rd_col_o    (rd_col),
+      .deint_ldpc_rd_data_i   (rd_data),
+      .ldpc_deint_free_valid_o(free_valid),
+      .ldpc_deint_free_cols_o (free_cols),
+      .ldpc_out_valid_o       (out_valid),
+      .ldpc_out_ready_i       (out_ready),
+      .ldpc_out_beat_o        (out_beat),
+      .ldpc_out_bits_o        (out_bits),
+      .ctl_kill_i             (kill)
+  );
+
+  string data_dir;
+  burst_s bursts[$];
+  group_s groups[$];
+  int pool_data[$];
+  item_s expected[$];
+  ssn_burst_t burst_ctx[$];
+  int cycle_ends[43][$];
+  int pool_mem[POOL_COLS][LANES];
+  int pool_head = 0;
+  int pool_used = 0;
+  longint freed_total = 0;
+  longint claimed_total = 0;
+  longint cycle = 0;
+  longint watchdog_limit = 3000000;
+  int checks = 0;
+  int errors = 0;
+  int rd_ready_pct = 70;
+  int out_ready_pct = 80;
+  int killed_beats[int];
+  int kill_set[int];
+  int reset_burst = -1;
+  int current_layers = 0;
+  int iter_index = 0;
+  longint first_issue = -1;
+  bit core_started = 0;
+  int worst_cycles[43];
+  int iterations_seen = 0;
+  int trl_seen = 0;
+  bit driver_done = 0;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 30) $display("ERROR at cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endtask
+
+  // Stimulus, expected results and schedule
+  task automatic load_files();
+    int fd;
+    int code;
+    string tag;
+    fd = $fopen({data_dir, "/stim.txt"}, "r");
+    if (fd == 0) $fatal(1, "no stim.txt");
+    forever begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "E") break;
+      if (tag == "B") begin
+        burst_s b;
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d",
+            b.seq,
+            b.z_code,
+            b.kb,
+            b.e,
+            b.iters,
+            b.ncw,
+            b.kill,
+            b.kill_arg
+        );
+        b.first_group = groups.size();
+        b.groups = 0;
+        bursts.push_back(b);
+      end else if (tag == "G") begin
+        group_s g;
+        int value;
+        code =
+            $fscanf(fd, "%d %d %d %d %d %d", g.size, g.base, g.stored, g.wrapped, g.layers, g.last);
+        g.burst = bursts.size() - 1;
+        g.data_offset = pool_data.size();
+        for (int i = 0; i < g.stored * LANES; i++) begin
+          code = $fscanf(fd, "%d", value);
+          pool_data.push_back(value);
+        end
+        groups.push_back(g);
+        bursts[bursts.size()-1].groups++;
+      end
+    end
+    $fclose(fd);
+
+    fd = $fopen({data_dir, "/cycles.txt"}, "r");
+    if (fd == 0) $fatal(1, "no cycles.txt");
+    for (int l = 4; l <= 42; l++) begin
+      int layers;
+      int t;
+      code = $fscanf(fd, "%d", layers);
+      for (int i = 0; i < 17; i++) begin
+        code = $fscanf(fd, "%d", t);
+        cycle_ends[layers].push_back(t);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic ssn_burst_t make_burst(int index);
+    ssn_burst_t ctx;
+    burst_s b;
+    b = bursts[index];
+    ctx = '0;
+    ctx.seq = SEQ_W'(b.seq);
+    ctx.desc.z = lift_e'(b.z_code);
+    ctx.desc.kb = KB_W'(b.kb);
+    ctx.desc.e = E_W'(b.e);
+    ctx.desc.iters = ITER_W'(b.iters);
+    ctx.desc.ncw = NCW_W'(b.ncw);
+    ctx.desc.slot = SLOT_W'(1000 + index);
+    ctx.desc.qam = QAM_4;
+    ctx.cfo = CFO_W'(index * 37);
+    ctx.noise = NOISE_W'(index * 11);
+    return ctx;
+  endfunction
+
+  // Expected beats per burst: header, every information column, trailer
+  task automatic build_expected();
+    int fd;
+    int code;
+    string tag;
+    int seq;
+    int cw;
+    int count;
+    int conv;
+    int index;
+    int it_max;
+    logic [LANES-1:0] value;
+    fd = $fopen({data_dir, "/expect.txt"}, "r");
+    if (fd == 0) $fatal(1, "no expect.txt");
+    index  = -1;
+    it_max = 0;
+    forever begin
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "E") break;
+      code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
+      if (cw == 0) begin
+        if (index >= 0) expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, '0});
+        index++;
+        it_max = 0;
+        expected.push_back('{BEAT_HDR, index, 0, 0, 0, 0, 0, 0, '0});
+      end
+      if (count > it_max) it_max = count;
+      for (int c = 0; c < bursts[index].kb; c++) begin
+        item_s it;
+        code = $fscanf(fd, "%h", value);
+        it = '{
+            BEAT_DATA,
+            index,
+            cw,
+            c,
+            int'(c == bursts[index].kb - 1),
+            int'(cw == bursts[index].ncw - 1),
+            count,
+            conv,
+            value
+        };
+        expected.push_back(it);
+      end
+    end
+    if (index >= 0) expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, '0});
+    $fclose(fd);
+  endtask
+
+  // Deinterleaver side
+  // The testbench drives and samples at the falling edge: what it sets there
+  // is what the design sees at the next rising edge
+  task automatic send(ssn_group_t beat);
+    deint_valid = 1'b1;
+    deint_beat  = beat;
+    while (!(deint_ready && rst_n)) @(negedge clk);
+    @(negedge clk);
+    deint_valid = 1'b0;
+  endtask
+
+  task automatic pulse_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drive();
+    foreach (bursts[bi]) begin
+      burst_s b;
+      ssn_group_t beat;
+      b = bursts[bi];
+      if (b.kill == RESET_DECODE) begin
+        wait (expected.size() == 0 || expected[0].burst == bi);
+        @(negedge clk);
+      end
+      beat = '0;
+      beat.kind = BEAT_HDR;
+      beat.burst = burst_ctx[bi];
+      send(beat);
+      if (b.kill == KILL_HEADER) begin
+        kill[b.seq]  = 1'b1;
+        kill_set[bi] = 1;
+      end
+      for (int gi = 0; gi < b.groups; gi++) begin
+        group_s g;
+        longint claim_end;
+        g = groups[b.first_group+gi];
+        wait (POOL_COLS - pool_used >= g.stored);
+        @(negedge clk);
+        for (int t = 0; t < g.stored; t++) begin
+          for (int r = 0; r < LANES; r++) begin
+            pool_mem[(pool_head+t)%POOL_COLS][r] = pool_data[g.data_offset+t*LANES+r];
+          end
+        end
+        beat = '0;
+        beat.kind = BEAT_DATA;
+        beat.burst = burst_ctx[bi];
+        beat.first_col = POOL_COL_W'(pool_head);
+        beat.stored_cols = COL_W'(g.stored);
+        beat.group_cw = 4'(g.size);
+        beat.cw_base = NCW_W'(g.base);
+        beat.wrapped = g.wrapped[0];
+        beat.layers = LAYER_W'(g.layers);
+        beat.last_group = g.last[0];
+        pool_head = (pool_head + g.stored) % POOL_COLS;
+        pool_used += g.stored;
+        claimed_total += g.stored;
+        claim_end = claimed_total;
+        send(beat);
+        if ((b.kill == KILL_DECODE || b.kill == RESET_DECODE) && gi == (b.groups > 1 ? 1 : 0)) begin
+          wait (freed_total == claim_end);
+          repeat (b.kill_arg) @(negedge clk);
+          if (b.kill == KILL_DECODE) begin
+            kill[b.seq]  = 1'b1;
+            kill_set[bi] = 1;
+          end else begin
+            reset_burst = bi;
+            pulse_reset();
+            break;
+          end
+        end
+      end
+      if (b.kill == RESET_DECODE) begin
+        // Everything of this burst is lost; the next header comes in the
+        // first cycle after reset
+        while (expected.size() != 0 && expected[0].burst == bi) void'(expected.pop_front());
+        pool_used = 0;
+        pool_head = 0;
+        continue;
+      end
+      beat = '0;
+      beat.kind = BEAT_TRL;
+      beat.burst = burst_ctx[bi];
+      send(beat);
+    end
+    driver_done = 1;
+  endtask
+
+  // Pool read port: data two cycles after the accepting cycle
+  logic rd_stage1_valid = 1'b0;
+  logic rd_stage2_valid = 1'b0;
+  int   rd_stage1_col;
+  int   rd_stage2_col;
+
+  always @(negedge clk) begin
+    if (rd_stage2_valid) begin
+      for (int r = 0; r < LANES; r++) rd_data[r] = LLR_W'(pool_mem[rd_stage2_col][r]);
+    end else begin
+      for (int r = 0; r < LANES; r++) rd_data[r] = LLR_W'($urandom);
+    end
+    rd_stage2_valid = rd_stage1_valid;
+    rd_stage2_col = rd_stage1_col;
+    rd_ready = rst_n && (($urandom % 100) < rd_ready_pct);
+    rd_stage1_valid = rd_valid && rd_ready && rst_n;
+    rd_stage1_col = int'(rd_col);
+    if (!rst_n) begin
+      rd_stage1_valid = 1'b0;
+      rd_stage2_valid = 1'b0;
+      freed_total = claimed_total;
+    end
+    if (free_valid && rst_n) begin
+      pool_used -= int'(free_cols);
+      freed_total += free_cols;
+      check(pool_used >= 0, "more columns freed than claimed");
+    end
+  end
+
+  // Output side
+  int out_burst = -1;
+
+  always @(negedge clk) begin
+    cycle = cycle + 1;
+    if (cycle > watchdog_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1, "watchdog");
+    end
+    if (cycle % 2000 == 0) begin
+      out_ready_pct = ($urandom % 3 == 0) ? 100 : 20 + $urandom % 70;
+      rd_ready_pct  = 40 + $urandom % 61;
+    end
+    out_ready = rst_n && (($urandom % 100) < out_ready_pct);
+    if (out_valid && out_ready && rst_n) begin
+      item_s it;
+      if (expected.size() == 0) begin
+        fail($sformatf("unexpected beat kind %0d", out_beat.kind));
+      end else begin
+        it = expected[0];
+        if (out_beat.kind == BEAT_TRL && it.kind == BEAT_DATA && kill_set.exists(it.burst)) begin
+          while (expected.size() != 0 && expected[0].kind == BEAT_DATA) void'(expected.pop_front());
+          it = expected[0];
+        end
+        void'(expected.pop_front());
+        check(out_beat.kind == it.kind, $sformatf(
+              "beat kind %0d, expected %0d (burst %0d cw %0d col %0d)",
+              out_beat.kind,
+              it.kind,
+              it.burst,
+              it.cw,
+              it.col
+              ));
+        if (out_beat.kind == it.kind) begin
+          ssn_burst_t ctx;
+          ctx = burst_ctx[it.burst];
+          if (it.kind == BEAT_TRL && !kill_set.exists(it.burst)) ctx.iters_max = ITER_W'(it.iters);
+          if (it.kind == BEAT_TRL && kill_set.exists(it.burst))
+            ctx.iters_max = out_beat.burst.iters_max;
+          check(out_beat.burst == ctx, $sformatf(
+                "burst context of beat kind %0d, burst %0d", it.kind, it.burst));
+          if (it.kind == BEAT_DATA) begin
+            check(out_beat.cw == NCW_W'(it.cw) && out_beat.col == KB_W'(it.col), $sformatf(
+                  "cw %0d col %0d, expected %0d %0d", out_beat.cw, out_beat.col, it.cw, it.col));
+            check(out_beat.last_col == it.last_col[0] && out_beat.last_cw == it.last_cw[0],
+                  $sformatf("last flags of burst %0d cw %0d col %0d", it.burst, it.cw, it.col));
+            check(out_beat.iters == ITER_W'(it.iters), $sformatf(
+                  "iterations %0d, expected %0d (burst %0d cw %0d)",
+                  out_beat.iters,
+                  it.iters,
+                  it.burst,
+                  it.cw
+                  ));
+            check(out_beat.converged == it.conv[0], $sformatf(
+                  "converged %0d, expected %0d (burst %0d cw %0d)",
+                  out_beat.converged,
+                  it.conv,
+                  it.burst,
+                  it.cw
+                  ));
+            check(out_bits == it.bits, $sformatf(
+                  "hard decisions of burst %0d cw %0d col %0d", it.burst, it.cw, it.col));
+            if (kill_set.exists(it.burst)) begin
+              killed_beats[it.burst] = killed_beats.exists(it.burst) ? killed_beats[it.burst] + 1 :
+                  1;
+              check(killed_beats[it.burst] <= KILL_SLACK, $sformatf(
+                    "burst %0d sent a data beat long after its kill", it.burst));
+            end
+            if (bursts[it.burst].kill == KILL_OUTPUT && !kill_set.exists(
+                    it.burst
+                ) && it.cw * bursts[it.burst].kb + it.col + 1 >= bursts[it.burst].kill_arg) begin
+              kill[bursts[it.burst].seq] = 1'b1;
+              kill_set[it.burst] = 1;
+            end
+          end
+          if (it.kind == BEAT_TRL) begin
+            kill[bursts[it.burst].seq] = 1'b0;
+            trl_seen++;
+          end
+        end
+      end
+    end
+  end
+
+  // Issue cycle of every iteration end against the schedule model
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      core_started = 1'b0;
+    end else begin
+      if (dut.u_core.start_i) begin
+        core_started = 1'b1;
+        current_layers = int'(dut.group_q.layers);
+        iter_index = 0;
+        first_issue = -1;
+      end
+      if (core_started && dut.u_core.issue) begin
+        if (first_issue < 0) first_issue = cycle;
+        if (dut.u_core.iter_end) begin
+          int t;
+          int expect_t;
+          t = int'(cycle - first_issue);
+          expect_t = cycle_ends[current_layers][iter_index];
+          check(t == expect_t, $sformatf(
+                "layers %0d iteration %0d ends at cycle %0d of the decode, schedule model %0d",
+                current_layers,
+                iter_index + 1,
+                t,
+                expect_t
+                ));
+          if (iter_index > 0) begin
+            int d;
+            d = t - cycle_ends[current_layers][iter_index-1];
+            if (d > worst_cycles[current_layers]) worst_cycles[current_layers] = d;
+            if (current_layers == 42) begin
+              check(d < CYCLE_BUDGET, $sformatf("iteration of %0d cycles at 42 layers", d));
+            end
+          end else if (t + 1 > worst_cycles[current_layers]) begin
+            worst_cycles[current_layers] = t + 1;
+          end
+          iterations_seen++;
+          iter_index++;
+        end
+      end
+    end
+  end
+
+  initial begin
+    int seen_layers;
+    if (!$value$plusargs("data=%s", data_dir)) data_dir = ".";
+    deint_valid = 1'b0;
+    deint_beat = '0;
+    kill = '0;
+    rd_ready = 1'b0;
+    out_ready = 1'b0;
+    load_files();
+    foreach (bursts[i]) burst_ctx.push_back(make_burst(i));
+    build_expected();
+    $display("%0d bursts, %0d groups, %0d expected beats", bursts.size(), groups.size(),
+             expected.size());
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    drive();
+    wait (expected.size() == 0);
+    repeat (50) @(negedge clk);
+    check(pool_used == 0 && freed_total == claimed_total, $sformatf(
+          "pool columns still held: %0d", pool_used));
+    check(!out_valid, "output valid after the last trailer");
+    seen_layers = 0;
+    $display("layers  worst cycles per iteration");
+    for (int l = 4; l <= 42; l++) begin
+      if (worst_cycles[l] > 0) begin
+        seen_layers++;
+        $display("%6d  %5d", l, worst_cycles[l]);
+      end
+    end
+    check(seen_layers == 39, $sformatf("only %0d layer counts decoded", seen_layers));
+    check(worst_cycles[42] > 0, "no 42-layer iteration measured");
+    $display("%0d iterations timed, %0d trailers", iterations_seen, trl_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED: %0d checks", checks);
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
+

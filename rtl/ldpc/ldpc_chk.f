@@ -1,0 +1,2 @@
+ssn_ldpc_chk.sv
+ssn_ldpc_bind.sv
