@@ -1,0 +1,174 @@
+Deinterleaver (ssn_deint)
+=========================
+
+``ssn_deint`` undoes the row-column interleaver and the rate matching of each
+codeword and writes the result into the column pool, from which ``ssn_ldpc``
+loads codeword groups. It takes two QAM symbols per cycle from the demapper
+and never holds the demapper back except while the pool is full and for a
+short setup after each burst header.
+
+Rows and chunks
+---------------
+
+Within a codeword, stream bit ``i·Ns + j`` (with ``Ns = E/Qm``) is bit ``i``
+of QAM symbol ``j``, so bit ``i`` of consecutive symbols walks through the
+circular buffer one position per symbol. We keep one pointer per interleaver
+row as a (column, chunk, lane) triple, where a chunk is 48 lanes of a column
+and lands in one slice bank of the pool. The pointer of row ``i`` starts at
+``i·Ns mod Ncb``. The header setup computes ``Ns``, the stored columns and the
+row step with a 15-cycle serial divider (about 54 cycles in all), and then
+adds the step row by row, so no divider is used on the data path.
+
+Each row assembles its current chunk in a 48-lane register. A chunk is
+finished when the row reaches lane 47 or the codeword's last symbol, and then
+moves to one of two pending registers of that row: one for the chunk that
+starts a row in the middle of a chunk, one for every other chunk. The
+positions of a row are contiguous, so a chunk carries one lane range
+``lo`` to ``hi``.
+
+In an unwrapped stream (``E <= Ncb``) a row boundary that falls inside a chunk
+splits it. The part of row ``i+1`` arrives in the codeword's first symbols and
+goes to the side store, a 16-entry RAM indexed by codeword parity and row. The
+part of row ``i`` arrives in the codeword's last symbols and is merged with
+the side entry on its way to the pool, so every chunk of an unwrapped stream
+is written exactly once. The last row's final chunk is written with zeros
+above its last lane.
+
+Pool writes
+-----------
+
+The pool is a ring of 104 columns, each ``LANES/48`` single-port slice banks
+of 48 x ``LLR_W`` bits. Stored column ``t`` of a group is pool column
+``(first_col + t) mod 104``, and codeword ``k`` of the group uses lanes
+``k·Z`` to ``(k+1)·Z - 1``. A flag per column and chunk records whether the
+chunk has been written since its column was claimed. The oldest pending chunk
+is picked into an issue register, and the pool engine takes one chunk per
+cycle from there through three stages (address and flag, read data and side
+part registered, write):
+
+* If the flag is clear, the chunk is written in the third stage, with zeros in
+  the lanes outside its range. The bank is busy for that cycle only.
+* If the flag is set, the old chunk is read in the first stage, and the new
+  lanes are added with saturation to ``±(2^(LLR_W-1) - 1)`` and written in the
+  third. A read-modify-write waits while an earlier chunk for the same bank is
+  still in the second or third stage, so it always reads the latest value.
+
+The second case only occurs in a wrapped stream. Because saturating addition
+is not associative, the engine takes pending chunks oldest first. The order
+within one cycle is the first symbol of the beat before the second, then the
+chunk that ends at the higher lane, then the lower row. This applies every
+contribution to a buffer position in arrival order, which is the rule that
+the specification below states.
+
+The decoder's read port shares the banks. When ``ldpc_deint_rd_valid_i`` is
+seen, the engine stops taking chunks in the next cycle, and reads are granted
+(``ldpc_deint_rd_ready_o`` high) once the engine's second and third stages are
+empty, one column per cycle for as long as the decoder keeps asking. Read data appears
+two cycles after the accepting cycle, with chunks whose flag is clear read as
+zero.
+
+Groups and ownership
+--------------------
+
+With ``G = LANES/Z`` and ``ncw = q·G + r``, the first group holds ``r``
+codewords when ``r > 0`` and every other group ``G``. A group claims its
+stored columns at the ring head when its first symbol arrives, which clears
+their written flags. When fewer columns are free, the demapper is held until
+``ssn_ldpc`` frees enough. Up to two groups can be open, one receiving symbols
+and one finishing its writes. The DATA beat of a group leaves, in order, once
+its last symbol has arrived and none of its chunks is pending. From then on
+the columns belong to ``ssn_ldpc`` until it frees them at the ring tail.
+
+.. list-table:: DATA beat fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``first_col``
+     - Pool column of stored column 0
+   * - ``stored_cols``
+     - ``ceil(E/Z)``, or ``40 + kb`` when ``E > Ncb``
+   * - ``group_cw``
+     - Codewords in the group, 0 for a group closed by a kill
+   * - ``cw_base``
+     - Index of the group's first codeword in the burst
+   * - ``wrapped``
+     - ``E > Ncb``
+   * - ``layers``
+     - ``min(42, max(4, stored_cols - kb + 2))``
+   * - ``last_group``
+     - The burst's last group
+
+Rules the specification leaves open
+-----------------------------------
+
+These rules are part of the unit's behaviour and the testbench checks them.
+
+* Repeated buffer positions combine in arrival order: by QAM symbol index
+  within the codeword, then by bit index within the symbol. Each copy after
+  the first is added to the running value with saturation.
+* Symbols after the burst's last codeword are dropped. A beat with zero
+  symbols, or of a kind other than HDR, DATA and TRL, is dropped.
+* One cycle after the burst's kill bit is seen, the unit drops every pending chunk and
+  every later symbol, sends each open group's DATA beat with ``group_cw = 0``
+  (the decoder frees its ``stored_cols`` without decoding; the last one has
+  ``last_group`` set), claims no further group and forwards the trailer.
+  A trailer that arrives before the burst's last codeword is complete is
+  treated the same way.
+* The trailer leaves after the burst's last DATA beat and carries the
+  context of the incoming trailer unchanged.
+
+Verification
+------------
+
+The testbench (``dv/deint``) drives random LLR streams with one or two
+symbols per beat and random gaps, plays the decoder (random acceptance,
+reads of every stored column with random gaps, a hold, then the free), and
+compares every lane of every column and every field of every beat with
+``deint_model.py``. The model computes the pool contents with NumPy from the
+interleaver and rate matching equations of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Test and seeds
+     - Content
+   * - formats
+     - ``deint_l384`` 1, 3
+     - 64-QAM with ``E/Qm = 2,695``, 256-QAM with ``E/Qm = 720`` and
+       ``r = 1``, 16-QAM ``Z = 96``, ``E = 9,240`` in groups of four
+   * - groups
+     - ``deint_l384`` 2, 4 and ``deint_l96`` 3
+     - Groups with ``r > 0``, smallest codewords
+   * - wrap
+     - ``deint_l96`` 1, 10
+     - ``Z = 48``, ``E = 18,432`` at 256-QAM and QPSK (seven and more copies
+       per position), and the 16-QAM repetition example
+   * - orders
+     - ``deint_l96`` 2, 7
+     - Random formats over every QAM order, padding carriers
+   * - full
+     - ``deint_l96`` 4
+     - Decoder holds each group 3,000 cycles, so the pool fills and the
+       demapper is held back
+   * - kill
+     - ``deint_l96`` 5, 8
+     - Kill in mid-burst, then a clean burst
+   * - reset
+     - ``deint_l96`` 6, 9
+     - Reset in mid-burst, a burst without data, then a clean burst from
+       column 0
+
+The generator picks the scenario from the seed and writes the testbench
+settings (decoder hold, expected back-pressure or kill) beside the stimulus.
+``deint_l384`` runs 384 lanes with 6-bit LLRs, ``deint_l96`` 96 lanes with
+5-bit LLRs.
+
+In these tests the demapper was held for about 54 cycles after each header
+(the setup) and, apart from that and the pool-full case, for under 40 cycles
+in a whole run of several bursts.
+
+``ssn_deint_chk`` checks the handshakes, that no write goes to a column the
+decoder owns, that frees and reads only touch decoder-owned columns in ring
+order, that claims only take free columns, and the beat order.

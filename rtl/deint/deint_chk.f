@@ -1,0 +1,2 @@
+ssn_deint_chk.sv
+ssn_deint_bind.sv

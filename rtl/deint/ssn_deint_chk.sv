@@ -1,0 +1,145 @@
+// Bound assertions for the deinterleaver
+module ssn_deint_chk
+  import ssn_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        demap_deint_valid_i,
+    input logic                        demap_deint_ready_o,
+    input ssn_llr_t                    demap_deint_beat_i,
+    input logic                        deint_ldpc_valid_o,
+    input logic                        deint_ldpc_ready_i,
+    input ssn_group_t                  deint_ldpc_beat_o,
+    input logic                        ldpc_deint_rd_valid_i,
+    input logic                        ldpc_deint_rd_ready_o,
+    input logic       [POOL_COL_W-1:0] ldpc_deint_rd_col_i,
+    input logic                        ldpc_deint_free_valid_i,
+    input logic       [     COL_W-1:0] ldpc_deint_free_cols_i,
+    input logic                        pool_write_valid,
+    input logic       [POOL_COL_W-1:0] pool_write_col,
+    input logic                        claim,
+    input logic       [POOL_COL_W-1:0] head_q,
+    input logic       [     COL_W-1:0] stored_q
+);
+
+  // Column owners: deint from the claim, ldpc from the DATA beat to the free
+  logic [POOL_COLS-1:0] deint_owned_q;
+  logic [POOL_COLS-1:0] ldpc_owned_q;
+  logic [POOL_COL_W-1:0] tail_q;
+  logic in_burst_q;
+  logic group_fire;
+  logic free_ok;
+  logic handoff_ok;
+  logic claim_ok;
+
+  assign group_fire = deint_ldpc_valid_o && deint_ldpc_ready_i && (deint_ldpc_beat_o.kind == BEAT_DATA);
+
+  function automatic logic [POOL_COLS-1:0] ring_mask(logic [POOL_COL_W-1:0] first,
+                                                     logic [COL_W-1:0] count);
+    logic [POOL_COLS-1:0] mask;
+    int unsigned col;
+    mask = '0;
+    col  = first;
+    for (int t = 0; t < 64; t++) begin
+      if (t < int'(count)) begin
+        mask[col] = 1'b1;
+        col = (col == POOL_COLS - 1) ? 0 : col + 1;
+      end
+    end
+    return mask;
+  endfunction
+
+  always_comb begin
+    logic [POOL_COLS-1:0] mask;
+    mask = ring_mask(tail_q, ldpc_deint_free_cols_i);
+    free_ok = ((mask & ~ldpc_owned_q) == '0);
+    mask = ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
+    handoff_ok = ((mask & ~deint_owned_q) == '0);
+    mask = ring_mask(head_q, stored_q);
+    claim_ok = ((mask & (deint_owned_q | ldpc_owned_q)) == '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deint_owned_q <= '0;
+      ldpc_owned_q <= '0;
+      tail_q <= '0;
+      in_burst_q <= 1'b0;
+    end else begin
+      logic [POOL_COLS-1:0] deint_next;
+      logic [POOL_COLS-1:0] ldpc_next;
+      deint_next = deint_owned_q;
+      ldpc_next  = ldpc_owned_q;
+      if (claim) begin
+        deint_next = deint_next | ring_mask(head_q, stored_q);
+      end
+      if (group_fire) begin
+        deint_next =
+            deint_next & ~ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
+        ldpc_next = ldpc_next |
+            ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
+      end
+      if (ldpc_deint_free_valid_i) begin
+        ldpc_next = ldpc_next & ~ring_mask(tail_q, ldpc_deint_free_cols_i);
+        tail_q <= POOL_COL_W'((int'(tail_q) + int'(ldpc_deint_free_cols_i)) % POOL_COLS);
+      end
+      deint_owned_q <= deint_next;
+      ldpc_owned_q  <= ldpc_next;
+      if (deint_ldpc_valid_o && deint_ldpc_ready_i) begin
+        if (deint_ldpc_beat_o.kind == BEAT_HDR) begin
+          in_burst_q <= 1'b1;
+        end else if (deint_ldpc_beat_o.kind == BEAT_TRL) begin
+          in_burst_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Handshakes
+  a_in_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      demap_deint_valid_i && !demap_deint_ready_o |=> demap_deint_valid_i
+          && $stable(
+      demap_deint_beat_i
+  ));
+  a_out_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deint_ldpc_valid_o && !deint_ldpc_ready_i |=> deint_ldpc_valid_o
+          && $stable(
+      deint_ldpc_beat_o
+  ));
+  a_rd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ldpc_deint_rd_valid_i && !ldpc_deint_rd_ready_o |=> ldpc_deint_rd_valid_i
+          && $stable(
+      ldpc_deint_rd_col_i
+  ));
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !demap_deint_ready_o && !deint_ldpc_valid_o);
+
+  // Pool ownership
+  a_write_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pool_write_valid |-> deint_owned_q[pool_write_col] && !ldpc_owned_q[pool_write_col]);
+  a_read_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ldpc_deint_rd_valid_i && ldpc_deint_rd_ready_o |-> ldpc_owned_q[ldpc_deint_rd_col_i]);
+  a_free_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ldpc_deint_free_valid_i |-> free_ok);
+  a_handoff_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_fire |-> handoff_ok);
+  a_claim_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> claim_ok);
+
+  // Beat order: HDR, DATA per group, TRL
+  a_beat_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deint_ldpc_valid_o && deint_ldpc_ready_i |->
+          (deint_ldpc_beat_o.kind == BEAT_HDR) ? !in_burst_q : in_burst_q);
+  a_group_sane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_fire |-> deint_ldpc_beat_o.stored_cols != '0
+          && deint_ldpc_beat_o.layers >= LAYER_W'(BG_CORE_LAYERS)
+          && deint_ldpc_beat_o.layers <= LAYER_W'(BG_LAYERS));
+
+endmodule

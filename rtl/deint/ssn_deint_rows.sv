@@ -1,0 +1,386 @@
+// Interleaver rows: each of the Qm rows walks the circular buffer from its
+// start position, assembles 48-lane chunks and hands finished chunks to a
+// pending register. Split chunks at row starts go to the side store in an
+// unwrapped stream; every other chunk goes to the pool, oldest first, so that
+// repeated positions of a wrapped stream add in arrival order.
+module ssn_deint_rows
+  import ssn_pkg::*;
+  import ssn_deint_pkg::*;
+#(
+    parameter int unsigned LLR_W = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // burst settings
+    input logic                         load_i,
+    input logic                         flush_i,
+    input ssn_deint_pos_t               start_i     [ROWS],
+    input logic           [   QM_W-1:0] qm_i,
+    input logic           [CHUNK_W-1:0] chunk_last_i,
+    input logic           [  COL_W-1:0] col_last_i,
+    input logic                         wrapped_i,
+
+    // symbols of this cycle
+    input  ssn_deint_sym_t             sym_a_i,
+    input  ssn_deint_sym_t             sym_b_i,
+    input  logic signed    [LLR_W-1:0] llr_a_i [ROWS],
+    input  logic signed    [LLR_W-1:0] llr_b_i [ROWS],
+    output logic                       fit_a_o,
+    output logic                       fit_ab_o,
+    input  logic                       do_a_i,
+    input  logic                       do_b_i,
+
+    // chunk to the pool
+    output logic                      op_valid_o,
+    output ssn_deint_op_t             op_o,
+    output logic          [LLR_W-1:0] op_data_o [CHUNK_LANES],
+    input  logic                      op_ready_i,
+
+    // side store writes
+    output logic              side_we_o,
+    output logic [SIDE_W-1:0] side_waddr_o,
+    output logic [ LLR_W-1:0] side_wdata_o[CHUNK_LANES],
+
+    output logic [1:0] busy_o
+);
+
+  localparam int unsigned CANDIDATES = 2 * ROWS;
+  localparam int unsigned CAND_W = $clog2(CANDIDATES);
+  localparam int unsigned RANK_W = STAMP_W + 1 + LANE_W + CAND_W;
+  localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(CHUNK_LANES - 1);
+
+  // Row state
+  ssn_deint_pos_t                    pos_q           [       ROWS];
+  logic           [      LANE_W-1:0] lo_q            [       ROWS];
+  logic           [       LLR_W-1:0] asm_q           [       ROWS] [CHUNK_LANES];
+
+  // Pending chunks, one full or end chunk and one row-start chunk per row
+  logic                              main_valid_q    [       ROWS];
+  ssn_deint_op_t                     main_op_q       [       ROWS];
+  logic           [       LLR_W-1:0] main_data_q     [       ROWS] [CHUNK_LANES];
+  logic                              start_valid_q   [       ROWS];
+  ssn_deint_op_t                     start_op_q      [       ROWS];
+  logic           [       LLR_W-1:0] start_data_q    [       ROWS] [CHUNK_LANES];
+
+  logic           [SIDE_ENTRIES-1:0] side_valid_q;
+  logic           [     STAMP_W-1:0] stamp_q;
+
+  // Per-row events
+  ssn_deint_pos_t                    pos_b           [       ROWS];
+  logic                              flush_a         [       ROWS];
+  logic                              flush_b         [       ROWS];
+  logic                              is_start_a      [       ROWS];
+  logic                              is_start_b      [       ROWS];
+  ssn_deint_op_t                     op_a            [       ROWS];
+  ssn_deint_op_t                     op_b            [       ROWS];
+  logic           [      LANE_W-1:0] lo_b            [       ROWS];
+
+  // Selection
+  logic                              cand_valid      [ CANDIDATES];
+  logic           [      RANK_W-1:0] cand_rank       [ CANDIDATES];
+  logic                              pick_valid;
+  logic           [      CAND_W-1:0] pick;
+  logic                              issue_load;
+  logic                              issue_valid_q;
+  ssn_deint_op_t                     issue_op_q;
+  logic           [       LLR_W-1:0] issue_data_q    [CHUNK_LANES];
+  ssn_deint_op_t                     pick_op;
+  logic           [       LLR_W-1:0] pick_data       [CHUNK_LANES];
+  logic                              side_pick_valid;
+  logic           [       ROW_W-1:0] side_pick;
+
+  function automatic ssn_deint_pos_t pos_next(ssn_deint_pos_t pos, logic [CHUNK_W-1:0] chunk_last,
+                                              logic [COL_W-1:0] col_last);
+    ssn_deint_pos_t next;
+    next = pos;
+    if (pos.lane == LANE_LAST) begin
+      next.lane = '0;
+      if (pos.chunk == chunk_last) begin
+        next.chunk = '0;
+        next.col   = (pos.col == col_last) ? '0 : pos.col + 1'b1;
+      end else begin
+        next.chunk = pos.chunk + 1'b1;
+      end
+    end else begin
+      next.lane = pos.lane + 1'b1;
+    end
+    return next;
+  endfunction
+
+  // Events and room check
+  always_comb begin
+    fit_a_o  = 1'b1;
+    fit_ab_o = 1'b1;
+    for (int r = 0; r < ROWS; r++) begin
+      logic active;
+      logic merge_ok;
+      active = (QM_W'(r) < qm_i);
+      merge_ok = !wrapped_i && (QM_W'(r + 1) != qm_i);
+      pos_b[r] = sym_a_i.last ? start_i[r] : pos_next(pos_q[r], chunk_last_i, col_last_i);
+      flush_a[r] = active && sym_a_i.data && ((pos_q[r].lane == LANE_LAST) || sym_a_i.last);
+      flush_b[r] = active && sym_b_i.data && ((pos_b[r].lane == LANE_LAST) || sym_b_i.last);
+      lo_b[r] = flush_a[r] ? (sym_a_i.last ? start_i[r].lane : '0) : lo_q[r];
+      is_start_a[r] = (lo_q[r] != '0);
+      is_start_b[r] = (lo_b[r] != '0);
+
+      op_a[r].tag = sym_a_i.tag;
+      op_a[r].slot = sym_a_i.slot;
+      op_a[r].col = pos_q[r].col;
+      op_a[r].chunk = pos_q[r].chunk;
+      op_a[r].lo = lo_q[r];
+      op_a[r].hi = pos_q[r].lane;
+      op_a[r].merge = merge_ok && sym_a_i.last && (pos_q[r].lane != LANE_LAST) && !is_start_a[r];
+      op_a[r].side = is_start_a[r] ? {sym_a_i.cwpar, ROW_W'(r)} : {sym_a_i.cwpar, ROW_W'(r + 1)};
+      op_a[r].stamp = stamp_q;
+      op_a[r].second = 1'b0;
+
+      op_b[r].tag = sym_b_i.tag;
+      op_b[r].slot = sym_b_i.slot;
+      op_b[r].col = pos_b[r].col;
+      op_b[r].chunk = pos_b[r].chunk;
+      op_b[r].lo = lo_b[r];
+      op_b[r].hi = pos_b[r].lane;
+      op_b[r].merge = merge_ok && sym_b_i.last && (pos_b[r].lane != LANE_LAST) && !is_start_b[r];
+      op_b[r].side = is_start_b[r] ? {sym_b_i.cwpar, ROW_W'(r)} : {sym_b_i.cwpar, ROW_W'(r + 1)};
+      op_b[r].stamp = stamp_q;
+      op_b[r].second = 1'b1;
+
+      if (flush_a[r] && (is_start_a[r] ? start_valid_q[r] : main_valid_q[r])) begin
+        fit_a_o = 1'b0;
+      end
+      if (flush_b[r]) begin
+        if (is_start_b[r]) begin
+          if (start_valid_q[r] || (flush_a[r] && is_start_a[r])) begin
+            fit_ab_o = 1'b0;
+          end
+        end else if (main_valid_q[r] || (flush_a[r] && !is_start_a[r])) begin
+          fit_ab_o = 1'b0;
+        end
+      end
+    end
+    fit_ab_o = fit_ab_o && fit_a_o;
+  end
+
+  // Row walk and assembly
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < ROWS; r++) begin
+        pos_q[r] <= '0;
+        lo_q[r]  <= '0;
+      end
+    end else if (load_i) begin
+      for (int r = 0; r < ROWS; r++) begin
+        pos_q[r] <= start_i[r];
+        lo_q[r]  <= start_i[r].lane;
+      end
+    end else if (do_a_i) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (do_b_i && sym_b_i.data) begin
+          pos_q[r] <= sym_b_i.last ? start_i[r] : pos_next(pos_b[r], chunk_last_i, col_last_i);
+          lo_q[r]  <= flush_b[r] ? (sym_b_i.last ? start_i[r].lane : '0) : lo_b[r];
+        end else if (sym_a_i.data) begin
+          pos_q[r] <= pos_b[r];
+          lo_q[r]  <= lo_b[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS; r++) begin
+      for (int l = 0; l < CHUNK_LANES; l++) begin
+        if (do_b_i && sym_b_i.data && (pos_b[r].lane == LANE_W'(l))) begin
+          asm_q[r][l] <= llr_b_i[r];
+        end else if (do_a_i && sym_a_i.data && (pos_q[r].lane == LANE_W'(l))) begin
+          asm_q[r][l] <= llr_a_i[r];
+        end
+      end
+    end
+  end
+
+  // Pending chunk data
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS; r++) begin
+      if (do_a_i && flush_a[r]) begin
+        if (is_start_a[r]) begin
+          start_op_q[r] <= op_a[r];
+        end else begin
+          main_op_q[r] <= op_a[r];
+        end
+        for (int l = 0; l < CHUNK_LANES; l++) begin
+          if (is_start_a[r]) begin
+            start_data_q[r][l] <= (pos_q[r].lane == LANE_W'(l)) ? llr_a_i[r] : asm_q[r][l];
+          end else begin
+            main_data_q[r][l] <= (pos_q[r].lane == LANE_W'(l)) ? llr_a_i[r] : asm_q[r][l];
+          end
+        end
+      end
+      if (do_b_i && flush_b[r]) begin
+        if (is_start_b[r]) begin
+          start_op_q[r] <= op_b[r];
+        end else begin
+          main_op_q[r] <= op_b[r];
+        end
+        for (int l = 0; l < CHUNK_LANES; l++) begin
+          logic [LLR_W-1:0] value;
+          if (pos_b[r].lane == LANE_W'(l)) begin
+            value = llr_b_i[r];
+          end else if (!flush_a[r] && (pos_q[r].lane == LANE_W'(l))) begin
+            value = llr_a_i[r];
+          end else begin
+            value = asm_q[r][l];
+          end
+          if (is_start_b[r]) begin
+            start_data_q[r][l] <= value;
+          end else begin
+            main_data_q[r][l] <= value;
+          end
+        end
+      end
+    end
+  end
+
+  // Candidates for the pool, oldest first; ties go to the first symbol of
+  // the cycle, then to the chunk that ends higher, then to the lower row
+  always_comb begin
+    for (int r = 0; r < ROWS; r++) begin
+      cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]);
+      cand_rank[r] = {
+        ~(stamp_q - main_op_q[r].stamp),
+        main_op_q[r].second,
+        LANE_LAST - main_op_q[r].hi,
+        CAND_W'(r)
+      };
+      cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i;
+      cand_rank[ROWS+r] = {
+        ~(stamp_q - start_op_q[r].stamp),
+        start_op_q[r].second,
+        LANE_LAST - start_op_q[r].hi,
+        CAND_W'(ROWS + r)
+      };
+    end
+  end
+
+  ssn_deint_pick #(
+      .N     (CANDIDATES),
+      .RANK_W(RANK_W)
+  ) u_pick (
+      .valid_i(cand_valid),
+      .rank_i (cand_rank),
+      .valid_o(pick_valid),
+      .index_o(pick)
+  );
+
+  // Issue register: the picked chunk waits here for the pool, which keeps the
+  // selection tree and the pool's address and flag lookup in separate cycles
+  assign issue_load = pick_valid && !flush_i && (!issue_valid_q || op_ready_i);
+  assign op_valid_o = issue_valid_q && !flush_i;
+  assign op_o = issue_op_q;
+  assign op_data_o = issue_data_q;
+
+  always_comb begin
+    if (pick[CAND_W-1]) begin
+      pick_op   = start_op_q[pick[ROW_W-1:0]];
+      pick_data = start_data_q[pick[ROW_W-1:0]];
+    end else begin
+      pick_op   = main_op_q[pick[ROW_W-1:0]];
+      pick_data = main_data_q[pick[ROW_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      issue_valid_q <= 1'b0;
+    end else if (issue_load) begin
+      issue_valid_q <= 1'b1;
+    end else if (op_ready_i) begin
+      issue_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_load) begin
+      issue_op_q   <= pick_op;
+      issue_data_q <= pick_data;
+    end
+  end
+
+  // Side store writes from row-start chunks of an unwrapped stream
+  always_comb begin
+    side_pick_valid = 1'b0;
+    side_pick = '0;
+    for (int r = ROWS - 1; r >= 0; r--) begin
+      if (start_valid_q[r] && !wrapped_i) begin
+        side_pick_valid = 1'b1;
+        side_pick = ROW_W'(r);
+      end
+    end
+  end
+
+  assign side_we_o = side_pick_valid && !flush_i;
+  assign side_waddr_o = start_op_q[side_pick].side;
+  assign side_wdata_o = start_data_q[side_pick];
+
+  // Pending valid bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < ROWS; r++) begin
+        main_valid_q[r]  <= 1'b0;
+        start_valid_q[r] <= 1'b0;
+      end
+      side_valid_q <= '0;
+      stamp_q <= '0;
+    end else if (flush_i) begin
+      for (int r = 0; r < ROWS; r++) begin
+        main_valid_q[r]  <= 1'b0;
+        start_valid_q[r] <= 1'b0;
+      end
+      side_valid_q <= '0;
+    end else begin
+      if (do_a_i) begin
+        stamp_q <= stamp_q + 1'b1;
+      end
+      if (issue_load) begin
+        if (pick[CAND_W-1]) begin
+          start_valid_q[pick[ROW_W-1:0]] <= 1'b0;
+        end else begin
+          main_valid_q[pick[ROW_W-1:0]] <= 1'b0;
+          if (pick_op.merge) begin
+            side_valid_q[pick_op.side] <= 1'b0;
+          end
+        end
+      end
+      if (side_we_o) begin
+        start_valid_q[side_pick]   <= 1'b0;
+        side_valid_q[side_waddr_o] <= 1'b1;
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        if ((do_a_i && flush_a[r] && is_start_a[r]) || (do_b_i && flush_b[r] && is_start_b[r])) begin
+          start_valid_q[r] <= 1'b1;
+        end
+        if ((do_a_i && flush_a[r] && !is_start_a[r]) || (do_b_i && flush_b[r] && !is_start_b[r])) begin
+          main_valid_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    busy_o = '0;
+    if (issue_valid_q) begin
+      busy_o[issue_op_q.tag] = 1'b1;
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      if (main_valid_q[r]) begin
+        busy_o[main_op_q[r].tag] = 1'b1;
+      end
+      if (start_valid_q[r]) begin
+        busy_o[start_op_q[r].tag] = 1'b1;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+ssn_out.sv

@@ -1,0 +1,2 @@
+ssn_out_chk.sv
+ssn_out_bind.sv
