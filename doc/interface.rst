@@ -802,7 +802,10 @@ predict every hard decision and iteration count.
 
 Channel LLRs are ``LLR_W``-bit signed values, positive for a 0 bit, saturated to
 ``±(2^(LLR_W-1) - 1)``. Repeated buffer positions are combined by saturating
-addition in that range. The decoder's input for each codeword column is the
+addition in that range, one copy at a time in the order the bits arrive: QAM
+symbol by QAM symbol, and within a QAM symbol by increasing bit index. The order
+matters because saturating addition is not associative once a position has
+three or more copies. The decoder's input for each codeword column is the
 combined LLR of its buffer position, 0 for columns 0 and 1, ``+(2^(LLR_W-1) -
 1)`` for filler columns, and 0 for positions that no stream bit reached.
 

@@ -270,6 +270,7 @@ def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=No
         app = recover_float(stream, desc.z, desc.kb, desc.e)
         out["float"].append(ldpc.decode_float(app, desc.z, desc.kb, layers, desc.iters, offset))
         q = quantize_llr(stream, llr_scale, llr_w)
-        app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w)
+        app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w,
+                                  order=ldpc.arrival_order(desc.e, desc.qm))
         out["fixed"].append(ldpc.decode_fixed(app_q, desc.z, desc.kb, layers, desc.iters, llr_w))
     return out
