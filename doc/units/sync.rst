@@ -1,0 +1,257 @@
+Synchronization (ssn_sync)
+==========================
+
+``ssn_sync`` turns each descriptor into a burst start for the feeders. It takes
+the head descriptor from ``ssn_ctl``, waits for the first sample of the
+descriptor's window, binds the coefficient set and then watches the live
+samples from ``ssn_ingress``. A delayed autocorrelation at lag ``L = N/2``
+finds the preamble's repeated halves, the angle of the correlation gives the
+fractional CFO, and a cross-correlation with the known start of the preamble
+fixes the timing to the sample. The decision goes to the feeders as one
+``ssn_burst_t`` beat and to ``ssn_ctl`` as one schedule pulse.
+
+::
+
+   ingress_sync_* ─> sample buffer (per antenna, 2048 x 32) ─> shared complex multiplier
+                          │                                        └─> running sums P, R, E per antenna
+                          │                                                └─> detect: sum over mask, |P|^2 >= T*R^2, plateau run
+                          └────────── fine timing: 32 lanes x 64-sample sign reference <─┘
+   ctl_sync_* ─> control ─> bind pulse, schedule pulse ─> 2-entry queue ─> sync_ingress_*
+                        └─> vectoring CORDIC on P at the plateau peak: CFO, |P|
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - 1, 1
+     - Clock and asynchronous active-low reset
+   * - ``ingress_sync_valid_i``, ``ingress_sync_sample_i``, ``ingress_sync_time_i``
+     - in
+     - 1, ``ssn_iq_t[NANT]``, ``ssn_time_t``
+     - Stamped sample sets, at least 18 cycles apart
+   * - ``ctl_sync_valid_i``, ``ctl_sync_ready_o``, ``ctl_sync_burst_i``
+     - in, out, in
+     - 1, 1, ``ssn_burst_t``
+     - Head descriptor; ``flags.aborted`` marks one aborted in the queue
+   * - ``sync_ctl_bind_valid_o``, ``sync_ctl_bind_set_o``
+     - out
+     - 1, 4
+     - Bind pulse in the cycle after the window's first sample
+   * - ``ctl_sync_bind_ok_i``, ``ctl_sync_bind_bank_i``
+     - in
+     - 1, 1
+     - Answer in the cycle of the pulse
+   * - ``sync_ctl_sched_valid_o``, ``sync_ctl_sched_seq_o``, ``sync_ctl_sched_last_o``
+     - out
+     - 1, 8, 32
+     - One pulse per burst, in order
+   * - ``sync_ingress_valid_o``, ``sync_ingress_ready_i``, ``sync_ingress_burst_o``
+     - out, in, out
+     - 1, 1, ``ssn_burst_t``
+     - Decisions to the feeders
+   * - ``ctl_cfg_i``, ``ctl_kill_i``
+     - in
+     - ``ssn_cfg_t``, 256
+     - ``DETECT``; kill bit per sequence number
+
+Descriptors
+-----------
+
+A descriptor is taken when the previous one has been decided and the output
+queue has room. Then:
+
+* A descriptor with ``flags.aborted`` goes straight out with its flags, without
+  binding.
+* A descriptor whose window start has passed is LATE. The window start has
+  passed when a sample of slot ``desc.slot`` or of a later slot has already
+  arrived, the one arriving in the cycle of the take included. Slot numbers
+  wrap at 16 bits, so "later" is taken modulo 2^16: slot ``a`` is at or after
+  slot ``b`` when ``(a - b) mod 2^16 < 2^15``. A window can therefore be posted
+  at most 32,767 slots ahead.
+* Otherwise the descriptor waits. The window opens with the sample whose slot
+  is ``desc.slot`` and whose position is 0. If a sample of that slot at another
+  position, or of a later slot, arrives first (the slot numbering jumped), the
+  burst is LATE as well.
+
+In the cycle after the window's first sample ``sync_ctl_bind_valid_o`` pulses
+with ``desc.coef``. Without a bank the burst is COEF_MISSING. With one,
+``bound`` and ``bank`` are set and the search begins.
+
+A burst whose kill bit is set while it waits or is searched goes out at once
+with no start, and the feeders send its HDR and TRL.
+
+Every burst leaves with one schedule pulse. For a burst with data,
+``sync_ctl_sched_last_o`` is the count of its last sample,
+``start + (nsym+1)·(N+CP) - 1``. For a burst without data it is the count of
+the newest sample at the decision.
+
+Autocorrelation
+---------------
+
+Each antenna's samples go into a 2048 x 32 single-port buffer at the low bits
+of their count. For every sample set ``k`` the buffer gives ``r(k-L)`` and
+``r(k-2L)``, and one complex multiplier (four 16 x 16 multipliers) forms four
+products per antenna in turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Product
+     - Sum
+   * - ``r(k-L)·conj(r(k))``
+     - added to ``P``
+   * - ``|r(k)|^2`` and ``|r(k-L)|^2``
+     - the first to ``E`` and ``R``, the second taken from ``R``
+   * - ``r(k-2L)·conj(r(k-L))``
+     - taken from ``P``
+   * - ``|r(k-2L)|^2``
+     - taken from ``E``
+
+``P(d)`` and ``R(d)`` are those of the interface specification for
+``d = k - N + 1``, and ``E(d)`` is the energy of all ``N`` samples from ``d``.
+The sums restart at the window's first sample ``w0``, and a term is added or
+taken away only when its samples are not older than ``w0``, so the sums are
+exact and never drift. Four antennas take 16 multiplier cycles, which fits
+the 18 cycles between sample sets. The products of one set still drain
+while the next set is read, so each product carries its own gates.
+
+.. list-table:: Widths
+   :header-rows: 1
+
+   * - Name
+     - Bits
+     - Reason
+   * - ``PROD_W``
+     - 33
+     - Real or imaginary part of a product of two 16-bit samples, at most 2^31 in magnitude
+   * - ``SUM_W``
+     - 45
+     - ``PROD_W`` plus 10 bits for ``N`` = 1024 terms (``E``) plus 2 bits for four antennas
+   * - ``NORM_W``
+     - 18
+     - Normalized operands of the metric multipliers
+
+Detection
+---------
+
+For every candidate ``d`` from ``w0`` on, the sums of the burst's antennas are
+added and shifted right by a common amount that brings ``R`` below 2^17. The
+candidate qualifies when ``|P'|^2 >= THRESHOLD·floor(R'^2 / 2^16)`` and
+``R >= MIN_POWER·2^16``, which is ``|P|^2 >= T·R^2`` without a divider.
+
+The first qualifying candidate not later than ``w0 + win - 1 + CP`` opens a run
+(a preamble that starts at the window's last sample has its plateau there). In
+the run ``|P|^2`` is followed with the shift frozen one step above the one of
+the first candidate. The run keeps the peak of ``|P|^2`` and ``P``, ``E`` and the
+largest per-antenna ``R`` at that peak, and ends 32 candidates after
+``|P|^2`` was last at or above 3/4 of the peak, or ``N + CP`` candidates after
+it opened. Past the plateau end ``|P|`` falls by ``1/L`` of its peak per sample
+and crosses 0.87 of the peak about ``L/8`` samples later, so the coarse useful
+start is that last candidate minus ``L/8``. If no candidate qualifies up to
+``w0 + win - 1 + CP`` the burst is MISSED.
+
+Fine timing correlates candidate useful starts around the coarse one with the
+signs of the first 64 samples of the preamble's useful part
+(``rtl/sync/ssn_sync_pre_table_pkg.sv``, generated by
+``rtl/sync/gen_pre_table.py`` from the preamble sequence for both sizes). The
+candidates come in blocks of 32. For each block the buffer streams 95 samples
+per antenna into 32 lanes that only add and subtract, and each lane's
+``|C|^2`` is summed over the burst's antennas. The largest sum of all blocks
+wins, the earliest on a tie. The burst start is the winning useful start minus
+``CP``, and a start outside the window makes the burst MISSED.
+
+The noise on ``|P|`` moves the falling edge, so the coarse start is least
+certain when the plateau is weak. We search 128 candidates (coarse start
+-64 to +63) when ``|P|^2 < R^2/2`` at the peak (an SNR below about 4 dB) on
+one or two antennas, and 64 candidates (-32 to +31) otherwise. The first 64
+samples recur only half a symbol later, outside either range.
+
+Measurements
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Rule
+   * - ``cfo``
+     - ``-angle(P)·2/N`` in 2^-24 cycles per sample, with the angle in 2^-24
+       turns from an 18-stage vectoring CORDIC on ``P`` at the plateau peak,
+       rounded and saturated to 16 bits
+   * - ``power``
+     - ``R_max / L / 4096``, saturated: the mean ``|r|^2`` over the preamble's
+       second half of the strongest active antenna, in units of 4096
+   * - ``sync_noise``
+     - ``(E - 2|P|) / (2L) / 256``, saturated and not below 0: the noise
+       power per sample summed over the active antennas, in units of 256. The
+       two halves differ only by noise once the CFO rotation is taken out, and
+       ``E - 2|P|`` is the energy of that difference.
+   * - ``scale``
+     - The lowest ``S`` bits set, with ``S`` the smallest value from 0 to
+       ``log2 N`` for which ``R_max <= 840·2^(15+2S)``
+
+The scale rule comes from the FFT output level. A data symbol with mean sample
+power ``p`` gives bins of mean power ``p·N^2/Nu`` without scaling, and ``S``
+halving stages divide that by ``4^S``. A bin RMS of 8192, 12 dB below full
+scale, leaves room for the peaks of the QAM constellation and of the channel.
+The condition ``p·N^2/Nu <= 2^26·4^S`` with ``p = R_max/L`` becomes
+``R_max <= 840·2^(15+2S)`` for both sizes. For example, samples of RMS 2000 at
+``N`` = 1024 give ``R_max`` = 2.05·10^9, so ``S`` = 4 and ``scale`` = 0x00F.
+
+Decision time
+-------------
+
+The run ends about ``L/8 + 32`` samples after the preamble's last sample. Fine
+timing takes about 150 cycles per antenna and block, and the results five
+more. Over 96 runs of the scenarios below the unit tests measure 1,400 to
+2,900 cycles from the preamble's last sample to the decision with one or two
+antennas at 12 dB and above, up to 3,300 with four, and up to 3,650 at 0 dB,
+against 4,000.
+
+Synthesis for the slow ASAP7 corner (RVT cells, buffers as RAM macros) gives
+about 47,000 cells, 8,400 of them flops, and meets 1,739 ps by the estimate
+of the synthesis tool. The lane accumulators and per-candidate sums of the
+fine timing are about 2,700 of those flops.
+
+Limits
+------
+
+* On the plateau ``|P|/R`` tends to ``s/(1+s)`` at SNR ``s``, so the default
+  threshold (``T`` = 0.5) detects from about 3.8 dB. Detection at 0 dB needs
+  ``DETECT.THRESHOLD`` at or below 0x3000.
+* The CFO estimate uses the two halves of the preamble, with a standard
+  deviation of about ``sqrt((1/s + 1/(2s^2)) / (π^2·L·A))`` subcarriers for ``A`` antennas. At
+  ``N`` = 512, one antenna and 10 dB that is 0.006 subcarrier, above the
+  0.005 of the interface specification. The tests allow 0.005 or four
+  standard deviations, whichever is larger.
+* At 0 dB on one antenna the falling edge moves by tens of samples, and in
+  about one burst of 40 the true start falls outside the 128 candidates, so
+  the burst is MISSED or mistimed.
+* A preamble that starts before the window but whose plateau reaches into it
+  opens the run and is then rejected as MISSED. A later preamble in the same
+  window is not searched for.
+
+Verification
+------------
+
+``dv/sync`` builds preamble waveforms from the interface specification in
+NumPy (both sizes, CFO, noise, a two-path channel) with the expected start, CFO,
+scale, power and noise, and drives them at 575/30.72 cycles per sample while
+playing ``ssn_ctl`` and the feeders. One stream covers a preamble at the
+window's first sample (+0.45 subcarrier, two antennas), one at its last
+sample (-0.45 subcarrier, one antenna), MISSED with a preamble just after the
+window, COEF_MISSING, an aborted descriptor, LATE, the two-path channel on the
+odd antenna with cyclic prefix 1/4, 0 dB per antenna with ``DETECT.THRESHOLD``
+at 0x3000, a kill during a search, and a reset during a search followed by a
+descriptor and a sample in the first cycle after it. It runs on the builds
+with one, two and four antennas. The bound checker ``ssn_sync_chk`` asserts the
+handshakes, single bind and schedule pulses, one schedule pulse per decision
+and that a burst without data carries no start.

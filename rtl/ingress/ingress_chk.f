@@ -1,0 +1,2 @@
+ssn_ingress_chk.sv
+ssn_ingress_bind.sv

@@ -1,0 +1,68 @@
+// Assertions on the ssn_ingress ports, links and feeder invariants
+module ssn_ingress_chk
+  import ssn_pkg::*;
+#(
+    parameter  int unsigned NANT  = 2,
+    localparam int unsigned NPIPE = (NANT + 1) / 2
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic       [  NANT-1:0]             s_axis_ant_tready_o,
+    input logic                                sync_ingress_valid_i,
+    input logic                                sync_ingress_ready_o,
+    input ssn_burst_t                          sync_ingress_burst_i,
+    input logic       [ NPIPE-1:0]             ingress_fft_valid_o,
+    input logic       [ NPIPE-1:0]             ingress_fft_ready_i,
+    input ssn_feed_t  [ NPIPE-1:0]             ingress_fft_beat_o,
+    input logic       [TIME_W-1:0]             hist_written_q,
+    input logic       [ NPIPE-1:0]             feeder_rd_valid,
+    input logic       [ NPIPE-1:0][TIME_W-1:0] feeder_rd_time
+);
+
+  // Ports take samples in every cycle outside reset
+  a_tready :
+  assert property (@(posedge clk_i) s_axis_ant_tready_o == {NANT{rst_ni}});
+
+  a_sync_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sync_ingress_valid_i && !sync_ingress_ready_o |=>
+      sync_ingress_valid_i && $stable(
+      sync_ingress_burst_i
+  ));
+
+  for (genvar p = 0; p < NPIPE; p++) begin : g_pipe
+    logic in_burst_q;
+    logic moved;
+    assign moved = ingress_fft_valid_o[p] && ingress_fft_ready_i[p];
+
+    a_feed_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ingress_fft_valid_o[p] && !ingress_fft_ready_i[p] |=>
+        ingress_fft_valid_o[p] && $stable(
+        ingress_fft_beat_o[p]
+    ));
+
+    // The feeder reads only samples that are already in the history
+    a_not_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) feeder_rd_valid[p] |-> $signed(
+        hist_written_q - feeder_rd_time[p]
+    ) > 0);
+
+    // HDR, data, TRL
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_burst_q <= 1'b0;
+      end else if (moved) begin
+        in_burst_q <= (ingress_fft_beat_o[p].kind != BEAT_TRL);
+      end
+    end
+
+    a_hdr_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        moved && !in_burst_q |-> ingress_fft_beat_o[p].kind == BEAT_HDR);
+    a_no_hdr_inside :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        moved && in_burst_q |-> ingress_fft_beat_o[p].kind inside {BEAT_DATA, BEAT_TRL});
+  end
+
+endmodule

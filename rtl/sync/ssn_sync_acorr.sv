@@ -1,0 +1,377 @@
+// Delayed autocorrelation at lag L = N/2 with running sums per antenna. Each
+// sample set is written to a per-antenna buffer; r(k-L) and r(k-2L) are read
+// back and four products per antenna go through one shared complex
+// multiplier. Terms whose samples precede the restart are left out, so the
+// sums are exact from the window's first sample on.
+module ssn_sync_acorr
+  import ssn_pkg::*;
+  import ssn_sync_pkg::*;
+#(
+    parameter int unsigned NANT = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 sample_valid_i,
+    input ssn_iq_t [  NANT-1:0] sample_i,
+    input logic    [TIME_W-1:0] sample_count_i,
+    input logic                 restart_i,
+    input nfft_e                nfft_i,
+
+    output logic                                sums_valid_o,
+    output logic        [ REL_W-1:0]            sums_rel_o,
+    output logic        [TIME_W-1:0]            sums_count_o,
+    output csum_t       [  NANT-1:0]            sums_p_o,
+    output logic signed [  NANT-1:0][SUM_W-1:0] sums_r_o,
+    output logic signed [  NANT-1:0][SUM_W-1:0] sums_e_o,
+
+    input  logic                     fine_req_i,
+    input  logic    [     ANT_W-1:0] fine_ant_i,
+    input  logic    [BUF_ADDR_W-1:0] fine_addr_i,
+    output logic                     fine_gnt_o,
+    output logic                     fine_rvalid_o,
+    output ssn_iq_t                  fine_rdata_o
+);
+
+  localparam int unsigned LOG2_NANT = $clog2(NANT);
+  localparam int unsigned INDEX_W = (NANT > 1) ? LOG2_NANT : 1;
+  localparam int unsigned OPS = 4 * NANT;
+  localparam int unsigned OP_W = $clog2(OPS + 1);
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned OP_FIRST = 2;
+  localparam int unsigned OP_END = OP_FIRST + OPS;
+
+  // Per-sample sequencer. Steps 0 and 1 read r(k-L) and r(k-2L), step 2
+  // writes r(k), and the products issue from step 2 on. With four antennas the
+  // last product issues in the cycle the next sample may arrive, so the
+  // tail of the pipeline carries its own gates and restart flag.
+  logic [STEP_W-1:0] step_q;
+  logic busy_q;
+  logic restart_q;
+  ssn_iq_t [NANT-1:0] now_q;
+  ssn_iq_t [NANT-1:0] lag1_q;
+  ssn_iq_t [NANT-1:0] lag2_q;
+  logic [TIME_W-1:0] count_q;
+  logic [REL_W-1:0] rel_q;
+  logic [BUF_ADDR_W-1:0] lag;
+
+  assign lag = (nfft_i == NFFT_1024) ? BUF_ADDR_W'(512) : BUF_ADDR_W'(256);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      busy_q <= 1'b0;
+      restart_q <= 1'b0;
+      count_q <= '0;
+      rel_q <= '0;
+    end else begin
+      if (sample_valid_i) begin
+        busy_q <= 1'b1;
+        step_q <= '0;
+        count_q <= sample_count_i;
+        restart_q <= restart_i;
+        if (restart_i) begin
+          rel_q <= '0;
+        end else if (rel_q != '1) begin
+          rel_q <= rel_q + 1'b1;
+        end
+      end else if (busy_q) begin
+        step_q <= step_q + 1'b1;
+        if (step_q == STEP_W'(OP_END - 1)) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i) begin
+      now_q <= sample_i;
+    end
+  end
+
+  // Buffers
+  logic buf_own;
+  logic [BUF_ADDR_W-1:0] buf_addr;
+  ssn_iq_t [NANT-1:0] buf_rdata;
+  logic fine_gnt_q;
+  logic [INDEX_W-1:0] fine_ant_q;
+
+  assign buf_own = busy_q && (step_q <= 5'd2);
+  always_comb begin
+    case (step_q)
+      5'd0: buf_addr = count_q[BUF_ADDR_W-1:0] - lag;
+      5'd1: buf_addr = count_q[BUF_ADDR_W-1:0] - (lag << 1);
+      default: buf_addr = count_q[BUF_ADDR_W-1:0];
+    endcase
+  end
+  assign fine_gnt_o = fine_req_i && !buf_own && !sample_valid_i;
+
+  for (genvar a = 0; a < NANT; a++) begin : g_buf
+    logic fine_sel;
+    assign fine_sel = fine_gnt_o && (fine_ant_i == ANT_W'(a));
+    ssn_ram_1p #(
+        .WIDTH(2 * IQ_W),
+        .DEPTH(BUF_DEPTH)
+    ) u_ram (
+        .clk_i(clk_i),
+        .en_i(buf_own || fine_sel),
+        .we_i(buf_own && (step_q == 5'd2)),
+        .addr_i(buf_own ? buf_addr : fine_addr_i),
+        .wdata_i(now_q[a]),
+        .rdata_o(buf_rdata[a])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_gnt_q <= 1'b0;
+      fine_ant_q <= '0;
+    end else begin
+      fine_gnt_q <= fine_gnt_o;
+      fine_ant_q <= (NANT > 1) ? INDEX_W'(fine_ant_i) : '0;
+    end
+  end
+  assign fine_rvalid_o = fine_gnt_q;
+  assign fine_rdata_o  = buf_rdata[fine_ant_q];
+
+  always_ff @(posedge clk_i) begin
+    if (busy_q && step_q == 5'd1) begin
+      lag1_q <= buf_rdata;
+    end
+    if (busy_q && step_q == 5'd2) begin
+      lag2_q <= buf_rdata;
+    end
+  end
+
+  // Shared multiplier: op o is group o >> log2(NANT) on antenna o & (NANT - 1)
+  //   group 0: r(k-L) * conj(r(k))        adds to P
+  //   group 1: |r(k)|^2 and |r(k-L)|^2     adds to E and R, leaves R
+  //   group 2: r(k-2L) * conj(r(k-L))     leaves P
+  //   group 3: |r(k-2L)|^2                 leaves E
+  typedef struct packed {
+    logic [1:0]       group;
+    logic [ANT_W-1:0] ant;
+    logic             past_lag;
+    logic             past_window;
+    logic             clear;
+    logic             last;
+  } op_tag_t;
+
+  logic op_valid;
+  logic [OP_W-1:0] op;
+  op_tag_t op_tag;
+  logic [INDEX_W-1:0] op_index;
+  ssn_iq_t op_u;
+  ssn_iq_t op_v;
+
+  assign op_valid = busy_q && (step_q >= STEP_W'(OP_FIRST));
+  assign op = OP_W'(step_q - STEP_W'(OP_FIRST));
+  assign op_tag.group = 2'(op >> LOG2_NANT);
+  assign op_tag.ant = ANT_W'(op & OP_W'(NANT - 1));
+  assign op_tag.past_lag = rel_q >= REL_W'(lag);
+  assign op_tag.past_window = rel_q >= REL_W'(lag << 1);
+  assign op_tag.clear = restart_q && (op == '0);
+  assign op_tag.last = (op == OP_W'(OPS - 1));
+  assign op_index = (NANT > 1) ? INDEX_W'(op_tag.ant) : '0;
+
+  always_comb begin
+    case (op_tag.group)
+      2'd0: begin
+        op_u = lag1_q[op_index];
+        op_v = now_q[op_index];
+      end
+      2'd1: begin
+        op_u = now_q[op_index];
+        op_v = lag1_q[op_index];
+      end
+      2'd2: begin
+        op_u = lag2_q[op_index];
+        op_v = lag1_q[op_index];
+      end
+      default: begin
+        op_u = lag2_q[op_index];
+        op_v = '0;
+      end
+    endcase
+  end
+
+  // Tail context of the sample whose last product is issued
+  logic [ REL_W-1:0] tail_rel_q;
+  logic [TIME_W-1:0] tail_count_q;
+  always_ff @(posedge clk_i) begin
+    if (op_valid && op_tag.last) begin
+      tail_rel_q   <= rel_q;
+      tail_count_q <= count_q;
+    end
+  end
+
+  // Multiply stage
+  logic mul_valid_q;
+  op_tag_t mul_tag_q;
+  logic signed [2*IQ_W-1:0] mul0_q;
+  logic signed [2*IQ_W-1:0] mul1_q;
+  logic signed [2*IQ_W-1:0] mul2_q;
+  logic signed [2*IQ_W-1:0] mul3_q;
+  logic power_op;
+  logic signed [IQ_W-1:0] mul0_b;
+  logic signed [IQ_W-1:0] mul1_b;
+  logic signed [IQ_W-1:0] mul2_a;
+  logic signed [IQ_W-1:0] mul3_a;
+
+  assign power_op = op_tag.group[0];
+  assign mul0_b   = power_op ? op_u.i : op_v.i;
+  assign mul1_b   = power_op ? op_u.q : op_v.q;
+  assign mul2_a   = power_op ? op_v.i : op_u.q;
+  assign mul3_a   = power_op ? op_v.q : op_u.i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mul_valid_q <= 1'b0;
+    end else begin
+      mul_valid_q <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid) begin
+      mul_tag_q <= op_tag;
+      mul0_q <= op_u.i * mul0_b;
+      mul1_q <= op_u.q * mul1_b;
+      mul2_q <= mul2_a * op_v.i;
+      mul3_q <= mul3_a * op_v.q;
+    end
+  end
+
+  // Combine stage: u*conj(v) = (ac + bd) + j(bc - ad); powers a^2 + b^2, c^2 + d^2
+  logic add_valid_q;
+  op_tag_t add_tag_q;
+  logic signed [PROD_W-1:0] add_first_q;
+  logic signed [PROD_W-1:0] add_second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_valid_q <= 1'b0;
+    end else begin
+      add_valid_q <= mul_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mul_valid_q) begin
+      add_tag_q <= mul_tag_q;
+      add_first_q <= PROD_W'(mul0_q) + PROD_W'(mul1_q);
+      add_second_q <= mul_tag_q.group[0] ? PROD_W'(mul2_q) + PROD_W'(mul3_q) :
+          PROD_W'(mul2_q) - PROD_W'(mul3_q);
+    end
+  end
+
+  // Signed, gated increments, so that each running sum takes one two-input add
+  localparam int unsigned DELTA_W = PROD_W + 1;
+  logic dl_valid_q;
+  logic dl_clear_q;
+  logic dl_last_q;
+  logic [INDEX_W-1:0] dl_ant_q;
+  logic signed [DELTA_W-1:0] dl_p_re_q;
+  logic signed [DELTA_W-1:0] dl_p_im_q;
+  logic signed [DELTA_W-1:0] dl_r_q;
+  logic signed [DELTA_W-1:0] dl_e_q;
+  logic signed [DELTA_W-1:0] first_ext;
+  logic signed [DELTA_W-1:0] second_ext;
+
+  assign first_ext  = DELTA_W'(add_first_q);
+  assign second_ext = DELTA_W'(add_second_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dl_valid_q <= 1'b0;
+    end else begin
+      dl_valid_q <= add_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (add_valid_q) begin
+      dl_clear_q <= add_tag_q.clear;
+      dl_last_q <= add_tag_q.last;
+      dl_ant_q <= (NANT > 1) ? INDEX_W'(add_tag_q.ant) : '0;
+      dl_p_re_q <= '0;
+      dl_p_im_q <= '0;
+      dl_r_q <= '0;
+      dl_e_q <= '0;
+      case (add_tag_q.group)
+        2'd0: begin
+          if (add_tag_q.past_lag) begin
+            dl_p_re_q <= first_ext;
+            dl_p_im_q <= second_ext;
+          end
+        end
+        2'd1: begin
+          dl_e_q <= first_ext;
+          dl_r_q <= (add_tag_q.past_lag ? first_ext : '0) -
+              (add_tag_q.past_window ? second_ext : '0);
+        end
+        2'd2: begin
+          if (add_tag_q.past_window) begin
+            dl_p_re_q <= -first_ext;
+            dl_p_im_q <= -second_ext;
+          end
+        end
+        default: begin
+          if (add_tag_q.past_window) begin
+            dl_e_q <= -first_ext;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Accumulate stage
+  csum_t [NANT-1:0] p_q;
+  logic signed [NANT-1:0][SUM_W-1:0] r_q;
+  logic signed [NANT-1:0][SUM_W-1:0] e_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_q <= '0;
+      r_q <= '0;
+      e_q <= '0;
+    end else if (dl_valid_q) begin
+      if (dl_clear_q) begin
+        p_q <= '0;
+        r_q <= '0;
+        e_q <= '0;
+      end else begin
+        p_q[dl_ant_q].re <= p_q[dl_ant_q].re + SUM_W'(dl_p_re_q);
+        p_q[dl_ant_q].im <= p_q[dl_ant_q].im + SUM_W'(dl_p_im_q);
+        r_q[dl_ant_q] <= r_q[dl_ant_q] + SUM_W'(dl_r_q);
+        e_q[dl_ant_q] <= e_q[dl_ant_q] + SUM_W'(dl_e_q);
+      end
+    end
+  end
+
+  // Snapshot in the cycle after the last accumulation of a sample
+  logic snap_q;
+  logic sums_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= 1'b0;
+      sums_valid_q <= 1'b0;
+    end else begin
+      snap_q <= dl_valid_q && dl_last_q;
+      sums_valid_q <= snap_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (snap_q) begin
+      sums_p_o <= p_q;
+      sums_r_o <= r_q;
+      sums_e_o <= e_q;
+      sums_rel_o <= tail_rel_q;
+      sums_count_o <= tail_count_q;
+    end
+  end
+  assign sums_valid_o = sums_valid_q;
+
+endmodule

@@ -1,0 +1,2 @@
+ssn_sync_chk.sv
+ssn_sync_bind.sv
