@@ -145,7 +145,9 @@ Ports
      - 1
      - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
 
-All outputs come from flops. No input reaches an output through logic only.
+All outputs come from flops, except ``s_axis_ant_tready_o``, which follows
+``rst_ni`` so that a sample offered in the first cycle after reset is taken.
+No other input reaches an output through logic only.
 
 Sample ports
 ------------
@@ -253,7 +255,10 @@ Burst timing and detection
 The window of a descriptor is the ``win`` samples that start with the first
 sample of slot ``slot``. When the block takes a descriptor whose window start
 has already passed, the burst completes with status ``LATE`` without looking
-at any sample. Otherwise the window opens at its first sample and the block
+at any sample. Slot numbers wrap at 16 bits: slot ``a`` counts as at or after
+slot ``b`` when ``(a - b) mod 65536 < 32768``, so a window can be posted at most
+32,767 slots ahead. A burst is also ``LATE`` when the slot numbering jumps past
+its slot while it waits. Otherwise the window opens at its first sample and the block
 binds the coefficient set (see `Coefficients`_), then searches for a preamble
 whose first sample (the first sample of its cyclic prefix) lies inside the
 window. A preamble whose first sample is the window's last sample is found.
@@ -273,8 +278,9 @@ and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
 fractional CFO comes from the angle of ``P`` at the plateau and is estimated
 within half a subcarrier spacing. Fine timing is found by cross-correlation
 with the known preamble near the coarse peak. A burst whose preamble starts
-within the window with CFO up to ±0.45 subcarrier and an SNR of 0 dB or more per
-antenna is detected.
+within the window with CFO up to ±0.45 subcarrier is detected from about 4 dB
+SNR per antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at
+0x3000 or below. A fine-timed start outside the window gives ``MISSED``.
 
 The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that
@@ -723,7 +729,9 @@ Measurements
 
 ``cfo`` is the estimated carrier frequency offset: the received signal is
 ``exp(+j·2π·cfo·2^-24·t)`` times the transmitted one, with ``t`` in samples. It
-is within ±0.005 subcarrier of the true offset at 10 dB SNR or more.
+is within ±0.005 subcarrier of the true offset at 10 dB SNR or more at 1024
+points. At 512 points the half-preamble is half as long, and the error on one
+antenna is within ±0.025 subcarrier.
 
 ``snr_db`` is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` and ``N``
 the mean of ``|Y_a(k) - H_a(k)·X(k)|^2`` over the burst's pilots and active
