@@ -38,7 +38,7 @@ lint-verilator:
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang lint: $$b"; \
-	  slang --quiet -Weverything -Wno-unused-but-set-net -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) \
+	  slang --quiet -Werror -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) \
 	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done); \
 	done
 

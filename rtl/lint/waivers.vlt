@@ -1,3 +1,3 @@
 `verilator_config
-// The shared package defines constants for every unit, so most are unused in any one build
-lint_off -rule UNUSEDPARAM -file "*/common/ssn_pkg.sv"
+// Packages define named widths and constants for several modules, so any one build uses a subset
+lint_off -rule UNUSEDPARAM -file "*ssn_*pkg.sv"
