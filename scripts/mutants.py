@@ -1,0 +1,233 @@
+#!/usr/bin/env python3
+"""Draws one-line RTL faults into dv/mutants/table.tsv and runs them against their tests."""
+
+import argparse
+import csv
+import os
+import pathlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "table.tsv"
+ACTIVE = ROOT / "dv" / "mutants" / "active.txt"
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+# Fault operators, tried in a random order per line; each acts on the first match
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>=])>(?![>=])", ">="),
+    ("add-to-sub", r"(?<![+'])\+(?![+:])", "-"),
+    ("sub-to-add", r"(?<![-'])-(?![-:>])", "+"),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("xor-to-or", r"\^", "|"),
+    ("shift-right-less", r">>\s*1\b", ">> 2"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|ptr|busy|free|kill|last|first|_en\b|enable|done|start|flag|"
+    r"seq|slot|owner|full|empty|credit|bound|bank|pending|stall|iter|layer|hdr|trl|kind",
+    re.IGNORECASE)
+SKIP_LINE = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic|import|module|"
+                       r"endmodule|function|endfunction|package|`|\*|/\*)")
+SKIP_FILE = re.compile(r"(_pkg|_chk|_bind|_table|_rom|_twiddle|macros/)")
+
+
+def rtl_units():
+    units = []
+    for folder in sorted((ROOT / "rtl").iterdir()):
+        if folder.is_dir() and folder.name not in ("common", "lint", "top"):
+            units.append(folder.name)
+    return units
+
+
+def candidate_lines(unit):
+    lines = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        rel = path.relative_to(ROOT).as_posix()
+        if SKIP_FILE.search(rel):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//", 1)[0]
+            if not code.strip() or SKIP_LINE.match(code):
+                continue
+            if not any(re.search(op[1], mutable_part(code)) for op in OPERATORS):
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+            lines.append((unit, rel, number, kind, code.rstrip()))
+    return lines
+
+
+def mutable_part(code):
+    """Right-hand side of an assignment, or the whole line for a condition."""
+    match = re.match(r"^(\s*(?:assign\s+)?[\w\.\[\]\s:+\-']+?)(<=|=)(?!=)(.*)$", code)
+    if match and not re.match(r"^\s*(if|else|case|for)\b", code):
+        return match.group(3)
+    return code
+
+
+def apply_operator(code, rng):
+    rhs = mutable_part(code)
+    prefix = code[: len(code) - len(rhs)]
+    order = list(OPERATORS)
+    rng.shuffle(order)
+    for name, pattern, replacement in order:
+        mutated, count = re.subn(pattern, replacement, rhs, count=1)
+        if count and mutated != rhs:
+            return name, prefix + mutated
+    return None, None
+
+
+def shuf(items, count):
+    """Draws with shuf, so the draw is a plain uniform pick of lines."""
+    text = "\n".join(str(i) for i in range(len(items)))
+    out = subprocess.run(["shuf", "-n", str(count)], input=text, capture_output=True,
+                         text=True, check=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def default_test(unit):
+    listing = ROOT / "dv" / unit / "tests.txt"
+    if not listing.exists():
+        return ""
+    for line in listing.read_text().splitlines():
+        match = re.search(r"name=(\S+)", line.split("#", 1)[0])
+        if match:
+            return match.group(1)
+    return ""
+
+
+def draw(count, seed):
+    if TABLE.exists():
+        sys.exit(f"{TABLE} exists: later draws only add rows (use --add)")
+    rows = add_rows([], count, seed)
+    write_table(rows)
+
+
+def add_rows(rows, count, seed):
+    rng = random.Random(seed)
+    pool = [line for unit in rtl_units() for line in candidate_lines(unit)]
+    used = {(r["file"], int(r["line"])) for r in rows}
+    pool = [p for p in pool if (p[1], p[2]) not in used]
+    control = [p for p in pool if p[3] == "control"]
+    datapath = [p for p in pool if p[3] == "datapath"]
+    picked = shuf(control, count // 2) + shuf(datapath, count - count // 2)
+    next_id = 1 + max((int(r["id"]) for r in rows), default=0)
+    for unit, rel, number, kind, code in picked:
+        name, new = apply_operator(code, rng)
+        rows.append({"id": str(next_id), "unit": unit, "file": rel, "line": str(number),
+                     "class": kind, "operator": name, "old": code.strip(),
+                     "new": new.strip(), "test": default_test(unit)})
+        next_id += 1
+    return rows
+
+
+def read_table():
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def run(rows, build, jobs):
+    active = set()
+    if ACTIVE.exists():
+        active = {line.split("#", 1)[0].strip() for line in ACTIVE.read_text().splitlines()}
+        active.discard("")
+    results = []
+    for row in rows:
+        if row["unit"] not in active:
+            continue
+        results.append((row, run_one(row, build, jobs)))
+    killed = sum(1 for _, r in results if r == "killed")
+    for row, result in results:
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {result:<10} {row['file']}:{row['line']}")
+    waived = waivers()
+    blocking = [row for row, r in results if r != "killed" and row["id"] not in waived]
+    print(f"{killed} passed, {len(results) - killed} failed")
+    if len(waived) > 2:
+        print("more than two mutants are waived")
+        return 1
+    return 1 if blocking else 0
+
+
+def waivers():
+    path = ROOT / "dv" / "mutants" / "waived.txt"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+def run_one(row, build, jobs):
+    copy = build / f"m{row['id']}"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        # The line may have moved with later edits: take it where it now is
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return "line-gone"
+        index = found[0]
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "verilator", "--filter",
+                           f"^{re.escape(row['test'])}$", "-j", str(jobs),
+                           "--build", str(copy / "build")],
+                          cwd=copy, capture_output=True, text=True, check=False)
+    out = proc.stdout
+    if "BUILD FAILED" in out:
+        return "no-build"
+    if "no test matched" in out:
+        return "no-test"
+    if proc.returncode == 0:
+        return "survived"
+    if "wall-clock limit" in out or "exit 124" in out:
+        return "timeout"
+    return "killed"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--count", type=int, default=30)
+    draw_cmd.add_argument("--seed", type=int, default=1)
+    draw_cmd.add_argument("--add", action="store_true")
+    run_cmd = sub.add_parser("run")
+    run_cmd.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    run_cmd.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    opts = parser.parse_args()
+    if opts.cmd == "draw":
+        if opts.add:
+            write_table(add_rows(read_table(), opts.count, opts.seed))
+        else:
+            draw(opts.count, opts.seed)
+        return 0
+    build = pathlib.Path(opts.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    return run(read_table(), build, opts.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
