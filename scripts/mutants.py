@@ -2,6 +2,7 @@
 """Draws one-line RTL faults into dv/mutants/table.tsv and runs them against their tests."""
 
 import argparse
+import concurrent.futures as futures
 import csv
 import os
 import pathlib
@@ -150,11 +151,11 @@ def run(rows, build, jobs):
     if ACTIVE.exists():
         active = {line.split("#", 1)[0].strip() for line in ACTIVE.read_text().splitlines()}
         active.discard("")
-    results = []
-    for row in rows:
-        if row["unit"] not in active:
-            continue
-        results.append((row, run_one(row, build, jobs)))
+    chosen = [row for row in rows if row["unit"] in active]
+    workers = max(1, jobs // 2)
+    with futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, build, 2), chosen))
+    results = list(zip(chosen, outcomes))
     killed = sum(1 for _, r in results if r == "killed")
     for row, result in results:
         print(f"mutant {row['id']:>3} {row['unit']:<8} {result:<10} {row['file']}:{row['line']}")
