@@ -22,7 +22,8 @@ Ports
      - Clock, asynchronous active-low reset
    * - ``pilot_chest_valid_i``, ``pilot_chest_ready_o``, ``pilot_chest_beat_i``
      - in, out, in
-     - Corrected pilots and phase terms (``ssn_pilot_t``)
+     - Corrected pilots of every antenna per grid point, and phase terms
+       (``ssn_pilot_t``)
    * - ``chest_eq_valid_o``, ``chest_eq_ready_i``, ``chest_eq_beat_o``
      - out, in, out
      - One beat per carrier pair (``ssn_chest_t``)
@@ -54,7 +55,8 @@ Storage
    * - Pilot history
      - Per antenna four ``ssn_ram_1r1w`` of 280 x 32 bits, one per slot. The
        pilot of symbol ``m`` goes to slot ``(m div 4) mod 4`` at its grid point,
-       so one read returns all four pilots of a grid point.
+       so one read returns all four pilots of a grid point. A pilot beat
+       writes every antenna at once.
    * - Time taps
      - Four ``ssn_ram_1r1w`` of 64 x 32 bits, one per tap, bank in the top
        address bit
@@ -77,7 +79,9 @@ The pass
 
 The pass for data symbol ``n`` starts once the SYM beat of symbol
 ``u(n) = min(nsym-1, max(n+L, 3))`` has arrived. After the last symbol's SYM
-beat, the remaining passes follow back to back. At its start the pass works out,
+beat, the remaining passes follow back to back. Once the burst is killed or
+its trailer has arrived, no further pilots will come, and the pass for ``n``
+starts as soon as the SYM beat of ``n`` itself is in (see below). At its start the pass works out,
 for each of the four chains, the newest pilot symbol ``m0 <= u(n)``, the count
 ``v`` and the time vector ``t = 4·(d+3) + v - 1`` with ``d = m0 - n``.
 
@@ -118,18 +122,32 @@ accepted only after every pass with ``u(n) < m`` has read the history, that is
 after ``m - L`` passes for ``m >= 4``. In normal operation the next symbol
 arrives about 20,000 cycles after a pass ends and this never stalls. A SYM beat
 for symbol ``m`` also waits until fewer than eight symbols are ahead of the
-last pass sent.
+last pass sent. Neither wait applies once the burst is killed, because its
+estimates are no longer used.
 
 Bursts, kill and release
 ------------------------
 
 A header is taken only when the previous burst's TRL has left. The lookahead of
-the bound bank is latched with the header. When the burst's kill bit is set,
-passes that have not started are dropped, pilot beats are accepted and
-discarded, and the TRL is forwarded. A pass that has started is finished. When
-a TRL arrives, passes whose ``u(n)`` never arrived are dropped. A TRL leaving
-with ``burst.bound`` set pulses ``chest_ctl_release_valid_o`` with
-``burst.bank`` one cycle later, also for killed bursts.
+the bound bank is latched with the header.
+
+The chest issues exactly one pass for every data symbol whose SYM beat it has
+taken, killed or not. The FFT hands a ring slot to the equalizer with each SYM
+beat, and the equalizer frees the slot only after the last pair of that
+symbol's pass, so a missing pass would strand the slot and stall the FFT at the
+next burst that needs it. ``ssn_eq`` reads and frees the slots of a killed
+burst as usual and drops only its output.
+
+When the burst's kill bit is set, pilot beats are accepted without writing the
+history, and every SYM beat still counts. Passes no longer wait for ``u(n)``.
+Each symbol whose SYM beat has arrived gets its pass at once, with whatever
+estimates the history holds, and SYM beats that arrive after the kill get
+theirs as they come. A trailer that arrives before ``u(n)`` of some symbols
+(for example because the FFT dropped the rest of a killed burst) is handled
+the same way: the remaining passes of the symbols taken run back to back, and
+the TRL follows them. A TRL leaving with ``burst.bound`` set pulses
+``chest_ctl_release_valid_o`` with ``burst.bank`` one cycle later, also for
+killed bursts.
 
 Fixed point
 -----------
@@ -175,5 +193,18 @@ profile) and the expected estimates from the filter equations in
        an unbound burst without data, a burst with one antenna outside the mask,
        no back-pressure, pass time at most 450 cycles
    * - ``chest_abort``
-     - Kill at symbol 7 of a 14-symbol burst, reset in the middle of a pass and
-       a replay after reloading both banks, two sets with L = 3 and 0
+     - Kill at symbol 7 of a 14-symbol burst whose pilots and SYM beats all
+       still arrive, reset in the middle of a pass and a replay after
+       reloading both banks, two sets with L = 3 and 0
+   * - ``chest_kill``
+     - L = 3: a kill while the pilots of symbol 9 arrive, then the SYM beats
+       of symbols 9 and 10 and the trailer; a trailer after 6 of 8 symbols
+       without a kill; a kill during the pilots of symbol 0 with two SYM beats;
+       a clean burst at L = 0 in between, random back-pressure
+
+After a kill the testbench checks every pass for its symbol, pair order and
+``last`` flag but not its estimates or phase terms, and a pass whose ``u(n)``
+never arrived (tolerance -1 in ``exp.txt``) likewise. At each trailer it
+checks that the number of passes equals the number of SYM beats sent. The
+checker ``ssn_chest_chk`` asserts the same count at every trailer and that no
+pass ends before its own SYM beat was taken.

@@ -25,7 +25,8 @@ Ports
      - Bins from the FFT (``ssn_bin_t``)
    * - ``pilot_chest_valid_o``, ``pilot_chest_ready_i``, ``pilot_chest_beat_o``
      - out, in, out
-     - Estimates and phase terms to the chest (``ssn_pilot_t``)
+     - Estimates of every antenna per grid point and phase terms to the chest
+       (``ssn_pilot_t``)
    * - ``ctl_kill_i``
      - in
      - Kill bit per sequence number (``SEQ_N`` bits)
@@ -71,9 +72,11 @@ After the symbol's last pilot the unit computes, with the angles in turns:
 
 The corrected estimates are ``c = LS·exp(-j·2π·(cpe·2^-16 + slope·2^-22·bin))``
 (cpe in 2^-16 turns, slope in 2^-22 turns per bin, both signed 16 bits). They
-leave one per cycle, antenna by antenna and grid point by grid point upwards,
-followed by a SYM beat carrying cpe and slope. As each one leaves, the running
-reference is updated, ``S = (S + c)/2``, while ``P`` is kept.
+leave one grid point per cycle, upwards, with the estimates of every active
+antenna side by side in ``iq[ant]`` (zero for the other antennas), followed by
+a SYM beat carrying cpe and slope. Each antenna has its own correcting CORDIC.
+As a grid point leaves, the running reference of every active antenna is
+updated, ``S = (S + c)/2``, while ``P`` is kept.
 
 Why the reference is shared
 ---------------------------
@@ -111,19 +114,29 @@ Timing
 
 After the FFT's SYM beat the unit waits until the arrival pipeline is empty
 (at most 17 cycles after the last pilot), computes the phase terms in
-``ssn_pilot_phase`` (about 30 cycles), fills the 13-stage output pipeline and
-sends one estimate per cycle. At two antennas and 1024 points, with the SYM
-beat right behind the last pilot, the unit's SYM beat leaves 199 cycles after
-the FFT's, which is above the 150 cycles of the budget. The input is held
-(``fft_pilot_ready_o`` low) from a data SYM beat until the unit's own SYM beat
-has been taken.
+``ssn_pilot_phase`` (about 28 cycles, two vectoring CORDICs in series), fills
+the 13-stage output pipeline and sends one grid point per cycle. The number of
+output beats is the number of pilots per antenna (70 at 1024 points, 35 at
+512), whatever the number of antennas. With the SYM beat right behind the last
+pilot, the unit's SYM beat leaves 128 cycles after the FFT's at 1024 points,
+against a budget of 150. The input is held (``fft_pilot_ready_o`` low) from a
+data SYM beat until the unit's own SYM beat has been taken.
+
+The antennas share a beat because the phase terms need every pilot of the
+symbol before the first estimate can be corrected, so the output cannot
+overlap the arrival. With one antenna per beat each extra antenna would add 70
+cycles, about 200 in all at two antennas.
 
 Burst handling
 --------------
 
 HDR and TRL beats pass through. A header clears the slope and the sums. When
-the burst's kill bit is set, the unit accepts and drops its bins and SYM beats
-and forwards the TRL. A symbol whose output has started is finished.
+the burst's kill bit is set, the unit accepts and drops its bins. Every data
+SYM beat is still forwarded, because it hands a ring slot to the equalizer and
+the chest must run one pass for it. Such a SYM beat leaves, without estimates
+and with meaningless phase terms, once the pilots already in the arrival
+pipeline have drained. A symbol whose SYM beat arrived before the kill is
+finished as usual.
 
 Verification
 ------------
@@ -131,10 +144,29 @@ Verification
 ``tb_pilot`` drives bins from ``gen_pilot.py``, whose model
 ``pilot_model.py`` implements the rule above in floating point. The testbench
 checks every estimate, cpe and slope against the model, the cpe and slope
-against the phase that was applied (high SNR), the chain phase errors, the
-SYM latency (at most 210 cycles), a reset in the middle of a symbol's output
-followed by the same burst again and the beat order. Model and design round
-differently and the running reference carries those differences forward, so
-the tolerances on cpe and slope grow by a few codes per symbol. The slope
-tolerance against the applied phase includes the lag of the half-step loop,
-which is up to about twice the slope change per symbol.
+against the phase that was applied (high SNR), the chain phase errors, a reset
+in the middle of a symbol's output followed by the same burst again, the beat
+order, and a SYM beat for every symbol of a killed burst. On every symbol it
+checks the SYM latency against 150 cycles, counted from the FFT's SYM beat and
+less the cycles in which the output was held by back-pressure. The checker
+``ssn_pilot_chk`` asserts at every trailer that as many SYM beats left as data
+SYM beats came in. Model and design round differently and the running
+reference carries those differences forward, so the tolerances on cpe and
+slope grow by a few codes per symbol. The slope tolerance against the applied
+phase includes the lag of the half-step loop, which is up to about twice the
+slope change per symbol.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Contents
+   * - ``pilot_clean``, ``pilot_clean_bp``
+     - Three bursts at 30 dB (1024 points on two antennas, a kill after
+       symbol 2, 512 points on one antenna), reset after symbol 3 and a replay
+   * - ``pilot_kill``
+     - A kill half way through the pilots of symbol 4 of 8, then a burst on
+       one antenna, random back-pressure
+   * - ``pilot_drift``
+     - 14 symbols at -6 dB per antenna with Doppler, checked as described
+       in the section on the shared reference

@@ -18,7 +18,12 @@ CASES = {
                  weak=False),
     "abort": dict(sets=[(0, 3, "two"), (1, 0, "exp")], bursts=[(10, 14, 512, 3, 0, 1), (11, 6, 1024, 3, 1, 1),
                                                                (12, 5, 1024, 3, 0, 1)],
-                  weak=True, kill=(0, 7), reset=(1, 5)),
+                  weak=True, kill=[(0, 7)], reset=(1, 5)),
+    # stop: symbols sent before the trailer, as when the FFT drops the rest
+    "kill": dict(sets=[(0, 3, "exp"), (1, 0, "two")],
+                 bursts=[(20, 14, 1024, 3, 0, 1), (21, 8, 1024, 3, 0, 1), (22, 6, 512, 3, 1, 1),
+                         (23, 5, 1024, 3, 0, 1)],
+                 weak=False, kill=[(0, 9), (3, 0)], stop={0: 11, 1: 6, 3: 2}),
 }
 
 
@@ -75,16 +80,17 @@ def main():
             exp += [f"0 {seq}", f"3 {seq} 0 {bank} 0"]
             continue
         phases = rng.integers(-32768, 32768, (nsym, 2))
-        for m in range(nsym):
-            for a in range(NANT):
-                if not (mask >> a) & 1:
-                    continue
-                for g in range(m % 4, grid, 4):
-                    value = y[a, m, 3 * g]
-                    pilots[a, m, g] = value
-                    stim.append(f"1 {a} {m} {g} {int(value.real)} {int(value.imag)}")
-                    if case.get("kill") == (number, m) and g == m % 4 + 8 and a == 0:
-                        stim.append("4")
+        sent = case.get("stop", {}).get(number, nsym)
+        for m in range(sent):
+            for g in range(m % 4, grid, 4):
+                values = []
+                for a in range(NANT):
+                    if (mask >> a) & 1:
+                        pilots[a, m, g] = y[a, m, 3 * g]
+                    values += [f"{int(pilots[a, m, g].real)}", f"{int(pilots[a, m, g].imag)}"]
+                stim.append(f"1 {m} {g} " + " ".join(values))
+                if (number, m) in case.get("kill", []) and g == m % 4 + 8:
+                    stim.append("4")
             stim.append(f"2 {m} {phases[m, 0]} {phases[m, 1]}")
             if case.get("reset") == (number, m):
                 stim.append("7 300")
@@ -96,7 +102,9 @@ def main():
         exp.append(f"0 {seq}")
         est = [cm.estimate(pilots[a], nsym, nfft, lookahead, tq, fq) for a in range(NANT)]
         bound_k = np.max([e[1] for e in est], axis=0)
-        for n in range(nsym):
+        # one pass per symbol sent; a pass whose u(n) never came has no
+        # defined estimates (tolerance -1)
+        for n in range(sent):
             for p in range(nu // 2):
                 values = []
                 for a in range(NANT):
@@ -105,8 +113,10 @@ def main():
                         assert abs(z.real) < 32000 and abs(z.imag) < 32000
                         values += [f"{z.real:.3f}", f"{z.imag:.3f}"]
                 tol = max(bound_k[2 * p], bound_k[2 * p + 1])
+                if cm.newest(n, lookahead, nsym) >= sent:
+                    tol = -1.0
                 exp.append(f"1 {n} {p} {int(p == nu // 2 - 1)} {phases[n, 0]} {phases[n, 1]} {tol:.3f} " + " ".join(values))
-        killed = 1 if case.get("kill", (None,))[0] == number else 0
+        killed = 1 if number in [k[0] for k in case.get("kill", [])] else 0
         exp.append(f"3 {seq} {bound} {bank} {killed}")
         if case.get("reset", (None,))[0] == number:
             exp.append("5")
@@ -114,11 +124,9 @@ def main():
             stim.extend(f"6 {b} {sets[b][0]} {sets[b][3]}" for b in sorted(sets))
             stim.append(f"0 {seq} {nsym} {nfft} {mask} {bank} {bound}")
             for m in range(nsym):
-                for a in range(NANT):
-                    if (mask >> a) & 1:
-                        for g in range(m % 4, grid, 4):
-                            v = pilots[a, m, g]
-                            stim.append(f"1 {a} {m} {g} {int(v.real)} {int(v.imag)}")
+                for g in range(m % 4, grid, 4):
+                    values = [f"{int(f(pilots[a, m, g]))}" for a in range(NANT) for f in (np.real, np.imag)]
+                    stim.append(f"1 {m} {g} " + " ".join(values))
                 stim.append(f"2 {m} {phases[m, 0]} {phases[m, 1]}")
             stim.append("3")
             stim.append("8")

@@ -83,6 +83,8 @@ module tb_chest;
   ssn_burst_t burst_context;
   int sym_cycle[256];
   int bank_lookahead[2];
+  int syms_sent;
+  int trl_syms[$];
 
   // Handshake seen at the clock edge, before the design's flops move
   bit pilot_fired;
@@ -93,7 +95,10 @@ module tb_chest;
     pilot_beat  = beat;
     pilot_valid = 1'b1;
     do @(negedge clk); while (!pilot_fired);
-    if (beat.kind == BEAT_SYM) sym_cycle[beat.sym] = cycle;
+    if (beat.kind == BEAT_SYM) begin
+      sym_cycle[beat.sym] = cycle;
+      syms_sent++;
+    end
     pilot_valid = 1'b0;
   endtask
 
@@ -154,16 +159,19 @@ module tb_chest;
           burst_nsym = a[1];
           burst_lookahead = bank_lookahead[a[4]];
           if (a[5] != 0) releases_expected++;
+          syms_sent = 0;
           send(beat);
         end
         1: begin
-          void'($fscanf(fd, "%d %d %d %d %d", a[0], a[1], a[2], a[3], a[4]));
+          void'($fscanf(fd, "%d %d", a[0], a[1]));
           beat.kind = BEAT_DATA;
-          beat.ant  = ANT_W'(a[0]);
-          beat.sym  = SYM_W'(a[1]);
-          beat.grid = GRID_W'(a[2]);
-          beat.iq.i = IQ_W'(a[3]);
-          beat.iq.q = IQ_W'(a[4]);
+          beat.sym  = SYM_W'(a[0]);
+          beat.grid = GRID_W'(a[1]);
+          for (int ant = 0; ant < NANT; ant++) begin
+            void'($fscanf(fd, "%d %d", a[2], a[3]));
+            beat.iq[ant].i = IQ_W'(a[2]);
+            beat.iq[ant].q = IQ_W'(a[3]);
+          end
           send(beat);
         end
         2: begin
@@ -179,6 +187,7 @@ module tb_chest;
           beat.burst = burst_context;
           beat.burst.crc_pass = 12'h5a5;
           send(beat);
+          trl_syms.push_back(syms_sent);
           trl_sent++;
         end
         4: kill[burst_seq] <= 1'b1;
@@ -188,6 +197,7 @@ module tb_chest;
           in_reset = 1'b1;
           skip_to_marker = 1'b1;
           kill = '0;
+          trl_syms.delete();
           repeat (3) @(negedge clk);
           rst_n = 1'b1;
           in_reset = 1'b0;
@@ -220,6 +230,10 @@ module tb_chest;
   real exp_tol;
   real exp_h[NANT][2][2];
   bit burst_killed;
+  bit out_in_burst = 1'b0;
+  int out_seq;
+  int passes_seen;
+  bit pass_unchecked;
   int pass_start_ref;
   int last_beat_cycle;
   int pass_cycles_max = 0;
@@ -273,9 +287,11 @@ module tb_chest;
       skip_to_marker = 1'b0;
     end
     if (rst_n && eq_valid && !eq_ready) pass_stalled = 1'b1;
+    // A pass that starts after the kill runs on whatever pilots the chest holds
+    if (rst_n && out_in_burst && kill[out_seq]) burst_killed = 1'b1;
     if (rst_n && eq_valid && eq_ready && !skip_to_marker) begin
-      if (burst_killed && exp_code == 1 && exp_field[1] == 0 && eq_beat.kind == BEAT_TRL) begin
-        while (exp_code == 1) next_expected();
+      if (eq_beat.kind == BEAT_DATA && eq_beat.pair == '0) begin
+        pass_unchecked = burst_killed || exp_tol < 0.0;
       end
       case (exp_code)
         0: begin
@@ -284,14 +300,16 @@ module tb_chest;
             fail($sformatf("expected HDR of %0d, got kind %0d", exp_field[0], eq_beat.kind));
           end
           burst_killed = 1'b0;
+          out_in_burst = 1'b1;
+          out_seq = exp_field[0];
+          passes_seen = 0;
           pass_stalled = 1'b0;
           last_beat_cycle = 0;
         end
         1: begin
           checks++;
           if (eq_beat.kind != BEAT_DATA || eq_beat.sym != SYM_W'(exp_field[0])
-              || eq_beat.pair != PAIR_W'(exp_field[1]) || eq_beat.last != 1'(exp_field[2])
-              || eq_beat.cpe != PHASE_W'(exp_field[3]) || eq_beat.slope != SLOPE_W'(exp_field[4])) begin
+              || eq_beat.pair != PAIR_W'(exp_field[1]) || eq_beat.last != 1'(exp_field[2])) begin
             fail($sformatf(
                  "beat sym %0d pair %0d: got kind %0d sym %0d pair %0d last %0d",
                  exp_field[0],
@@ -302,7 +320,21 @@ module tb_chest;
                  eq_beat.last
                  ));
           end
-          for (int a = 0; a < NANT; a++) begin
+          if (!pass_unchecked) begin
+            checks++;
+            if (eq_beat.cpe != PHASE_W'(exp_field[3]) || eq_beat.slope != SLOPE_W'(exp_field[4])) begin
+              fail($sformatf(
+                   "phase terms sym %0d pair %0d: got %0d %0d expected %0d %0d",
+                   exp_field[0],
+                   exp_field[1],
+                   eq_beat.cpe,
+                   eq_beat.slope,
+                   exp_field[3],
+                   exp_field[4]
+                   ));
+            end
+          end
+          for (int a = 0; a < NANT && !pass_unchecked; a++) begin
             for (int c = 0; c < 2; c++) begin
               real di;
               real dq;
@@ -332,7 +364,8 @@ module tb_chest;
           end
           if (exp_field[2] != 0) begin
             last_beat_cycle = cycle;
-            if (!pass_stalled && eq_beat.burst.desc.nfft == NFFT_1024) begin
+            passes_seen++;
+            if (!pass_stalled && !pass_unchecked && eq_beat.burst.desc.nfft == NFFT_1024) begin
               checks++;
               if (cycle - pass_start_ref > pass_cycles_max)
                 pass_cycles_max = cycle - pass_start_ref;
@@ -349,22 +382,27 @@ module tb_chest;
               || eq_beat.burst.crc_pass != 12'h5a5) begin
             fail($sformatf("expected TRL of %0d, got kind %0d", exp_field[0], eq_beat.kind));
           end
+          checks++;
+          if (trl_syms.size() == 0) begin
+            fail("trailer left before it was sent");
+          end else begin
+            int sent;
+            sent = trl_syms.pop_front();
+            if (passes_seen != sent) begin
+              fail($sformatf("%0d passes for %0d SYM beats sent", passes_seen, sent));
+            end
+          end
           kill[exp_field[0]] <= 1'b0;
+          out_in_burst = 1'b0;
           trl_seen++;
         end
         default: fail($sformatf("unexpected beat of kind %0d", eq_beat.kind));
       endcase
       next_expected();
-      if (exp_code == 1 && exp_field[0] == 0 && exp_field[1] == 0) burst_killed = 1'b0;
     end
     if (rst_n && release_valid) begin
       releases++;
     end
-  end
-
-  // Kill of the current burst makes the monitor accept a trailer at a pass boundary
-  always @(posedge clk) begin
-    if (kill[burst_seq]) burst_killed <= 1'b1;
   end
 
   initial begin

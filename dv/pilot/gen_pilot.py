@@ -16,6 +16,9 @@ CASES = {
     "clean": dict(bursts=[(3, 8, 1024, 3, 30, None), (4, 6, 1024, 3, 30, 2), (5, 5, 512, 2, 30, None)],
                   cpe_tol=(12, 4), slope_tol=(8, 1), true_cpe=0.04, true_slope=2.5e-4, doppler=0.0,
                   offset=1e-4, reset=(0, 3)),
+    # kill_mid: the kill lands half way through the pilots of that symbol
+    "kill": dict(bursts=[(6, 8, 1024, 3, 30, None), (7, 6, 1024, 1, 30, None)], cpe_tol=(12, 4), slope_tol=(8, 1),
+                 true_cpe=0.04, true_slope=2.5e-4, doppler=0.0, offset=1e-4, kill_mid=(0, 4)),
     "drift": dict(bursts=[(9, 14, 1024, 3, -6, None)], cpe_tol=(40, 8), slope_tol=(12, 2), true_cpe=0.6, true_slope=2e-3,
                   doppler=0.004, offset=2e-4),
 }
@@ -74,12 +77,16 @@ def main():
                 stim.append(f"1 {a} 1 0 {k} {int(y_pre[a, k].real)} {int(y_pre[a, k].imag)}")
         stim.append("2 1 0")
         errors, errors_old, edge, edge_old = [], [], [], []
+        if case.get("kill_mid", (None,))[0] == number:
+            kill_after = case["kill_mid"][1] - 1
         for m in range(nsym):
             ks = pm.pilot_carriers(m, nu)
             for k in ks:
                 for a in ants:
                     v = y_data[m][a, k]
                     stim.append(f"1 {a} 0 {m} {k} {int(v.real)} {int(v.imag)}")
+                if case.get("kill_mid") == (number, m) and k == ks[len(ks) // 2]:
+                    stim.append("4")
             stim.append(f"2 0 {m}")
             if m == reset_after:
                 cut = len(stim)
@@ -93,24 +100,29 @@ def main():
             edge.append(np.angle(sum(np.sum((r["c"][a] * np.conj(truth[a]))[outer]) for a in ants)))
             edge_old.append(np.angle(sum(np.sum((old[m]["c"][a] * np.conj(truth[a]))[outer]) for a in ants)))
             if kill_after is not None and m > kill_after:
+                # the SYM beat of a killed symbol still hands its ring slot on
+                exp.append(f"6 {m}")
                 continue
             # model and design share no rounding, and the reference loop integrates
             # their differences, so the tolerance grows with the symbol index
             cpe_tol = case["cpe_tol"][0] + case["cpe_tol"][1] * (m + 1)
             slope_tol = case["slope_tol"][0] + case["slope_tol"][1] * (m + 1)
             turn = 2 * np.pi * (cpe_tol * 2.0 ** -16 + slope_tol * 2.0 ** -22 * np.abs(pm.bin_of(ks, nu)))
-            for a in ants:
-                for i, g in enumerate(r["grid"]):
+            # one beat per grid point carries every active antenna
+            for i, g in enumerate(r["grid"]):
+                fields = []
+                for a in ants:
                     c = r["c"][a][i]
                     tol = 2.5 + np.abs(r["ls"][a][i]) * turn[i] * 1.05
-                    exp.append(f"1 {a} {m} {g} {c.real:.3f} {c.imag:.3f} {tol:.3f} "
-                               f"{truth[a][i].real:.3f} {truth[a][i].imag:.3f}")
+                    fields.append(f"{a} {c.real:.3f} {c.imag:.3f} {tol:.3f} "
+                                  f"{truth[a][i].real:.3f} {truth[a][i].imag:.3f}")
+                exp.append(f"1 {m} {g} {len(ants)} " + " ".join(fields))
             true_cpe = phi[m] / (2 * np.pi) * 2 ** 16
             true_slope = tau[m] / (2 * np.pi) * 2 ** 22
             exp.append(f"2 {m} {r['cpe']} {r['slope']} {cpe_tol} {slope_tol} "
                        f"{true_cpe:.2f} {true_slope:.2f} {case['true_cpe'] / (2 * np.pi) * 2 ** 16:.2f} "
                        f"{case['true_slope'] / (2 * np.pi) * 2 ** 22:.2f} {errors[-1]:.4f}")
-            if kill_after is not None and m == kill_after:
+            if kill_after is not None and m == kill_after and "kill_mid" not in case:
                 stim.append("4")
         stim.append("3")
         exp.append(f"3 {seq} {int(kill_after is not None)}")

@@ -44,6 +44,9 @@ module tb_pilot;
   real error_tol;
   real spread_max;
   real error_max;
+  int sym_bound;
+  int stall_cycles = 0;
+  int sym_in_stalls;
 
   task automatic fail(string text);
     errors++;
@@ -72,7 +75,10 @@ module tb_pilot;
     fft_beat  = beat;
     fft_valid = 1'b1;
     do @(negedge clk); while (!fft_fired);
-    if (beat.kind == BEAT_SYM && !beat.pre) sym_in_cycle = cycle;
+    if (beat.kind == BEAT_SYM && !beat.pre) begin
+      sym_in_cycle  = cycle;
+      sym_in_stalls = stall_cycles;
+    end
     fft_valid = 1'b0;
   endtask
 
@@ -160,29 +166,47 @@ module tb_pilot;
   int exp_code = -1;
   int exp_field[8];
   real exp_real[8];
+  int exp_ants;
+  int exp_ant[NANT];
+  real exp_est[NANT][5];
   real acc_re;
   real acc_im;
   real chain_error[$];
   int latency_max = 0;
-  bit stalled;
+  int latency_misses = 0;
+
+  // Output SYM latency less the cycles the output was held, on every symbol
+  task automatic check_latency(int sym);
+    int latency;
+    latency = cycle - sym_in_cycle - (stall_cycles - sym_in_stalls);
+    checks++;
+    if (latency > latency_max) latency_max = latency;
+    if (latency > sym_bound) begin
+      latency_misses++;
+      fail($sformatf("SYM %0d left %0d cycles after its input, above %0d", sym, latency, sym_bound
+           ));
+    end
+  endtask
 
   task automatic next_expected();
     if ($fscanf(efd, "%d", exp_code) != 1) exp_code = 9;
     case (exp_code)
       0: void'($fscanf(efd, "%d", exp_field[0]));
-      1:
-      void'($fscanf(
-          efd,
-          "%d %d %d %f %f %f %f %f",
-          exp_field[0],
-          exp_field[1],
-          exp_field[2],
-          exp_real[0],
-          exp_real[1],
-          exp_real[2],
-          exp_real[3],
-          exp_real[4]
-      ));
+      1: begin
+        void'($fscanf(efd, "%d %d %d", exp_field[1], exp_field[2], exp_ants));
+        for (int e = 0; e < exp_ants; e++) begin
+          void'($fscanf(
+              efd,
+              "%d %f %f %f %f %f",
+              exp_ant[e],
+              exp_est[e][0],
+              exp_est[e][1],
+              exp_est[e][2],
+              exp_est[e][3],
+              exp_est[e][4]
+          ));
+        end
+      end
       2:
       void'($fscanf(
           efd,
@@ -199,6 +223,7 @@ module tb_pilot;
           exp_real[4]
       ));
       3: void'($fscanf(efd, "%d %d", exp_field[0], exp_field[1]));
+      6: void'($fscanf(efd, "%d", exp_field[0]));
       default: ;
     endcase
   endtask
@@ -224,24 +249,27 @@ module tb_pilot;
     if (!$value$plusargs("etol=%f", error_tol)) error_tol = 0.1;
     if (!$value$plusargs("spread=%f", spread_max)) spread_max = 0.75;
     if (!$value$plusargs("emax=%f", error_max)) error_max = 0.6;
+    if (!$value$plusargs("sym_bound=%d", sym_bound)) sym_bound = 150;
     efd = $fopen($sformatf("%s/exp.txt", data_dir), "r");
     if (efd == 0) $fatal(1, "TEST FAILED: no exp.txt");
     next_expected();
   end
 
   // Fields copied into plain signed variables before any real arithmetic
-  logic signed [IQ_W-1:0] out_i;
-  logic signed [IQ_W-1:0] out_q;
+  logic signed [IQ_W-1:0] out_i[NANT];
+  logic signed [IQ_W-1:0] out_q[NANT];
   logic signed [PHASE_W-1:0] out_cpe;
   logic signed [SLOPE_W-1:0] out_slope;
 
   logic [$bits(ssn_pilot_t)-1:0] out_raw;
 
-  assign out_raw = out_beat;
+  assign out_raw   = out_beat;
   assign out_slope = $signed(out_raw[SLOPE_W-1:0]);
-  assign out_cpe = $signed(out_raw[SLOPE_W+:PHASE_W]);
-  assign out_i = $signed(out_raw[SLOPE_W+PHASE_W+:IQ_W]);
-  assign out_q = $signed(out_raw[SLOPE_W+PHASE_W+IQ_W+:IQ_W]);
+  assign out_cpe   = $signed(out_raw[SLOPE_W+:PHASE_W]);
+  for (genvar a = 0; a < NANT; a++) begin : g_raw
+    assign out_i[a] = $signed(out_raw[SLOPE_W+PHASE_W+2*IQ_W*a+:IQ_W]);
+    assign out_q[a] = $signed(out_raw[SLOPE_W+PHASE_W+2*IQ_W*a+IQ_W+:IQ_W]);
+  end
 
   always @(posedge clk) begin
     if (skip_to_marker && rst_n) begin
@@ -249,7 +277,7 @@ module tb_pilot;
       next_expected();
       skip_to_marker = 1'b0;
     end
-    if (rst_n && out_valid && !out_ready) stalled = 1'b1;
+    if (rst_n && out_valid && !out_ready) stall_cycles++;
     if (rst_n && out_valid && out_ready) begin
       checks++;
       case (exp_code)
@@ -260,40 +288,52 @@ module tb_pilot;
           acc_re = 0.0;
           acc_im = 0.0;
           chain_error.delete();
-          stalled = 1'b0;
         end
         1: begin
-          real di;
-          real dq;
-          di = $itor(out_i) - exp_real[0];
-          dq = $itor(out_q) - exp_real[1];
-          if (out_beat.kind != BEAT_DATA || out_beat.ant != ANT_W'(exp_field[0])
-              || out_beat.sym != SYM_W'(exp_field[1]) || out_beat.grid != GRID_W'(exp_field[2])) begin
+          bit [NANT-1:0] listed;
+          listed = '0;
+          if (out_beat.kind != BEAT_DATA || out_beat.sym != SYM_W'(exp_field[1])
+              || out_beat.grid != GRID_W'(exp_field[2])) begin
             fail($sformatf(
-                 "expected estimate ant %0d sym %0d grid %0d, got kind %0d ant %0d sym %0d grid %0d",
-                 exp_field[0],
+                 "expected estimates sym %0d grid %0d, got kind %0d sym %0d grid %0d",
                  exp_field[1],
                  exp_field[2],
                  out_beat.kind,
-                 out_beat.ant,
                  out_beat.sym,
                  out_beat.grid
                  ));
-          end else if (magnitude(di) > exp_real[2] || magnitude(dq) > exp_real[2]) begin
-            fail($sformatf(
-                 "estimate ant %0d sym %0d grid %0d: got (%0d,%0d) expected (%f,%f) tol %f",
-                 exp_field[0],
-                 exp_field[1],
-                 exp_field[2],
-                 out_i,
-                 out_q,
-                 exp_real[0],
-                 exp_real[1],
-                 exp_real[2]
-                 ));
+          end else begin
+            for (int e = 0; e < exp_ants; e++) begin
+              int  a;
+              real di;
+              real dq;
+              a = exp_ant[e];
+              listed[a] = 1'b1;
+              di = $itor(out_i[a]) - exp_est[e][0];
+              dq = $itor(out_q[a]) - exp_est[e][1];
+              checks++;
+              if (magnitude(di) > exp_est[e][2] || magnitude(dq) > exp_est[e][2]) begin
+                fail($sformatf(
+                     "estimate ant %0d sym %0d grid %0d: got (%0d,%0d) expected (%f,%f) tol %f",
+                     a,
+                     exp_field[1],
+                     exp_field[2],
+                     out_i[a],
+                     out_q[a],
+                     exp_est[e][0],
+                     exp_est[e][1],
+                     exp_est[e][2]
+                     ));
+              end
+              acc_re += $itor(out_i[a]) * exp_est[e][3] + $itor(out_q[a]) * exp_est[e][4];
+              acc_im += $itor(out_q[a]) * exp_est[e][3] - $itor(out_i[a]) * exp_est[e][4];
+            end
+            for (int a = 0; a < NANT; a++) begin
+              if (!listed[a] && (out_i[a] != '0 || out_q[a] != '0)) begin
+                fail($sformatf("estimate of inactive antenna %0d at grid %0d", a, exp_field[2]));
+              end
+            end
           end
-          acc_re += $itor(out_i) * exp_real[3] + $itor(out_q) * exp_real[4];
-          acc_im += $itor(out_q) * exp_real[3] - $itor(out_i) * exp_real[4];
         end
         2: begin
           real chain;
@@ -343,14 +383,18 @@ module tb_pilot;
           end
           acc_re = 0.0;
           acc_im = 0.0;
-          if (!stalled) begin
-            checks++;
-            if (cycle - sym_in_cycle > latency_max) latency_max = cycle - sym_in_cycle;
-            if (cycle - sym_in_cycle > 210)
-              fail($sformatf(
-                   "SYM %0d left %0d cycles after its input", exp_field[0], cycle - sym_in_cycle));
+          check_latency(exp_field[0]);
+        end
+        6: begin
+          if (out_beat.kind != BEAT_SYM || out_beat.sym != SYM_W'(exp_field[0])) begin
+            fail($sformatf(
+                 "expected SYM %0d of a killed burst, got kind %0d sym %0d",
+                 exp_field[0],
+                 out_beat.kind,
+                 out_beat.sym
+                 ));
           end
-          stalled = 1'b0;
+          check_latency(exp_field[0]);
         end
         3: begin
           if (out_beat.kind != BEAT_TRL || out_beat.burst.seq != SEQ_W'(exp_field[0])
@@ -369,7 +413,8 @@ module tb_pilot;
     wait (done);
     checks++;
     if (exp_code != 9) fail("expected beats left over");
-    $display("longest SYM latency without back-pressure: %0d cycles", latency_max);
+    $display("longest SYM latency less output stalls: %0d cycles, %0d symbols above %0d",
+             latency_max, latency_misses, sym_bound);
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
     $finish;

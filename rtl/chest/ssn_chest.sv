@@ -134,10 +134,9 @@ module ssn_chest
 
   // History write, one cycle after the beat
   logic hist_we_q;
-  logic [ANT_W-1:0] hist_ant_q;
   logic [1:0] hist_slot_q;
   logic [GRID_W-1:0] hist_addr_q;
-  ssn_iq_t hist_data_q;
+  ssn_iq_t hist_data_q[NANT];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,12 +148,11 @@ module ssn_chest
 
   always_ff @(posedge clk_i) begin
     if (in_fire && pilot_chest_beat_i.kind == BEAT_DATA) begin
-      hist_ant_q  <= pilot_chest_beat_i.ant;
       hist_slot_q <= pilot_chest_beat_i.sym[3:2];
       hist_addr_q <= pilot_chest_beat_i.grid;
-      hist_data_q <= pilot_chest_beat_i.iq;
+      for (int a = 0; a < NANT; a++) hist_data_q[a] <= pilot_chest_beat_i.iq[a];
     end
-    if (in_fire && pilot_chest_beat_i.kind == BEAT_SYM && !kill_q) begin
+    if (in_fire && pilot_chest_beat_i.kind == BEAT_SYM) begin
       phase_q[pilot_chest_beat_i.sym[2:0]] <= '{
           cpe: pilot_chest_beat_i.cpe,
           slope: pilot_chest_beat_i.slope
@@ -173,6 +171,8 @@ module ssn_chest
   logic [1:0] base_q[4];
   logic [2:0] count_q[4];
   logic [SYM_W:0] pass_newest;
+  logic [SYM_W:0] pass_needed;
+  logic flush;
   logic pass_ready;
   logic passes_left;
   logic pass_start;
@@ -180,10 +180,16 @@ module ssn_chest
   logic out_trl;
   logic out_pass_end;
 
-  assign passes_left = (pass_sym_q < nsym) && !kill_q;
+  // Every symbol whose SYM beat has arrived holds a ring slot that the
+  // equalizer frees only at the end of that symbol's pass. Once the burst is
+  // killed or its trailer is in, no later pilots will come, so the remaining
+  // passes run at once on the pilots we hold.
+  assign flush = kill_q || trl_seen_q;
+  assign passes_left = pass_sym_q < nsym;
   assign pass_newest = newest(pass_sym_q, lookahead_q, nsym);
+  assign pass_needed = flush ? pass_sym_q : pass_newest;
   assign pass_ready = busy_q && !hdr_pending_q && passes_left && !pass_run_q
-                   && (sym_count_q > pass_newest);
+                   && (sym_count_q > pass_needed);
   assign pass_start = pass_ready && en;
 
   // Pair geometry: carrier 2p = 3·third + rest; window starts clamp(k div 3 - 5)
@@ -345,10 +351,8 @@ module ssn_chest
             kill_q <= 1'b0;
           end
           BEAT_SYM: begin
-            if (!kill_q) begin
-              sym_count_q <= in_sym + 1'b1;
-              valid_q[pilot_chest_beat_i.sym[1:0]][pilot_chest_beat_i.sym[3:2]] <= 1'b1;
-            end
+            sym_count_q <= in_sym + 1'b1;
+            valid_q[pilot_chest_beat_i.sym[1:0]][pilot_chest_beat_i.sym[3:2]] <= 1'b1;
           end
           BEAT_TRL: begin
             trl_seen_q  <= 1'b1;
@@ -419,10 +423,10 @@ module ssn_chest
     ssn_chest_ant u_ant (
         .clk_i       (clk_i),
         .en_i        (en),
-        .hist_we_i   (hist_we_q && hist_ant_q == ANT_W'(a)),
+        .hist_we_i   (hist_we_q),
         .hist_slot_i (hist_slot_q),
         .hist_waddr_i(hist_addr_q),
-        .hist_wdata_i(hist_data_q),
+        .hist_wdata_i(hist_data_q[a]),
         .hist_re_i   (issue_grid),
         .hist_raddr_i(grid_next_q),
         .s1_base_i   (token_q[1].base),

@@ -15,6 +15,8 @@ bind ssn_chest ssn_chest_chk u_chk (
     .busy_i                   (busy_q),
     .bound_i                  (burst_q.bound),
     .bank_i                   (burst_q.bank),
+    .pass_end_i               (out_fire && out_pass_end),
+    .trl_end_i                (out_fire && out_trl),
     .coef_read_i              (time_re || freq_re),
     .hist_write_i             (hist_we_q),
     .hist_write_addr_i        (hist_addr_q),

@@ -17,6 +17,8 @@ module ssn_chest_chk
     input logic                    busy_i,
     input logic                    bound_i,
     input logic                    bank_i,
+    input logic                    pass_end_i,
+    input logic                    trl_end_i,
     input logic                    coef_read_i,
     input logic                    hist_write_i,
     input logic       [GRID_W-1:0] hist_write_addr_i,
@@ -92,6 +94,37 @@ module ssn_chest_chk
                    |-> chest_eq_beat_o.pair == ((chest_eq_beat_o.burst.desc.nfft == NFFT_1024)
                                                 ? PAIR_W'(NUSED_MAX / 2 - 1) : PAIR_W'(NUSED_MAX / 4 - 1)))
   else $error("pass ended at the wrong pair");
+
+  // One pass per SYM beat taken, killed or not, so every ring slot is freed
+  logic [SYM_W:0] syms_in_q;
+  logic [SYM_W:0] passes_q;
+  logic in_fire;
+
+  assign in_fire = pilot_chest_valid_i && pilot_chest_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syms_in_q <= '0;
+      passes_q  <= '0;
+    end else begin
+      if (in_fire && pilot_chest_beat_i.kind == BEAT_HDR) begin
+        syms_in_q <= '0;
+      end else if (in_fire && pilot_chest_beat_i.kind == BEAT_SYM) begin
+        syms_in_q <= syms_in_q + 1'b1;
+      end
+      if (in_fire && pilot_chest_beat_i.kind == BEAT_HDR) begin
+        passes_q <= '0;
+      end else if (pass_end_i) begin
+        passes_q <= passes_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_end_i |-> passes_q < syms_in_q)
+  else $error("pass without a SYM beat");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trl_end_i |-> passes_q == syms_in_q)
+  else $error("trailer after %0d passes for %0d SYM beats", passes_q, syms_in_q);
 
   // Coefficients: read only from the bank the burst has bound, never written while bound
   assert property (@(posedge clk_i) disable iff (!rst_ni) coef_read_i |-> busy_i && bound_i)

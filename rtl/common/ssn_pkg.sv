@@ -232,15 +232,14 @@ package ssn_pkg;
     ssn_iq_t             iq;
   } ssn_bin_t;
 
-  // Pilot to chest: corrected estimates per grid point, then a SYM beat
-  // with the symbol's phase terms
+  // Pilot to chest: corrected estimates of every antenna per grid point,
+  // then a SYM beat with the symbol's phase terms
   typedef struct packed {
     beat_e                     kind;
     ssn_burst_t                burst;
-    logic [ANT_W-1:0]          ant;
     logic [SYM_W-1:0]          sym;
     logic [GRID_W-1:0]         grid;
-    ssn_iq_t                   iq;
+    ssn_iq_t [NANT_MAX-1:0]    iq;
     logic signed [PHASE_W-1:0] cpe;
     logic signed [SLOPE_W-1:0] slope;
   } ssn_pilot_t;

@@ -95,7 +95,12 @@ module ssn_pilot
   logic in_data_bin;
   logic in_pre_sym;
   logic in_data_sym;
+  logic in_killed_sym;
+  logic skip_q;
 
+  logic [NANT-1:0] ant_mask;
+
+  assign ant_mask = burst_q.desc.ant[NANT-1:0];
   assign half_used = (burst_q.desc.nfft == NFFT_1024) ? CARRIER_W'(NUSED_MAX / 2) : CARRIER_W'(NUSED_MAX / 4);
   assign pilot_last = (burst_q.desc.nfft == NFFT_1024) ? PILOT_W'(NPILOT_MAX - 1) : PILOT_W'(NPILOT_MAX / 2 - 1);
 
@@ -107,6 +112,7 @@ module ssn_pilot
   assign in_data_bin = in_fire && (fft_pilot_beat_i.kind == BEAT_DATA) && !fft_pilot_beat_i.pre && !kill_q;
   assign in_pre_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && fft_pilot_beat_i.pre && !kill_q;
   assign in_data_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && !fft_pilot_beat_i.pre && !kill_q;
+  assign in_killed_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && !fft_pilot_beat_i.pre && kill_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,9 +321,9 @@ module ssn_pilot
   logic [REF_W-1:0] ref_rdata[NANT];
 
   logic out_write;
-  logic [ANT_W-1:0] out_write_ant;
   logic [GRID_W-1:0] out_write_grid;
-  logic [REF_W-1:0] out_write_value;
+  ssn_iq_t out_running_next[NANT];
+  logic [REF_W/2-1:0] out_preamble[NANT];
 
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
@@ -329,11 +335,11 @@ module ssn_pilot
         ref_en[a]   = 1'b1;
         ref_we[a]   = 1'b1;
         ref_addr[a] = pre2_grid_q;
-      end else if (out_write && out_write_ant == ANT_W'(a)) begin
+      end else if (out_write && ant_mask[a]) begin
         ref_en[a] = 1'b1;
         ref_we[a] = 1'b1;
         ref_addr[a] = out_write_grid;
-        ref_wdata[a] = out_write_value;
+        ref_wdata[a] = {out_preamble[a], out_running_next[a]};
       end else if (d3_valid_q && d3_ant_q == ANT_W'(a)) begin
         ref_en[a] = 1'b1;
       end
@@ -421,12 +427,11 @@ module ssn_pilot
   logic [PILOT_W-1:0] buffer_addr[NANT];
   logic [REF_W+$bits(ssn_iq_t)-1:0] buffer_rdata[NANT];
   logic out_read;
-  logic [ANT_W-1:0] out_ant_q;
   logic [PILOT_W-1:0] out_pilot_q;
 
   for (genvar a = 0; a < NANT; a++) begin : g_buffer
     assign buffer_we[a]   = d5_valid_q && d5_ant_q == ANT_W'(a);
-    assign buffer_en[a]   = buffer_we[a] || (out_read && out_ant_q == ANT_W'(a));
+    assign buffer_en[a]   = buffer_we[a] || out_read;
     assign buffer_addr[a] = buffer_we[a] ? PILOT_W'(d5_grid_q >> 2) : out_pilot_q;
 
     ssn_ram_1p #(
@@ -536,7 +541,6 @@ module ssn_pilot
 
   // Phase terms
   logic cpe_valid;
-  logic moment_valid_q;
 
   ssn_pilot_phase #(
       .ZROT_W(ZROT_W)
@@ -550,73 +554,44 @@ module ssn_pilot
       .rot_carrier_i(rot_carrier_q[ROT_LAT-1]),
       .half_used_i  (half_used),
       .nfft_1024_i  (burst_q.desc.nfft == NFFT_1024),
-      .start_i      (state_q == ST_DRAIN && flight_q == '0 && !moment_valid_q),
+      .start_i      (state_q == ST_DRAIN && flight_q == '0 && !skip_q),
       .slope_prev_i (slope_prev_q),
-      .busy_o       (moment_valid_q),
       .done_o       (cpe_valid),
       .slope_o      (slope_q),
       .cpe_o        (cpe_q)
   );
 
-  // Output: corrected estimates LS·exp(-j(cpe + slope·bin)), one per cycle
+  // Output: corrected estimates LS·exp(-j(cpe + slope·bin)), one grid point
+  // per cycle with every antenna side by side
   localparam int unsigned OUT_LAT = ROT_LAT + 4;
 
   logic out_en;
   logic out_issue;
   logic out_last_issue;
-  logic [NANT-1:0] ant_mask;
-  logic [ANT_W-1:0] ant_first;
-  logic [ANT_W-1:0] ant_next;
-  logic ant_more;
   logic [GRID_W-1:0] out_grid;
   logic [OUT_LAT-1:0] ov_valid_q;
   logic [OUT_LAT-1:0] ov_last_q;
-  logic [ANT_W-1:0] ov_ant_q[OUT_LAT];
   logic [GRID_W-1:0] ov_grid_q[OUT_LAT];
-  logic [REF_W-1:0] ov_stored_q[OUT_LAT];
   logic signed [SLOPE_W+CARRIER_W:0] o1_turn_q;
-  ssn_iq_t o2_ls_q;
   logic [ANGLE_W-1:0] o2_angle_q;
-  logic signed [IQ_W+20:0] o_gain_re_q;
-  logic signed [IQ_W+20:0] o_gain_im_q;
-  ssn_iq_t o_est_q;
+  ssn_iq_t o_est[NANT];
 
-  assign ant_mask = burst_q.desc.ant[NANT-1:0];
-  assign out_en   = pipe_in_ready;
+  assign out_en = pipe_in_ready;
   assign out_read = out_issue && out_en;
   assign out_grid = GRID_W'({out_pilot_q, 2'b00}) + GRID_W'(sym_q[1:0]);
-
-  always_comb begin
-    ant_first = '0;
-    for (int a = NANT - 1; a >= 0; a--) begin
-      if (ant_mask[a]) ant_first = ANT_W'(a);
-    end
-    ant_next = out_ant_q;
-    ant_more = 1'b0;
-    for (int a = NANT - 1; a >= 0; a--) begin
-      if (ant_mask[a] && ANT_W'(a) > out_ant_q) begin
-        ant_next = ANT_W'(a);
-        ant_more = 1'b1;
-      end
-    end
-  end
-
-  assign out_last_issue = (out_pilot_q == pilot_last) && !ant_more;
+  assign out_last_issue = out_pilot_q == pilot_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_issue   <= 1'b0;
-      out_ant_q   <= '0;
       out_pilot_q <= '0;
     end else if (cpe_valid) begin
       out_issue   <= 1'b1;
-      out_ant_q   <= ant_first;
       out_pilot_q <= '0;
     end else if (out_read) begin
-      if (out_pilot_q == pilot_last) begin
+      if (out_last_issue) begin
         out_pilot_q <= '0;
-        out_ant_q   <= ant_next;
-        if (!ant_more) out_issue <= 1'b0;
+        out_issue   <= 1'b0;
       end else begin
         out_pilot_q <= out_pilot_q + 1'b1;
       end
@@ -636,65 +611,77 @@ module ssn_pilot
 
   always_ff @(posedge clk_i) begin
     if (out_en) begin
-      ov_ant_q[0] <= out_ant_q;
       ov_grid_q[0] <= out_grid;
-      ov_stored_q[0] <= buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W+:REF_W];
       for (int s = 1; s < OUT_LAT; s++) begin
-        ov_ant_q[s] <= ov_ant_q[s-1];
         ov_grid_q[s] <= ov_grid_q[s-1];
-        ov_stored_q[s] <= (s == 1) ? buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W+:REF_W] : ov_stored_q[s-1];
       end
-      o1_turn_q <= slope_q * bin_of(CARRIER_W'(3 * out_grid), half_used);
-      o2_ls_q <= buffer_rdata[ov_ant_q[0][AI_W-1:0]][2*IQ_W-1:0];
+      o1_turn_q  <= slope_q * bin_of(CARRIER_W'(3 * out_grid), half_used);
       o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + (o1_turn_q >>> 2)));
     end
   end
 
-  // Two guard bits below the sample LSB keep the rotation error under one LSB
-  logic orot_valid_unused;
-  logic [ANGLE_W-1:0] correct_angle_unused;
-  logic signed [IQ_W+3:0] orot_x;
-  logic signed [IQ_W+3:0] orot_y;
+  for (genvar a = 0; a < NANT; a++) begin : g_out
+    logic [REF_W-1:0] stored_q[1:OUT_LAT-1];
+    ssn_iq_t ls_q;
+    logic rot_valid_unused;
+    logic [ANGLE_W-1:0] rot_angle_unused;
+    logic signed [IQ_W+3:0] rot_x;
+    logic signed [IQ_W+3:0] rot_y;
+    logic signed [IQ_W+20:0] gain_re_q;
+    logic signed [IQ_W+20:0] gain_im_q;
+    ssn_iq_t est_q;
+    ssn_iq_t running;
 
-  ssn_pilot_cordic #(
-      .WIDTH (IQ_W + 2),
-      .VECTOR(1'b0)
-  ) u_correct (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .en_i   (out_en),
-      .valid_i(ov_valid_q[1]),
-      .x_i    ({o2_ls_q.i, 2'b00}),
-      .y_i    ({o2_ls_q.q, 2'b00}),
-      .angle_i(o2_angle_q),
-      .valid_o(orot_valid_unused),
-      .x_o    (orot_x),
-      .y_o    (orot_y),
-      .angle_o(correct_angle_unused)
-  );
-
-  always_ff @(posedge clk_i) begin
-    if (out_en) begin
-      o_gain_re_q <= orot_x * $signed({1'b0, CORDIC_INV_GAIN});
-      o_gain_im_q <= orot_y * $signed({1'b0, CORDIC_INV_GAIN});
-      o_est_q.i   <= sat16((IQ_W + 2)'((o_gain_re_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
-      o_est_q.q   <= sat16((IQ_W + 2)'((o_gain_im_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
+    always_ff @(posedge clk_i) begin
+      if (out_en) begin
+        stored_q[1] <= buffer_rdata[a][2*IQ_W+:REF_W];
+        for (int s = 2; s < OUT_LAT; s++) begin
+          stored_q[s] <= stored_q[s-1];
+        end
+        ls_q <= buffer_rdata[a][2*IQ_W-1:0];
+      end
     end
+
+    // Two guard bits below the sample LSB keep the rotation error under one LSB
+    ssn_pilot_cordic #(
+        .WIDTH (IQ_W + 2),
+        .VECTOR(1'b0)
+    ) u_correct (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .en_i   (out_en),
+        .valid_i(ov_valid_q[1]),
+        .x_i    ({ls_q.i, 2'b00}),
+        .y_i    ({ls_q.q, 2'b00}),
+        .angle_i(o2_angle_q),
+        .valid_o(rot_valid_unused),
+        .x_o    (rot_x),
+        .y_o    (rot_y),
+        .angle_o(rot_angle_unused)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (out_en) begin
+        gain_re_q <= rot_x * $signed({1'b0, CORDIC_INV_GAIN});
+        gain_im_q <= rot_y * $signed({1'b0, CORDIC_INV_GAIN});
+        est_q.i   <= sat16((IQ_W + 2)'((gain_re_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
+        est_q.q   <= sat16((IQ_W + 2)'((gain_im_q + (IQ_W + 21)'(2 ** 16)) >>> 17));
+      end
+    end
+
+    // Reference update with the corrected estimate: S = (S + c) / 2, P kept
+    assign running = stored_q[OUT_LAT-1][REF_W/2-1:0];
+    assign out_running_next[a].i = sample_t'(((IQ_W + 1)'(running.i) + (IQ_W + 1)'(est_q.i)) >>> 1);
+    assign out_running_next[a].q = sample_t'(((IQ_W + 1)'(running.q) + (IQ_W + 1)'(est_q.q)) >>> 1);
+    assign out_preamble[a] = stored_q[OUT_LAT-1][REF_W-1:REF_W/2];
+    assign o_est[a] = est_q;
   end
 
-  // Reference update with the corrected estimate: S = (S + c) / 2, P kept
   logic out_done;
-  ssn_iq_t out_running;
-  ssn_iq_t out_running_next;
 
   assign out_done = out_en && ov_valid_q[OUT_LAT-1];
   assign out_write = out_done;
-  assign out_write_ant = ov_ant_q[OUT_LAT-1];
   assign out_write_grid = ov_grid_q[OUT_LAT-1];
-  assign out_running = ov_stored_q[OUT_LAT-1][REF_W/2-1:0];
-  assign out_running_next.i = sample_t'(((IQ_W + 1)'(out_running.i) + (IQ_W + 1)'(o_est_q.i)) >>> 1);
-  assign out_running_next.q = sample_t'(((IQ_W + 1)'(out_running.q) + (IQ_W + 1)'(o_est_q.q)) >>> 1);
-  assign out_write_value = {ov_stored_q[OUT_LAT-1][REF_W-1:REF_W/2], out_running_next};
 
   // Pilots between the input and the moment sum; the phase terms wait for none
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -705,25 +692,29 @@ module ssn_pilot
     end
   end
 
-  // State
+  // State. A data SYM of a killed burst still holds a ring slot, so it is
+  // forwarded once the pilots in flight have drained, without phase terms or
+  // estimates.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IN;
       sym_q <= '0;
       slope_prev_q <= '0;
+      skip_q <= 1'b0;
     end else begin
       case (state_q)
         ST_IN: begin
           if (in_hdr) begin
             slope_prev_q <= '0;
           end
-          if (in_data_sym) begin
+          if (in_data_sym || in_killed_sym) begin
             state_q <= ST_DRAIN;
             sym_q   <= fft_pilot_beat_i.sym;
+            skip_q  <= in_killed_sym;
           end
         end
         ST_DRAIN: begin
-          if (flight_q == '0 && !moment_valid_q) state_q <= ST_PHASE;
+          if (flight_q == '0) state_q <= skip_q ? ST_SYM : ST_PHASE;
         end
         ST_PHASE: begin
           if (cpe_valid) state_q <= ST_OUT;
@@ -760,9 +751,10 @@ module ssn_pilot
     end else if (state_q == ST_OUT && out_done) begin
       pipe_in_valid = 1'b1;
       pipe_in_beat.kind = BEAT_DATA;
-      pipe_in_beat.ant = ov_ant_q[OUT_LAT-1];
       pipe_in_beat.grid = ov_grid_q[OUT_LAT-1];
-      pipe_in_beat.iq = o_est_q;
+      for (int a = 0; a < NANT; a++) begin
+        if (ant_mask[a]) pipe_in_beat.iq[a] = o_est[a];
+      end
     end else if (state_q == ST_SYM) begin
       pipe_in_valid = 1'b1;
       pipe_in_beat.kind = BEAT_SYM;

@@ -8,6 +8,8 @@ bind ssn_pilot ssn_pilot_chk u_chk (
     .pilot_chest_valid_o(pilot_chest_valid_o),
     .pilot_chest_ready_i(pilot_chest_ready_i),
     .pilot_chest_beat_o (pilot_chest_beat_o),
-    .drop_sym_i         (kill_q && in_fire && fft_pilot_beat_i.kind == BEAT_SYM),
-    .idle_i             (state_q == ST_IN)
+    .sym_in_i           (in_fire && fft_pilot_beat_i.kind == BEAT_SYM && !fft_pilot_beat_i.pre),
+    .sym_out_i          (pipe_in_valid && pipe_in_ready && pipe_in_beat.kind == BEAT_SYM),
+    .hdr_in_i           (in_hdr),
+    .trl_in_i           (in_trl)
 );

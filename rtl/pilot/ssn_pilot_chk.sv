@@ -10,8 +10,10 @@ module ssn_pilot_chk
     input logic       pilot_chest_valid_o,
     input logic       pilot_chest_ready_i,
     input ssn_pilot_t pilot_chest_beat_o,
-    input logic       drop_sym_i,
-    input logic       idle_i
+    input logic       sym_in_i,
+    input logic       sym_out_i,
+    input logic       hdr_in_i,
+    input logic       trl_in_i
 );
 
   // Handshakes
@@ -75,9 +77,29 @@ module ssn_pilot_chk
                    |-> pilot_chest_beat_o.grid[1:0] == pilot_chest_beat_o.sym[1:0])
   else $error("estimate on a grid point without a pilot in this symbol");
 
-  // A symbol of a killed burst is dropped without output
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_sym_i |=> idle_i)
-  else $error("symbol of a killed burst was processed");
+  // Every data SYM beat from the FFT leaves as a SYM beat, killed or not,
+  // because each one hands a ring slot downstream
+  logic [SYM_W:0] syms_in_q;
+  logic [SYM_W:0] syms_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syms_in_q  <= '0;
+      syms_out_q <= '0;
+    end else if (hdr_in_i) begin
+      syms_in_q  <= '0;
+      syms_out_q <= '0;
+    end else begin
+      if (sym_in_i) syms_in_q <= syms_in_q + 1'b1;
+      if (sym_out_i) syms_out_q <= syms_out_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trl_in_i |-> syms_out_q == syms_in_q)
+  else $error("trailer after %0d SYM beats out for %0d in", syms_out_q, syms_in_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sym_out_i |-> syms_out_q < syms_in_q)
+  else $error("SYM beat out without one in");
 
   // Input bins of one antenna arrive in ascending carrier order within a symbol
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -19,7 +19,6 @@ module ssn_pilot_phase
     input  logic                        nfft_1024_i,
     input  logic                        start_i,
     input  logic signed [  SLOPE_W-1:0] slope_prev_i,
-    output logic                        busy_o,
     output logic                        done_o,
     output logic signed [  SLOPE_W-1:0] slope_o,
     output logic signed [  PHASE_W-1:0] cpe_o
@@ -298,7 +297,6 @@ module ssn_pilot_phase
     end
   end
 
-  assign busy_o = moment_valid_q;
   assign done_o = cpe_valid;
 
 endmodule
