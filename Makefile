@@ -1,5 +1,6 @@
 # Susono-OFDM build targets
 include tools/tools.mk
+include formal/formal.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)

@@ -1,2 +1,5 @@
 ssn_ctl_chk.sv
+ssn_ctl_coef_sva.sv
+ssn_ctl_kill_sva.sv
+ssn_ctl_queues_sva.sv
 ssn_ctl_bind.sv

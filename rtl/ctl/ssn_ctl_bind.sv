@@ -47,3 +47,54 @@ bind ssn_ctl ssn_ctl_chk #(
     .bank_bind_i              (u_coef.binding),
     .bank_bind_bank_i         (u_coef.binding_bank)
 );
+
+bind ssn_ctl ssn_ctl_coef_sva u_ctl_coef_sva (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .regs_coef_bank_i     (u_coef.regs_coef_bank_i),
+    .regs_coef_write_i    (u_coef.regs_coef_write_i),
+    .regs_coef_commit_i   (u_coef.regs_coef_commit_i),
+    .coef_write_i         (u_coef.write),
+    .coef_write_refused_i (u_coef.coef_regs_write_refused_o),
+    .coef_commit_refused_i(u_coef.coef_regs_commit_refused_o),
+    .bank_bound_i         ({8'(u_coef.bound_q[1]), 8'(u_coef.bound_q[0])}),
+    .bank_bind_i          (u_coef.binding),
+    .bank_bind_bank_i     (u_coef.binding_bank),
+    .bank_valid_i         (u_coef.valid_q),
+    .bank_set_i           (u_coef.set_q),
+    .sync_ctl_bind_valid_i(sync_ctl_bind_valid_i),
+    .sync_ctl_bind_set_i  (sync_ctl_bind_set_i),
+    .ctl_chest_coef_we_o  (ctl_chest_coef_we_o),
+    .ctl_chest_coef_bank_o(ctl_chest_coef_bank_o)
+);
+
+bind ssn_ctl ssn_ctl_kill_sva u_ctl_kill_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .abort_i        (u_burst.regs_burst_abort_i),
+    .abort_seq_i    (u_burst.regs_burst_abort_seq_i),
+    .abort_result_i (u_burst.abort_result),
+    .out_ctl_valid_i(out_ctl_valid_i),
+    .out_ctl_burst_i(out_ctl_burst_i),
+    .ctl_kill_o     (ctl_kill_o)
+);
+
+bind ssn_ctl ssn_ctl_queues_sva u_ctl_queues_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .post_accept_i   (u_burst.accept),
+    .post_desc_i     (u_burst.regs_burst_desc_i),
+    .next_seq_i      (u_burst.next_seq_q),
+    .head_seq_i      (u_burst.head_seq_q),
+    .done_seq_i      (u_burst.done_seq_q),
+    .pop_seq_i       (u_burst.pop_seq_q),
+    .ctl_sync_valid_o(ctl_sync_valid_o),
+    .ctl_sync_burst_o(ctl_sync_burst_o),
+    .out_ctl_valid_i (out_ctl_valid_i),
+    .cpl_record_i    (u_burst.record),
+    .cpl_valid_i     (u_burst.cpl_valid),
+    .cpl_head_i      (u_burst.burst_regs_cpl_o),
+    .abort_i         (u_burst.regs_burst_abort_i),
+    .abort_seq_i     (u_burst.regs_burst_abort_seq_i),
+    .abort_result_i  (u_burst.abort_result)
+);

@@ -1,2 +1,3 @@
 ssn_fft_chk.sv
+ssn_fft_ring_sva.sv
 ssn_fft_bind.sv

@@ -22,3 +22,21 @@ bind ssn_fft ssn_fft_chk #(
     .pipe_ring_we            (pipe_ring_we),
     .pipe_ring_slot          (pipe_ring_slot)
 );
+
+bind ssn_fft ssn_fft_ring_sva #(
+    .P(P)
+) u_fft_ring_sva (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .pipe_take_valid         (pipe_take_valid),
+    .pipe_take_slot          (pipe_take_slot),
+    .pipe_self_release       (pipe_self_release),
+    .pipe_handover_valid     (pipe_handover_valid),
+    .pipe_release_valid      (pipe_release_valid),
+    .pipe_release_slot       (pipe_release_slot),
+    .pipe_busy               (pipe_busy),
+    .pipe_read_en            (pipe_read_en),
+    .pipe_ring_slot          (pipe_ring_slot),
+    .eq_fft_ring_free_valid_i(eq_fft_ring_free_valid_i),
+    .eq_fft_ring_free_slot_i (eq_fft_ring_free_slot_i)
+);
