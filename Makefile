@@ -23,7 +23,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test elab clean check-tools
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean check-tools
 
 all: lint test elab
 
@@ -52,6 +52,9 @@ elab:
 
 test:
 	$(PYTHON) dv/run.py -j $(JOBS)
+
+mutants:
+	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done

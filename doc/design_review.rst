@@ -1,0 +1,140 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by engineers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan later added the cases
+from R11 on. Each row gives the failing case, its severity, what was changed,
+and the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The requirements' QPSK descriptor (Z=96, kb=10, E=9240, nsym=6) was
+       refused, because E was capped at the code length after puncturing
+       (4,800 bits).
+     - high
+     - Circular-buffer rate matching with k0 = 0 and filler skipped, E from
+       (kb+2)·Z to 18,432 at every Z, repeated LLRs combined by saturating
+       addition, all 42 layers when the stream wraps.
+     - ``top_qpsk`` runs that exact descriptor end to end. ``deint_l96`` wraps a Z=48, E=18,432 stream several times.
+   * - R2
+     - At 64-QAM with E/Qm = 2,695 the interleaver rows start inside columns,
+       so one part of a column arrives in the codeword's first symbol and the
+       rest in its last. Whole-column writes into a one-port RAM without a
+       write mask overwrote half of each column.
+     - high
+     - 48-lane slice banks, chunk assembly per row, a side store for chunks
+       that a row boundary splits, read-modify-write only for wrapped streams.
+     - ``deint_l384`` (64-QAM with E/Qm = 2,695 and 256-QAM with E/Qm = 720). No top-level 64-QAM test exists yet.
+   * - R3
+     - Small codewords (Z=48, kb=6, E=384, 256-QAM) give 16 codewords per
+       symbol. Decoding one codeword at a time put the LLRs of a symbol about
+       10,800 cycles behind symbol n+3, against 3,000.
+     - high
+     - Codewords with Z below LANES are decoded side by side in groups of
+       LANES/Z with a segmented rotator, fed from a pool of 104 column words.
+     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. The top-level latency test at Z=48 and Z=96 with minimum E does not exist yet.
+   * - R4
+     - A coefficient load met a window that bound the same bank part way
+       through the load. A reload of a set in use left two valid banks with
+       one set number. With no bank bound the target bank was ambiguous.
+     - high
+     - Firmware names the bank, the first write clears its valid bit, a load
+       into a bound bank is refused, a commit invalidates the set in the other
+       bank, and a commit meeting a window opening binds after the commit.
+     - ``ctl_default`` (load during a burst, commit in the window's cycle, reload of the set in use) and the proof ``ctl_coef`` in ``make formal``.
+   * - R5
+     - A malformed descriptor was handled three ways: refused at post,
+       completed by the controller out of order, or sent down the chain.
+     - high
+     - Every static check refuses at post with SLVERR. The descriptor takes no
+       sequence number and yields no completion.
+     - ``ctl_default`` and ``ctl_lanes96_depth4`` post every malformed field, including z=384 on the 96-lane build and nsym=3.
+   * - R6
+     - With nsym below 4 some grid points never get a pilot, and symbols 0 to
+       3 of a burst used the previous burst's pilots for phase tracking and
+       the time filter.
+     - high
+     - nsym from 4, pilot history cleared by each header, symbols 0 to 2 look
+       ahead to symbol 3, the preamble is the phase reference.
+     - ``chest_head`` (nsym=4, head and tail together), ``chest_main`` (bursts back to back), ``pilot_clean`` (preamble reference), and nsym=3 refused in ``ctl_default``.
+   * - R7
+     - A timeout or abort in the cycle the trailer reached the controller set a
+       kill that no trailer would clear, killing a later burst with the same
+       sequence number.
+     - medium
+     - A kill bit per sequence number, set only for a burst in the chain and
+       cleared by its trailer. The trailer wins in its own cycle.
+     - ``ctl_default`` (abort and timeout in the trailer's cycle, abort of a completed burst) and the proof ``ctl_kill`` in ``make formal``.
+   * - R8
+     - At four antennas one feeder fed two FFT pipelines, so the second pair
+       waited 2,048 cycles and the LLR chain took about 3,870 cycles.
+     - high
+     - One feeder and CORDIC per FFT pipeline.
+     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. The four-antenna top-level latency test does not exist yet.
+   * - R9
+     - The decoder's worst case is 42 layers with 197 circulants, which at five
+       stall cycles per layer takes 407 cycles per iteration.
+     - medium
+     - Budget at 42 layers, read-to-write pipeline of at most eight stages,
+       layer and column order checked offline by a schedule count.
+     - ``ldpc_l96`` and ``ldpc_l384`` check the cycles of every iteration (353 at 42 layers) against the generator's schedule.
+   * - R10
+     - The FFT figure was 2·N + 100 in one place and 2,100 in the budget.
+     - low
+     - 2,148 cycles carried through the budget.
+     - ``fft`` checks 2·N + 100 on every symbol, and the top-level monitor measures the LLR latency on every burst.
+   * - R11
+     - Lanes of the column pool that a codeword never writes (the rest of a
+       partly filled column, or a repetition target reached before its first
+       copy) reached the decoder with an earlier codeword's LLRs.
+     - high
+     - A written flag per column and 48-lane chunk, cleared when a group claims
+       the column. The first arrival writes, later ones add, and unwritten
+       chunks read as zero.
+     - ``deint_l96`` (the 16-QAM repetition example, partly filled columns, written flags).
+   * - R12
+     - Interior frequency vectors assumed evenly spaced grid points across DC,
+       where the spacing is four bins, so about 33 carriers per symbol were
+       filtered with taps one bin off.
+     - high
+     - 33 frequency vectors of their own for the carriers whose window spans DC.
+     - ``chest_main`` and ``chest_head`` compare every carrier, including the 33 DC carriers, with Wiener sets computed from the true bin positions.
+   * - R13
+     - Head, steady and tail time vectors did not cover grid points with fewer
+       than four pilots at the end of short bursts that share a set with long
+       ones, so estimates were scaled down by up to a factor of four.
+     - high
+     - 28 time vectors selected by the newest pilot's offset (-3 to 3) and the
+       number of valid pilots (1 to 4).
+     - ``chest_main`` runs a 14-symbol and a 6-symbol burst with one shared set.
+   * - R14
+     - With 17 codewords at Z=48 on the 384-lane build, groups of 8, 8 and 1
+       put three full decodes after the last sample, completing at about
+       14,720 cycles against 12,075.
+     - high
+     - The short group goes first (1, 8, 8).
+     - ``deint_l384`` and ``deint_l96`` check that the short group comes first. The top-level latency test of that case does not exist yet.
+   * - R15
+     - Measuring phase against the previous pilot on each carrier forms four
+       independent chains at low SNR, which drift apart, so the frequency
+       filter combines grid points with unrelated phases.
+     - high
+     - Both phase terms are measured against one reference shared by every
+       grid point.
+     - ``pilot_drift`` bounds the per-chain phase error at -6 dB per antenna over 14 symbols.
+   * - R16
+     - A first coefficient write in the cycle a window binds the same bank was
+       accepted, so the burst ran with one word of another set.
+     - high
+     - The binding wins. The write is refused with SLVERR and changes neither
+       the RAM nor the valid bit.
+     - ``ctl_default`` (window write in the binding cycle) and the proof ``ctl_coef`` in ``make formal``.
