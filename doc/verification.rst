@@ -401,3 +401,223 @@ A full-confidence wrong channel LLR on a parity column of degree one
 (columns 14 to 51) is never corrected. Check messages reach at most
 2^(``LLR_W``-1) - 2, so the parity check stays odd and the codeword never
 converges, although its payload is usually right.
+
+Top-level testbench
+-------------------
+
+The testbench ``tb_top`` in ``dv/top`` drives the default build of
+``ssn_top`` from the model's files. A test runs ``gen_burst.py`` in its run
+folder and then ``dv/top/gen_plan.py``, which copies the settings and the
+per-burst timing of ``summary.json`` into ``plan.txt``, a plain-text file
+that the simulator reads with ``$sscanf``. Everything is written as plain
+classes in ``ssn_top_tb_pkg``, connected by queues and direct calls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class or module
+     - Job
+   * - ``top_plan``
+     - Reads ``plan.txt``, ``desc.hex``, ``coef_<set>.hex``, ``ant<a>.hex``,
+       ``marks.txt``, ``payload.txt`` and ``cpl.txt`` into expected bursts
+   * - ``top_desc``
+     - A descriptor, with constraints for every legal range of the
+       specification, its register words and its firmware notation
+   * - ``desc_sequence``
+     - The descriptors in post order: the model's, then constrained-random
+       ones in windows without a preamble, and one-field mutations that must
+       be refused
+   * - ``axil_driver``
+     - AXI4-Lite manager with random valid and ready delays. Address and data
+       of a write start in either order or together. Every response code is
+       checked.
+   * - ``sample_driver``
+     - One per antenna. A fractional accumulator (3,072 per cycle, wrapping at
+       57,500) gives one sample set every 18 or 19 cycles, exactly 575/30.72
+       on average. Slot marks sit at the model's positions. After the file
+       ends the ports carry zeros.
+   * - ``payload_monitor``
+     - Drives ``m_axis_tready`` (70 % high by default, with a random stall of
+       20 to 400 cycles about once in 1,000 cycles), collects packets and
+       checks ``tkeep``, ``tlast`` and a constant ``tuser`` within a packet
+   * - ``status_monitor``
+     - Waits for ``irq_o`` (with only ``IRQ_ENABLE.CPL`` set) or 4,000 cycles,
+       clears ``IRQ_STATUS.CPL``, then reads and pops records until
+       ``CPL0.VALID`` is 0
+   * - ``top_scoreboard``
+     - Compares packets and completion records in order
+   * - ``top_coverage``
+     - Covergroup over QAM order, ``kb``, lifting size, prefix, FFT size,
+       channel and status, with crosses of format, lifting size and prefix
+   * - ``top_env``
+     - Reset, first access, configuration, coefficient loads, posts, the
+       reset in mid-burst, the watchdog and the verdict
+   * - ``ssn_top_tb_lat``
+     - Bound into ``ssn_top``. Measures both latency figures on every burst.
+   * - ``ssn_top_tb_chk``
+     - Bound into ``ssn_top``. Concurrent assertions on every handshake at the
+       pins.
+
+A test starts with reset low for 10 cycles. In the first cycle after reset
+the testbench presents a read of ``ID`` and a write of ``SLOT_NEXT`` together.
+It then writes ``SLOT_LEN``, ``DETECT``, ``BACKOFF``, ``TIMEOUT`` and
+``IRQ_ENABLE``, loads every coefficient set into the bank the summary names,
+commits it with its lookahead, checks ``COEF_STATUS`` and posts the
+descriptors. Sample 0 of the files is driven only after all of this, so a
+window never opens before its coefficients are valid.
+
+What is compared
+~~~~~~~~~~~~~~~~
+
+Packets are compared beat by beat with ``payload.txt`` in order: the number of
+beats, ``tkeep``, ``tlast``, ``tuser`` and the bytes of every lane that
+``tkeep`` marks. With ``check`` 0 only the framing fields of ``tuser`` are
+compared, and ``aborted`` must be low. After a reset the sequence numbers
+restart, so the testbench keeps the block's number for every post and puts it
+into the expected ``tuser``.
+
+Completion records are compared with ``cpl.txt`` in post order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Rule
+   * - ``valid``, ``seq``, ``status``, ``flags``, ``slot``, ``crc_pass``,
+       ``cw_done``
+     - Exact
+   * - ``snr_db``, ``cfo``
+     - Within the tolerance of ``cpl.txt``, unless it is -1
+   * - ``iters_max``
+     - 1 to the descriptor's cap for a burst with data, 0 without
+   * - ``t_done``
+     - Within 38 cycles (two samples) of the cycles from the last sample to
+       the record's write, as the bound monitor measures them at the ports
+   * - Packets of the burst
+     - All received before its record is read
+
+Posts are answered ``OKAY`` and ``QUEUE.LAST_SEQ`` must show the new number.
+At the end of a test ``CNT_OVERRUN`` is 0, ``CNT_COMPLETED`` equals the
+records read since the last reset, ``QUEUE`` shows nothing queued,
+outstanding or waiting, ``CPL0.VALID`` is 0, and ``ERROR`` bits 0 to 7 are
+clear. ``ERROR.SLOT`` is not checked, because the first mark after reset
+comes before ``SLOT_LEN`` samples in every scenario.
+
+Latency
+~~~~~~~
+
+``ssn_top_tb_lat`` counts the cycles in which port 0 carries a beat. The
+drivers present every sample set on all ports at once, in reset too, so that
+count is the sample index of the model's files. From the preamble start ``P``
+of the summary and the symbol length ``L`` (``nfft`` plus prefix), the last
+sample of data symbol ``m`` is ``P + (m + 2)·L - 1``.
+
+* LLR latency: on the ``demap_deint`` beat with ``last`` set for data symbol
+  ``n`` (``n + 3 < nsym``), the cycles since the last sample of symbol
+  ``n + 3``. Bound 3,000 on every burst. A burst that completes OK must have
+  a figure for each of its ``nsym - 3`` symbols.
+* Completion latency: on the burst's trailer at ``out_ctl_valid``, the cycles
+  since its last sample. Bound 12,000 where the target applies (Z = 384,
+  256-QAM, 10 iterations). Other bursts are measured and reported.
+
+* Record write: ``irq_o`` rises in the cycle after a record is written,
+  because the completion monitor enables only ``IRQ_STATUS.CPL`` and clears
+  it before every drain. The rising edge is credited to the newest trailer.
+  A burst whose record was written while ``irq_o`` was already high is
+  compared with its trailer cycle instead, with 32 more cycles of slack.
+
+``t_done`` starts at the block's own estimate of the burst's last sample, so
+it carries the block's timing error. We accept two samples (38 cycles) of it.
+A larger gap points to a fine-timing error or to ``t_done`` counting from the
+wrong cycle.
+
+The worst figures of each test are printed at its end.
+
+Assertions
+~~~~~~~~~~
+
+Valid is held until ready, with a stable payload, on AW, W, AR, B, R and
+``m_axis``. The address and data of a write are taken in the same cycle.
+Responses are ``OKAY`` or ``SLVERR``. ``tkeep`` is all ones before ``tlast``.
+While ``rst_ni`` is low no ready is high and ``m_axis_tvalid_o``,
+``s_axil_bvalid_o``, ``s_axil_rvalid_o`` and ``irq_o`` are low.
+``s_axis_ant_tready_o`` is high from the second clock edge after reset ends.
+
+Reset ends at a clock edge, and every output comes from a flop, so a ready
+that is low in reset can rise only at the next edge. We therefore read "the
+first cycle after reset" as follows: a request presented in that cycle must be
+accepted at the first or second clock edge after reset ends, and the
+testbench checks exactly that for its first read and write.
+
+Reset in mid-burst
+~~~~~~~~~~~~~~~~~~
+
+With ``+reset_burst=<n>`` the testbench resets the block inside a random data
+symbol (from 1 to ``nsym - 2``) of burst ``n``, for 3 to 30 cycles, while the
+samples keep flowing. The completion monitor is held off and no AXI4-Lite
+transfer is open at that moment. Bursts in the chain are dropped without a
+record. After the first access the testbench writes ``SLOT_NEXT`` with the
+number of the next mark, checks that the queues are empty and
+``CNT_COMPLETED`` is 0, configures the block again, reloads the coefficients,
+and posts the descriptors after burst ``n``, which must then complete exactly.
+
+Plus arguments
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Argument
+     - Effect
+   * - ``+reset_burst=<n>``
+     - Reset in mid-burst, above
+   * - ``+random_missed=<k>``
+     - ``k`` random legal descriptors after the model's, at slots
+       ``first_slot + 1``, ``+ 3`` and so on, window at most 400 samples.
+       Expected ``MISSED``, or ``COEF_MISSING`` when the set is not loaded.
+   * - ``+random_refused=<k>``
+     - ``k`` posts with one field out of range before the real ones: each is
+       answered ``SLVERR`` and sets ``ERROR.FIELD``, ``LAST_SEQ`` does not
+       move and ``CNT_REFUSED`` counts them
+   * - ``+slot_len=<s>``
+     - ``SLOT_LEN`` other than the summary's
+   * - ``+timeout=<c>``
+     - ``TIMEOUT`` register (0 by default)
+   * - ``+ready_percent=<p>``
+     - Share of cycles with ``m_axis_tready`` high
+   * - ``+watchdog=<c>``
+     - Cycle limit. By default 19 cycles per sample of the files plus
+       300,000.
+
+Tests
+~~~~~
+
+Each test runs in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Scenario and arguments
+     - Seeds
+   * - ``top_qpsk``
+     - ``qpsk``
+     - 1, 2
+   * - ``top_back_to_back``
+     - ``b2b``
+     - 1
+   * - ``top_rayleigh``
+     - ``qpsk_rayleigh``
+     - 1
+   * - ``top_missed``
+     - ``missed``, ``+random_missed=3 +random_refused=4 +slot_len=2000``
+     - 1
+   * - ``top_reset``
+     - ``b2b``, ``+reset_burst=0``
+     - 1
+
+In ``top_missed`` the block's own slot timer starts slots every 2,000 samples
+after the single mark, so the random windows lie in noise at 2,200, 6,200
+and 10,200 samples. The remaining tests of the plan above (``top_formats``,
+``b2b_max``, ``top_window_end``, ``top_cfo``, ``top_fade``, ``top_nonconv``,
+``top_coef``, ``top_regs``, ``top_abort``, ``top_evm``) are not written yet.

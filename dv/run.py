@@ -65,6 +65,10 @@ def run(cmd, cwd, log, timeout, env=None):
     return code, time.monotonic() - start
 
 
+def build_key(test):
+    return (test["top"], test["flist"], test["vlt"])
+
+
 def build_verilator(test, build):
     obj = build / "verilator" / test["name"] / "obj"
     log = obj.parent / "build.log"
@@ -142,14 +146,22 @@ def main():
     failures = []
     passed = 0
     with futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        builds = {pool.submit(build_verilator, t, build): t["name"] for t in tests
-                  if "verilator" in sims and "verilator" in t["sims"].split(",")}
+        # One build serves every test with the same top, file list and options
+        first = {}
+        for t in tests:
+            if "verilator" in sims and "verilator" in t["sims"].split(","):
+                first.setdefault(build_key(t), t)
+        builds = {pool.submit(build_verilator, t, build): key for key, t in first.items()}
+        built = {}
         for job in futures.as_completed(builds):
-            name = builds[job]
+            key = builds[job]
             ok, obj, log = job.result()
-            objects[name] = obj if ok else None
+            built[key] = obj if ok else None
             if not ok:
-                print(f"BUILD FAILED verilator {name}: {log}", flush=True)
+                print(f"BUILD FAILED verilator {first[key]['name']}: {log}", flush=True)
+        for t in tests:
+            if build_key(t) in built:
+                objects[t["name"]] = built[build_key(t)]
 
     jobs = {}
     with futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:

@@ -1,0 +1,37 @@
+#!/usr/bin/env python3
+"""Writes plan.txt, the model's summary in a form the testbench reads with $sscanf."""
+
+import argparse
+import json
+import os
+
+CHANNELS = {"qpsk_rayleigh": "rayleigh", "cfo_pos": "cfo", "cfo_neg": "cfo", "fade": "fade"}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", default=".")
+    opts = parser.parse_args()
+    with open(os.path.join(opts.dir, "summary.json")) as f:
+        summary = json.load(f)
+
+    lines = [f"slot_len {summary['slot_len']}",
+             f"first_slot {summary['first_slot']}",
+             f"first_mark {summary['first_mark']}",
+             f"detect {summary['detect']}",
+             f"backoff {summary['backoff']}",
+             f"samples {summary['samples']}"]
+    for number, entry in sorted(summary["coef_sets"].items(), key=lambda item: int(item[0])):
+        lines.append(f"coef {number} {entry['bank']} {entry['lookahead']}")
+    for burst in summary["bursts"]:
+        start = burst["preamble_start"]
+        kind = "none" if start is None else CHANNELS.get(summary["scenario"], "awgn")
+        last = burst.get("last_sample")
+        lines.append(f"burst {burst['seq']} {kind} {burst['window_start']} "
+                     f"{-1 if start is None else start} {-1 if last is None else last}")
+    with open(os.path.join(opts.dir, "plan.txt"), "w") as f:
+        f.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,92 @@
+// Handshake rules at the pins of ssn_top, bound into it
+module ssn_top_tb_chk
+  import ssn_pkg::*;
+#(
+    parameter int unsigned NANT = 2
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [NANT-1:0]        s_axis_ant_tready_o,
+    input logic                   s_axil_awvalid_i,
+    input logic                   s_axil_awready_o,
+    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+    input logic                   s_axil_wvalid_i,
+    input logic                   s_axil_wready_o,
+    input logic [AXIL_DATA_W-1:0] s_axil_wdata_i,
+    input logic [            3:0] s_axil_wstrb_i,
+    input logic                   s_axil_bvalid_o,
+    input logic                   s_axil_bready_i,
+    input logic [            1:0] s_axil_bresp_o,
+    input logic                   s_axil_arvalid_i,
+    input logic                   s_axil_arready_o,
+    input logic [AXIL_ADDR_W-1:0] s_axil_araddr_i,
+    input logic                   s_axil_rvalid_o,
+    input logic                   s_axil_rready_i,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata_o,
+    input logic [            1:0] s_axil_rresp_o,
+    input logic                   m_axis_tvalid_o,
+    input logic                   m_axis_tready_i,
+    input logic [AXIS_DATA_W-1:0] m_axis_tdata_o,
+    input logic [AXIS_KEEP_W-1:0] m_axis_tkeep_o,
+    input logic                   m_axis_tlast_o,
+    input ssn_axis_user_t         m_axis_tuser_o,
+    input logic                   irq_o
+);
+
+  // Manager side
+  a_aw_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable(s_axil_awaddr_i));
+  a_w_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_wvalid_i && !s_axil_wready_o |=>
+      s_axil_wvalid_i && $stable(s_axil_wdata_i) && $stable(s_axil_wstrb_i));
+  a_ar_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_arvalid_i && !s_axil_arready_o |=> s_axil_arvalid_i && $stable(s_axil_araddr_i));
+
+  // Subordinate side
+  a_b_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable(s_axil_bresp_o));
+  a_r_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid_o && !s_axil_rready_i |=>
+      s_axil_rvalid_o && $stable(s_axil_rdata_o) && $stable(s_axil_rresp_o));
+  a_b_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid_o |-> s_axil_bresp_o == 2'd0 || s_axil_bresp_o == 2'd2);
+  a_r_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid_o |-> s_axil_rresp_o == 2'd0 || s_axil_rresp_o == 2'd2);
+
+  // Address and data of a write are taken in one cycle
+  a_aw_w_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (s_axil_awvalid_i && s_axil_awready_o) == (s_axil_wvalid_i && s_axil_wready_o));
+
+  // Payload
+  a_m_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid_o && !m_axis_tready_i |=>
+      m_axis_tvalid_o && $stable(m_axis_tdata_o) && $stable(m_axis_tkeep_o) &&
+      $stable(m_axis_tlast_o) && $stable(m_axis_tuser_o));
+  a_m_keep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid_o && !m_axis_tlast_o |-> m_axis_tkeep_o == '1);
+  a_m_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown(m_axis_tvalid_o) && !$isunknown(s_axil_bvalid_o) && !$isunknown(s_axil_rvalid_o));
+
+  // Sample ports are never back-pressured; ready may rise at the first edge
+  // after reset ends
+  a_tready :
+  assert property (@(posedge clk_i) rst_ni && $past(rst_ni) |-> &s_axis_ant_tready_o);
+
+  // Nothing is accepted or offered in reset
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |->
+      s_axis_ant_tready_o == '0 && !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
+      !m_axis_tvalid_o && !s_axil_bvalid_o && !s_axil_rvalid_o && !irq_o);
+
+endmodule

@@ -1,0 +1,1188 @@
+// Classes of the top-level testbench
+package ssn_top_tb_pkg;
+  import ssn_pkg::*;
+
+  localparam bit [1:0] RESP_OKAY = 2'd0;
+  localparam bit [1:0] RESP_SLVERR = 2'd2;
+
+  localparam int unsigned LLR_BOUND = 3000;
+  localparam int unsigned CPL_BOUND = 12000;
+  localparam int unsigned T_DONE_SLACK = 32;
+
+  // t_done starts at the block's own estimate of the last sample; two
+  // samples of timing error are accepted
+  localparam int unsigned T_DONE_TIMING = 38;
+
+  // Sample period of 575/30.72 cycles as a fractional accumulator
+  localparam int unsigned SAMPLE_STEP = 3072;
+  localparam int unsigned SAMPLE_WRAP = 57500;
+
+  typedef enum int {
+    CH_AWGN     = 0,
+    CH_RAYLEIGH = 1,
+    CH_CFO      = 2,
+    CH_FADE     = 3,
+    CH_NONE     = 4
+  } channel_e;
+
+  // Verdict counters, shared with the bound monitors
+  int unsigned tb_checks = 0;
+  int unsigned tb_errors = 0;
+
+  function automatic void check(bit ok, string what);
+    tb_checks++;
+    if (!ok) begin
+      tb_errors++;
+      $display("[%0t] ERROR: %s", $time, what);
+    end
+  endfunction
+
+  function automatic void fail(string what);
+    check(1'b0, what);
+  endfunction
+
+  function automatic int signed16(bit [15:0] value);
+    return int'($signed(value));
+  endfunction
+
+  // Burst timing known from the model, indexed by the block's sequence number
+  class burst_timing;
+    int            seq;
+    int            model_seq;
+    longint        preamble;
+    int            sym_len;
+    int            nsym;
+    longint        last_sample;
+    bit            cpl_bounded;
+    int            llr_seen = 0;
+    int            llr_worst = -1000000;
+    bit            cpl_seen = 0;
+    longint        cpl_latency = 0;
+    bit            record_seen = 0;
+    longint        record_latency = 0;
+  endclass
+
+  burst_timing timing_by_seq[int];
+  int llr_worst_all = -1000000;
+  longint cpl_worst_bounded = -1;
+  longint cpl_worst_all = -1;
+
+  // Descriptor, randomized within the legal ranges of the specification
+  class top_desc;
+    rand bit [15:0] slot;
+    rand bit [15:0] win;
+    rand bit [7:0]  nsym;
+    rand bit [3:0]  ant;
+    rand bit        nfft;
+    rand bit [1:0]  cp;
+    rand bit [1:0]  qam;
+    rand bit [1:0]  z;
+    rand bit [3:0]  kb;
+    rand bit [3:0]  coef;
+    rand bit [14:0] e;
+    rand bit [4:0]  iters;
+    rand bit [11:0] ncw;
+    rand int        e_sym;
+    rand int        zval;
+
+    int nant = 2;
+    int z_code_max = 3;
+
+    constraint c_fields {
+      win >= 1;
+      nsym inside {[4 : 255]};
+      ant != 0;
+      int'(ant) < (1 << nant);
+      cp inside {[0 : 2]};
+      int'(z) <= z_code_max;
+      kb inside {6, 8, 9, 10};
+      iters inside {[1 : 16]};
+      ncw >= 1;
+    }
+
+    constraint c_code {
+      (z == 0) -> zval == 48;
+      (z == 1) -> zval == 96;
+      (z == 2) -> zval == 192;
+      (z == 3) -> zval == 384;
+      e_sym inside {[1 : 9216]};
+      (qam == 0) -> int'(e) == 2 * e_sym;
+      (qam == 1) -> int'(e) == 4 * e_sym;
+      (qam == 2) -> int'(e) == 6 * e_sym;
+      (qam == 3) -> int'(e) == 8 * e_sym;
+      int'(e) >= (int'(kb) + 2) * zval;
+      int'(e) <= E_MAX;
+      (nfft == 1) -> int'(ncw) * e_sym <= int'(nsym) * 770;
+      (nfft == 0) -> int'(ncw) * e_sym <= int'(nsym) * 385;
+    }
+
+    function new(int nant = 2, int lanes = 384);
+      this.nant = nant;
+      z_code_max = (lanes >= 384) ? 3 : (lanes >= 192) ? 2 : 1;
+    endfunction
+
+    function int qm();
+      return 2 * (int'(qam) + 1);
+    endfunction
+
+    function int zsize();
+      return 48 << z;
+    endfunction
+
+    function int nfft_points();
+      return nfft ? 1024 : 512;
+    endfunction
+
+    function int cp_len();
+      return nfft_points() >> (cp == 0 ? 4 : cp == 1 ? 3 : 2);
+    endfunction
+
+    function int sym_len();
+      return nfft_points() + cp_len();
+    endfunction
+
+    function int carriers();
+      return nfft ? 770 : 385;
+    endfunction
+
+    function bit legal();
+      return win >= 1 && nsym >= 4 && ant != 0 && int'(ant) < (1 << nant) && cp != 3 &&
+          int'(z) <= z_code_max && kb inside {6, 8, 9, 10} &&
+          int'(e) >= (int'(kb) + 2) * zsize() && int'(e) <= E_MAX && int'(e) % qm() == 0 &&
+          iters >= 1 && iters <= 16 && ncw >= 1 &&
+          int'(ncw) * (int'(e) / qm()) <= int'(nsym) * carriers();
+    endfunction
+
+    function void post_randomize();
+      e_sym = int'(e) / qm();
+    endfunction
+
+    function void from_words(bit [31:0] w0, bit [31:0] w1, bit [31:0] w2, bit [31:0] w3);
+      slot = w0[15:0];
+      win = w0[31:16];
+      nsym = w1[7:0];
+      ant = w1[11:8];
+      nfft = w1[12];
+      cp = w1[14:13];
+      qam = w1[17:16];
+      z = w1[19:18];
+      kb = w1[23:20];
+      coef = w1[27:24];
+      e = w2[14:0];
+      iters = w2[20:16];
+      ncw = w3[11:0];
+      zval = zsize();
+      e_sym = int'(e) / qm();
+    endfunction
+
+    function void to_words(output bit [31:0] w[4]);
+      w[0] = {win, slot};
+      w[1] = {4'd0, coef, kb, z, qam, 1'b0, cp, nfft, ant, nsym};
+      w[2] = {11'd0, iters, 1'b0, e};
+      w[3] = {20'd0, ncw};
+    endfunction
+
+    function string to_text();
+      return $sformatf(
+          "slot=%0d win=%0d ant=0b%b nfft=%0d cp=1/%0d nsym=%0d qam=%0d z=%0d kb=%0d ncw=%0d e=%0d iters=%0d coef=%0d",
+          slot, win, ant, nfft_points(), cp == 0 ? 16 : cp == 1 ? 8 : 4, nsym, 1 << qm(),
+          zsize(), kb, ncw, e, iters, coef);
+    endfunction
+  endclass
+
+  class exp_packet;
+    int         model_seq;
+    int         cw;
+    bit         check_data;
+    bit [39:0]  tuser;
+    bit [15:0]  keep[$];
+    bit         last[$];
+    bit [127:0] data[$];
+  endclass
+
+  class obs_packet;
+    bit [39:0]  tuser;
+    bit [15:0]  keep[$];
+    bit         last[$];
+    bit [127:0] data[$];
+  endclass
+
+  // One descriptor with what the block must return for it
+  class exp_burst;
+    int        model_seq;
+    int        dut_seq = -1;
+    top_desc   desc;
+    channel_e  channel = CH_AWGN;
+    longint    window_start = -1;
+    longint    preamble = -1;
+    longint    last_sample = -1;
+    int        status;
+    int        flags;
+    int        crc_pass;
+    int        cw_done;
+    int        snr16;
+    int        snr_tol;
+    int        cfo;
+    int        cfo_tol;
+    exp_packet packets[$];
+    bit        dropped = 0;
+    bit        done = 0;
+  endclass
+
+  // Stimulus and expected results of one scenario, from the model's files
+  class top_plan;
+    string     dir;
+    int        slot_len = 15360;
+    int        first_slot = 0;
+    int        first_mark = 0;
+    int        detect = 32'h0010_8000;
+    int        backoff = 8;
+    longint    samples = 0;
+    int        coef_set[$];
+    int        coef_bank[$];
+    int        coef_look[$];
+    bit [31:0] coef_words[int][$];
+    exp_burst  bursts[$];
+    bit [31:0] ant_words[][$];
+    longint    mark_index[$];
+    int        mark_slot[$];
+
+    function new(string dir);
+      this.dir = dir;
+    endfunction
+
+    function int open(string name);
+      int fd = $fopen({dir, "/", name}, "r");
+      if (fd == 0) $fatal(1, "cannot open %s/%s", dir, name);
+      return fd;
+    endfunction
+
+    function void load(int nant);
+      int fd;
+      string line;
+      string key;
+      int a, b, c;
+      longint la, lb, lc;
+      string chan;
+
+      fd = open("plan.txt");
+      while ($fgets(line, fd)) begin
+        if ($sscanf(line, "%s", key) != 1) continue;
+        case (key)
+          "slot_len": void'($sscanf(line, "%s %d", key, slot_len));
+          "first_slot": void'($sscanf(line, "%s %d", key, first_slot));
+          "first_mark": void'($sscanf(line, "%s %d", key, first_mark));
+          "detect": void'($sscanf(line, "%s %d", key, detect));
+          "backoff": void'($sscanf(line, "%s %d", key, backoff));
+          "samples": void'($sscanf(line, "%s %d", key, samples));
+          "coef": begin
+            void'($sscanf(line, "%s %d %d %d", key, a, b, c));
+            coef_set.push_back(a);
+            coef_bank.push_back(b);
+            coef_look.push_back(c);
+          end
+          "burst": begin
+            exp_burst eb = new();
+            void'($sscanf(line, "%s %d %s %d %d %d", key, a, chan, la, lb, lc));
+            eb.model_seq = a;
+            eb.channel = chan == "rayleigh" ? CH_RAYLEIGH : chan == "cfo" ? CH_CFO :
+                chan == "fade" ? CH_FADE : chan == "none" ? CH_NONE : CH_AWGN;
+            eb.window_start = la;
+            eb.preamble = lb;
+            eb.last_sample = lc;
+            bursts.push_back(eb);
+          end
+          default: ;
+        endcase
+      end
+      $fclose(fd);
+
+      fd = open("desc.hex");
+      foreach (bursts[i]) begin
+        bit [31:0] w0, w1, w2, w3;
+        if ($fscanf(fd, "%h %h %h %h", w0, w1, w2, w3) != 4) $fatal(1, "desc.hex too short");
+        bursts[i].desc = new(nant);
+        bursts[i].desc.from_words(w0, w1, w2, w3);
+      end
+      $fclose(fd);
+
+      fd = open("cpl.txt");
+      foreach (bursts[i]) begin
+        int seq;
+        if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", seq, bursts[i].status, bursts[i].flags,
+                    bursts[i].crc_pass, bursts[i].cw_done, bursts[i].snr16, bursts[i].snr_tol,
+                    bursts[i].cfo, bursts[i].cfo_tol) != 9)
+          $fatal(1, "cpl.txt too short");
+        if (seq != bursts[i].model_seq) $fatal(1, "cpl.txt out of order");
+      end
+      $fclose(fd);
+
+      fd = open("payload.txt");
+      while ($fgets(line, fd)) begin
+        int seq, cw, chk, last;
+        bit [39:0] user;
+        bit [15:0] keep;
+        bit [127:0] data;
+        exp_burst eb;
+        exp_packet p;
+        if ($sscanf(line, "%d %d %d %h %h %d %h", seq, cw, chk, user, keep, last, data) != 7)
+          continue;
+        eb = bursts[seq];
+        if (eb.packets.size() == 0 || eb.packets[$].cw != cw) begin
+          p = new();
+          p.model_seq = seq;
+          p.cw = cw;
+          p.check_data = chk != 0;
+          p.tuser = user;
+          eb.packets.push_back(p);
+        end
+        p = eb.packets[$];
+        p.keep.push_back(keep);
+        p.last.push_back(last != 0);
+        p.data.push_back(data);
+      end
+      $fclose(fd);
+
+      foreach (coef_set[i]) begin
+        bit [31:0] w;
+        fd = open($sformatf("coef_%0d.hex", coef_set[i]));
+        while ($fscanf(fd, "%h", w) == 1) coef_words[coef_set[i]].push_back(w);
+        $fclose(fd);
+        if (coef_words[coef_set[i]].size() != COEF_WORDS)
+          $fatal(1, "coef_%0d.hex holds %0d words", coef_set[i], coef_words[coef_set[i]].size());
+      end
+
+      ant_words = new[nant];
+      for (int ant = 0; ant < nant; ant++) begin
+        bit [31:0] w;
+        fd = open($sformatf("ant%0d.hex", ant));
+        while ($fscanf(fd, "%h", w) == 1) ant_words[ant].push_back(w);
+        $fclose(fd);
+      end
+
+      fd = open("marks.txt");
+      while ($fscanf(fd, "%d %d", la, a) == 2) begin
+        mark_index.push_back(la);
+        mark_slot.push_back(a);
+      end
+      $fclose(fd);
+
+      $display("plan: %0d bursts, %0d samples, %0d marks, slot length %0d", bursts.size(),
+               ant_words[0].size(), mark_index.size(), slot_len);
+    endfunction
+  endclass
+
+  // AXI4-Lite manager with random valid delays and both orders of AW and W
+  class axil_driver;
+    virtual ssn_top_tb_if vif;
+    semaphore lock;
+    int max_delay = 3;
+    bit no_delay = 0;
+    longint unsigned last_aw_cycle;
+    longint unsigned last_ar_cycle;
+    int writes = 0;
+    int reads = 0;
+
+    function new(virtual ssn_top_tb_if vif);
+      this.vif = vif;
+      lock = new(1);
+    endfunction
+
+    function int delay();
+      return no_delay ? 0 : $urandom_range(0, max_delay);
+    endfunction
+
+    task idle();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.rready <= 1'b0;
+      vif.awaddr <= '0;
+      vif.wdata <= '0;
+      vif.wstrb <= '0;
+      vif.araddr <= '0;
+    endtask
+
+    // Raw access; the caller holds the lock
+    task write_raw(bit [12:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb);
+      int aw_delay = delay();
+      int w_delay = delay();
+      int b_delay = delay();
+      fork
+        begin
+          repeat (aw_delay) @(posedge vif.clk);
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= addr;
+          do @(posedge vif.clk); while (!vif.awready);
+          last_aw_cycle = vif.cycle;
+          vif.awvalid <= 1'b0;
+          vif.awaddr <= 13'($urandom);
+        end
+        begin
+          repeat (w_delay) @(posedge vif.clk);
+          vif.wvalid <= 1'b1;
+          vif.wdata <= data;
+          vif.wstrb <= strb;
+          do @(posedge vif.clk); while (!vif.wready);
+          vif.wvalid <= 1'b0;
+          vif.wdata <= $urandom;
+          vif.wstrb <= 4'($urandom);
+        end
+        begin
+          repeat (b_delay) @(posedge vif.clk);
+          vif.bready <= 1'b1;
+        end
+      join
+      do @(posedge vif.clk); while (!(vif.bvalid && vif.bready));
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+      writes++;
+    endtask
+
+    task read_raw(bit [12:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      int ar_delay = delay();
+      int r_delay = delay();
+      repeat (ar_delay) @(posedge vif.clk);
+      vif.arvalid <= 1'b1;
+      vif.araddr <= addr;
+      do @(posedge vif.clk); while (!vif.arready);
+      last_ar_cycle = vif.cycle;
+      vif.arvalid <= 1'b0;
+      vif.araddr <= 13'($urandom);
+      repeat (r_delay) @(posedge vif.clk);
+      vif.rready <= 1'b1;
+      do @(posedge vif.clk); while (!(vif.rvalid && vif.rready));
+      data = vif.rdata;
+      resp = vif.rresp;
+      vif.rready <= 1'b0;
+      reads++;
+    endtask
+
+    task write(bit [12:0] addr, bit [31:0] data, output bit [1:0] resp, input bit [3:0] strb = 4'hF);
+      lock.get();
+      write_raw(addr, data, resp, strb);
+      lock.put();
+    endtask
+
+    task read(bit [12:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      lock.get();
+      read_raw(addr, data, resp);
+      lock.put();
+    endtask
+
+    task write_expect(bit [12:0] addr, bit [31:0] data, bit [1:0] expected, string what = "");
+      bit [1:0] resp;
+      write(addr, data, resp);
+      check(resp == expected, $sformatf("write 0x%03h = 0x%08h answered %0d, expected %0d %s",
+                                        addr, data, resp, expected, what));
+    endtask
+
+    task write_ok(bit [12:0] addr, bit [31:0] data);
+      write_expect(addr, data, RESP_OKAY);
+    endtask
+
+    task read_ok(bit [12:0] addr, output bit [31:0] data);
+      bit [1:0] resp;
+      read(addr, data, resp);
+      check(resp == RESP_OKAY, $sformatf("read 0x%03h answered %0d", addr, resp));
+    endtask
+
+    task read_check(bit [12:0] addr, bit [31:0] expected, bit [31:0] mask = '1, string what = "");
+      bit [31:0] data;
+      read_ok(addr, data);
+      check((data & mask) == (expected & mask),
+            $sformatf("read 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h %s", addr, data,
+                      expected, mask, what));
+    endtask
+  endclass
+
+  // One antenna port at 30.72 Msps; never back-pressured
+  class sample_driver;
+    virtual ssn_top_tb_if vif;
+    int ant;
+    bit [31:0] words[$];
+    bit mark_at[longint];
+    longint index = 0;
+    longint driven_cycle[$];
+
+    function new(virtual ssn_top_tb_if vif, int ant, top_plan plan);
+      this.vif = vif;
+      this.ant = ant;
+      words = plan.ant_words[ant];
+      foreach (plan.mark_index[i]) mark_at[plan.mark_index[i]] = 1'b1;
+    endfunction
+
+    task run();
+      int acc = 0;
+      forever begin
+        @(posedge vif.clk);
+        acc += SAMPLE_STEP;
+        if (acc >= SAMPLE_WRAP) begin
+          acc -= SAMPLE_WRAP;
+          vif.ant_tvalid[ant] <= 1'b1;
+          vif.ant_tdata[ant] <= index < words.size() ? words[index] : 32'd0;
+          vif.ant_tuser[ant] <= mark_at.exists(index);
+          index++;
+        end else begin
+          vif.ant_tvalid[ant] <= 1'b0;
+          vif.ant_tuser[ant] <= 1'b0;
+          vif.ant_tdata[ant] <= $urandom;
+        end
+      end
+    endtask
+  endclass
+
+  // Descriptors in post order: the model's, then random ones
+  class desc_sequence;
+    exp_burst items[$];
+    int nant;
+    int lanes;
+
+    function new(int nant, int lanes);
+      this.nant = nant;
+      this.lanes = lanes;
+    endfunction
+
+    function void add_directed(top_plan plan);
+      foreach (plan.bursts[i]) items.push_back(plan.bursts[i]);
+    endfunction
+
+    // Legal random formats with windows in noise, one slot in two from
+    // the slot after the model's first. Without a preamble the burst is
+    // MISSED, or COEF_MISSING when its set was never loaded.
+    function void add_random_missed(top_plan plan, int count);
+      int slot = plan.first_slot + 1;
+      for (int n = 0; n < count; n++) begin
+        exp_burst eb = new();
+        top_desc d = new(nant, lanes);
+        bit have = 0;
+        if (!d.randomize() with {
+              win inside {[1 : 400]};
+              coef dist {2 := 1, [0 : 15] := 1};
+            })
+          fail("descriptor randomization failed");
+        d.slot = 16'(slot);
+        slot += 2;
+        foreach (plan.coef_set[i]) if (plan.coef_set[i] == d.coef) have = 1;
+        eb.desc = d;
+        eb.model_seq = items.size();
+        eb.channel = CH_NONE;
+        eb.status = have ? 1 : 3;
+        eb.flags = have ? 1 : 4;
+        eb.snr_tol = -1;
+        eb.cfo_tol = -1;
+        $display("random descriptor %0d: %s", eb.model_seq, d.to_text());
+        items.push_back(eb);
+      end
+    endfunction
+
+    // One field out of range, so that the post must be refused
+    function top_desc illegal();
+      top_desc d = new(nant, lanes);
+      if (!d.randomize()) fail("descriptor randomization failed");
+      case ($urandom_range(0, 8))
+        0: d.nsym = 8'($urandom_range(0, 3));
+        1: d.ant = 4'(1 << nant);
+        2: d.cp = 2'd3;
+        3: d.kb = 4'($urandom_range(0, 1) ? 7 : 11);
+        4: d.e = 15'((int'(d.kb) + 2) * d.zsize() - d.qm());
+        5: d.iters = $urandom_range(0, 1) ? 5'd0 : 5'd17;
+        6: d.ncw = 12'd0;
+        7: d.win = 16'd0;
+        default: d.e = 15'(d.e + 1);
+      endcase
+      check(!d.legal(), $sformatf("mutated descriptor still legal: %s", d.to_text()));
+      return d;
+    endfunction
+  endclass
+
+  class top_scoreboard;
+    exp_burst  pending[$];
+    exp_packet packets[$];
+    int        completions = 0;
+    int        packets_seen = 0;
+    int        since_reset = 0;
+
+    function void posted(exp_burst eb);
+      pending.push_back(eb);
+      foreach (eb.packets[i]) packets.push_back(eb.packets[i]);
+    endfunction
+
+    function exp_burst find_model(int model_seq);
+      foreach (pending[i]) if (pending[i].model_seq == model_seq) return pending[i];
+      return null;
+    endfunction
+
+    // Reset drops every burst in the chain without a completion
+    function void reset_drop();
+      foreach (pending[i]) pending[i].dropped = 1'b1;
+      pending.delete();
+      packets.delete();
+      since_reset = 0;
+    endfunction
+
+    function bit finished();
+      return pending.size() == 0 && packets.size() == 0;
+    endfunction
+
+    function void packet(obs_packet p);
+      exp_packet e;
+      exp_burst eb;
+      bit [39:0] want;
+      bit [39:0] mask;
+      packets_seen++;
+      if (packets.size() == 0) begin
+        fail($sformatf("unexpected packet, tuser 0x%010h, %0d beats", p.tuser, p.data.size()));
+        return;
+      end
+      e = packets.pop_front();
+      eb = null;
+      foreach (pending[i]) if (pending[i].model_seq == e.model_seq) eb = pending[i];
+      want = e.tuser;
+      if (eb != null) want[7:0] = 8'(eb.dut_seq);
+      mask = e.check_data ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
+      mask[39] = 1'b1;
+      check((p.tuser & mask) == (want & mask),
+            $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
+                      e.cw, p.tuser, want));
+      check(p.data.size() == e.data.size(),
+            $sformatf("packet of burst %0d codeword %0d: %0d beats, expected %0d", e.model_seq, e.cw,
+                      p.data.size(), e.data.size()));
+      for (int i = 0; i < p.data.size() && i < e.data.size(); i++) begin
+        bit [127:0] lanes = '0;
+        for (int j = 0; j < 16; j++) if (e.keep[i][j]) lanes[8*j+:8] = 8'hFF;
+        check(p.keep[i] == e.keep[i] && p.last[i] == e.last[i],
+              $sformatf("packet of burst %0d codeword %0d beat %0d: tkeep %04h tlast %0d, expected %04h %0d",
+                        e.model_seq, e.cw, i, p.keep[i], p.last[i], e.keep[i], e.last[i]));
+        if (e.check_data)
+          check((p.data[i] & lanes) == (e.data[i] & lanes),
+                $sformatf("packet of burst %0d codeword %0d beat %0d: data %032h, expected %032h",
+                          e.model_seq, e.cw, i, p.data[i] & lanes, e.data[i] & lanes));
+      end
+    endfunction
+
+    function void completion(bit [31:0] w[6]);
+      exp_burst eb;
+      int seq = w[0][7:0];
+      int status = w[0][11:8];
+      int flags = w[0][17:12];
+      int iters_max = w[1][20:16];
+      int crc_pass = w[2][11:0];
+      int cw_done = w[2][23:12];
+      int snr = signed16(w[3][15:0]);
+      int cfo = signed16(w[3][31:16]);
+      longint t_done = w[4];
+      completions++;
+      since_reset++;
+      if (pending.size() == 0) begin
+        fail($sformatf("unexpected completion seq %0d status %0d", seq, status));
+        return;
+      end
+      eb = pending.pop_front();
+      eb.done = 1'b1;
+      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d",
+               $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done);
+      check(w[0][31], "completion without CPL0.VALID");
+      check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
+                                        eb.dut_seq, eb.model_seq));
+      check(status == eb.status, $sformatf("burst %0d status %0d, expected %0d", eb.model_seq, status,
+                                           eb.status));
+      check(flags == eb.flags, $sformatf("burst %0d flags 0x%02h, expected 0x%02h", eb.model_seq,
+                                         flags, eb.flags));
+      check(w[1][15:0] == eb.desc.slot, $sformatf("burst %0d slot %0d, expected %0d", eb.model_seq,
+                                                  w[1][15:0], eb.desc.slot));
+      check(crc_pass == eb.crc_pass, $sformatf("burst %0d crc_pass %0d, expected %0d", eb.model_seq,
+                                               crc_pass, eb.crc_pass));
+      check(cw_done == eb.cw_done, $sformatf("burst %0d cw_done %0d, expected %0d", eb.model_seq,
+                                             cw_done, eb.cw_done));
+      if (eb.cw_done > 0)
+        check(iters_max >= 1 && iters_max <= eb.desc.iters,
+              $sformatf("burst %0d iters_max %0d outside 1 to %0d", eb.model_seq, iters_max,
+                        eb.desc.iters));
+      else
+        check(iters_max == 0, $sformatf("burst %0d iters_max %0d without data", eb.model_seq,
+                                        iters_max));
+      if (eb.snr_tol >= 0)
+        check(snr >= eb.snr16 - eb.snr_tol && snr <= eb.snr16 + eb.snr_tol,
+              $sformatf("burst %0d snr_db %0d/16, expected %0d +- %0d", eb.model_seq, snr, eb.snr16,
+                        eb.snr_tol));
+      if (eb.cfo_tol >= 0)
+        check(cfo >= eb.cfo - eb.cfo_tol && cfo <= eb.cfo + eb.cfo_tol,
+              $sformatf("burst %0d cfo %0d, expected %0d +- %0d", eb.model_seq, cfo, eb.cfo,
+                        eb.cfo_tol));
+      foreach (packets[i])
+        check(packets[i].model_seq != eb.model_seq,
+              $sformatf("burst %0d completed before its codeword %0d was sent", eb.model_seq,
+                        packets[i].cw));
+
+      // Latency measured by the bound monitor
+      if (eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
+        burst_timing t = timing_by_seq[seq];
+        check(t.cpl_seen, $sformatf("burst %0d: the bound monitor saw no trailer", eb.model_seq));
+        if (t.record_seen)
+          check(t_done >= t.record_latency - 1 - longint'(T_DONE_TIMING) &&
+                    t_done <= t.record_latency - 1 + longint'(T_DONE_TIMING),
+                $sformatf("burst %0d t_done %0d, the record was written %0d cycles after the last sample",
+                          eb.model_seq, t_done, t.record_latency - 1));
+        else if (t.cpl_seen)
+          check(t_done + longint'(T_DONE_TIMING) >= t.cpl_latency &&
+                    t_done <= t.cpl_latency + longint'(T_DONE_SLACK + T_DONE_TIMING),
+                $sformatf("burst %0d t_done %0d, the trailer reached ssn_ctl %0d cycles after the last sample",
+                          eb.model_seq, t_done, t.cpl_latency));
+        if (eb.status == 0) begin
+          int want = (t.nsym > 3) ? t.nsym - 3 : 0;
+          check(t.llr_seen == want, $sformatf("burst %0d: %0d symbols with a measured LLR latency, expected %0d",
+                                              eb.model_seq, t.llr_seen, want));
+        end
+      end
+    endfunction
+  endclass
+
+  // Collects payload packets under random back-pressure
+  class payload_monitor;
+    virtual ssn_top_tb_if vif;
+    top_scoreboard sb;
+    int ready_percent = 70;
+    int stall = 0;
+    obs_packet current;
+
+    function new(virtual ssn_top_tb_if vif, top_scoreboard sb);
+      this.vif = vif;
+      this.sb = sb;
+    endfunction
+
+    task run();
+      vif.m_tready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          current = null;
+        end else if (vif.m_tvalid && vif.m_tready) begin
+          if (current == null) begin
+            current = new();
+            current.tuser = vif.m_tuser;
+          end
+          check(vif.m_tuser == current.tuser,
+                $sformatf("tuser changed inside a packet: 0x%010h after 0x%010h", vif.m_tuser,
+                          current.tuser));
+          if (!vif.m_tlast)
+            check(vif.m_tkeep == '1, $sformatf("tkeep 0x%04h on a beat before tlast", vif.m_tkeep));
+          else
+            check(vif.m_tkeep != '0 && ((vif.m_tkeep & (vif.m_tkeep + 16'd1)) == '0),
+                  $sformatf("last beat tkeep 0x%04h is not contiguous from lane 0", vif.m_tkeep));
+          current.keep.push_back(vif.m_tkeep);
+          current.last.push_back(vif.m_tlast);
+          current.data.push_back(vif.m_tdata);
+          if (vif.m_tlast) begin
+            sb.packet(current);
+            current = null;
+          end
+        end
+
+        // Random ready with occasional long stalls
+        if (stall > 0) begin
+          stall--;
+          vif.m_tready <= 1'b0;
+        end else if ($urandom_range(0, 999) == 0) begin
+          stall = $urandom_range(20, 400);
+          vif.m_tready <= 1'b0;
+        end else begin
+          vif.m_tready <= ($urandom_range(0, 99) < ready_percent);
+        end
+      end
+    endtask
+  endclass
+
+  // Pops completions when the interrupt asks, or every few thousand cycles
+  class status_monitor;
+    virtual ssn_top_tb_if vif;
+    axil_driver axil;
+    top_scoreboard sb;
+    semaphore busy;
+    int poll_cycles = 4000;
+
+    function new(virtual ssn_top_tb_if vif, axil_driver axil, top_scoreboard sb);
+      this.vif = vif;
+      this.axil = axil;
+      this.sb = sb;
+      busy = new(1);
+    endfunction
+
+    task drain();
+      bit [31:0] w[6];
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_CPL);
+      forever begin
+        axil.read_ok(REG_CPL0, w[0]);
+        if (!w[0][31]) begin
+          check(w[0] == '0, $sformatf("CPL0 0x%08h while the queue is empty", w[0]));
+          axil.read_check(REG_CPL2, '0, '1, "while the completion queue is empty");
+          break;
+        end
+        for (int i = 1; i < 6; i++) axil.read_ok(REG_CPL0 + 13'(4 * i), w[i]);
+        axil.write_ok(REG_CPL_POP, $urandom);
+        sb.completion(w);
+      end
+    endtask
+
+    task run();
+      forever begin
+        for (int i = 0; i < poll_cycles && !(vif.irq && vif.rst_n); i++) @(posedge vif.clk);
+        busy.get();
+        if (vif.rst_n) drain();
+        busy.put();
+        @(posedge vif.clk);
+      end
+    endtask
+  endclass
+
+  class top_coverage;
+    int qam;
+    int kb;
+    int z;
+    int cp;
+    int nfft;
+    int chan;
+    int status;
+    int hits[string];
+
+    covergroup cg;
+      cp_qam: coverpoint qam {bins q[] = {0, 1, 2, 3};}
+      cp_kb: coverpoint kb {bins k[] = {6, 8, 9, 10};}
+      cp_z: coverpoint z {bins l[] = {0, 1, 2, 3};}
+      cp_cp: coverpoint cp {bins c[] = {0, 1, 2};}
+      cp_nfft: coverpoint nfft {bins n[] = {0, 1};}
+      cp_chan: coverpoint chan {bins c[] = {[0 : 4]};}
+      cp_status: coverpoint status {bins s[] = {[0 : 6]};}
+      x_format: cross cp_qam, cp_nfft;
+      x_lift: cross cp_z, cp_kb;
+      x_prefix: cross cp_cp, cp_nfft;
+    endgroup
+
+    function new();
+      cg = new();
+    endfunction
+
+    function void sample(exp_burst eb);
+      qam = eb.desc.qam;
+      kb = eb.desc.kb;
+      z = eb.desc.z;
+      cp = eb.desc.cp;
+      nfft = eb.desc.nfft;
+      chan = int'(eb.channel);
+      status = eb.status;
+      cg.sample();
+      hits[$sformatf("qam%0d/nfft%0d", 1 << (2 * (qam + 1)), nfft ? 1024 : 512)]++;
+      hits[$sformatf("z%0d/kb%0d", 48 << z, kb)]++;
+      hits[$sformatf("cp%0d/nfft%0d", cp, nfft ? 1024 : 512)]++;
+      hits[$sformatf("channel%0d", chan)]++;
+      hits[$sformatf("status%0d", status)]++;
+    endfunction
+
+    function void report();
+      string line = "coverage:";
+      foreach (hits[key]) line = {line, $sformatf(" %s=%0d", key, hits[key])};
+      $display("%s", line);
+    endfunction
+  endclass
+
+  class top_env;
+    virtual ssn_top_tb_if vif;
+    top_plan plan;
+    axil_driver axil;
+    sample_driver drivers[];
+    payload_monitor pmon;
+    status_monitor smon;
+    top_scoreboard sb;
+    top_coverage cov;
+    desc_sequence descs;
+    int nant;
+    int lanes;
+    int depth;
+    int llr_w;
+    int next_seq = 0;
+    int reset_burst = -1;
+    int random_missed = 0;
+    int random_refused = 0;
+    int slot_len_override = 0;
+    int timeout_cycles = 0;
+    longint watchdog_cycles = 0;
+    exp_burst all[$];
+
+    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
+      this.vif = vif;
+      this.nant = nant;
+      this.llr_w = llr_w;
+      this.lanes = lanes;
+      this.depth = depth;
+    endfunction
+
+    function void configure_from_args();
+      string dir;
+      if (!$value$plusargs("data=%s", dir)) dir = ".";
+      void'($value$plusargs("reset_burst=%d", reset_burst));
+      void'($value$plusargs("random_missed=%d", random_missed));
+      void'($value$plusargs("random_refused=%d", random_refused));
+      void'($value$plusargs("slot_len=%d", slot_len_override));
+      void'($value$plusargs("timeout=%d", timeout_cycles));
+      void'($value$plusargs("watchdog=%d", watchdog_cycles));
+      plan = new(dir);
+      plan.load(nant);
+      if (slot_len_override > 0) plan.slot_len = slot_len_override;
+      axil = new(vif);
+      sb = new();
+      cov = new();
+      pmon = new(vif, sb);
+      void'($value$plusargs("ready_percent=%d", pmon.ready_percent));
+      smon = new(vif, axil, sb);
+      descs = new(nant, lanes);
+      descs.add_directed(plan);
+      if (random_missed > 0) descs.add_random_missed(plan, random_missed);
+      drivers = new[nant];
+      foreach (drivers[a]) drivers[a] = new(vif, a, plan);
+      if (watchdog_cycles == 0)
+        watchdog_cycles = (plan.samples + 4000) * 19 + 300000 + 20000 * random_missed;
+    endfunction
+
+    task reset_pins(int cycles);
+      vif.rst_n <= 1'b0;
+      axil.idle();
+      repeat (cycles) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+    endtask
+
+    // Right after reset ends: a read and a write in the first cycle, both
+    // accepted by the second clock edge at the latest
+    task first_access(int slot_next);
+      longint unsigned release_cycle;
+      bit [31:0] id;
+      bit [1:0] read_resp;
+      bit [1:0] write_resp;
+      release_cycle = vif.cycle;
+      axil.no_delay = 1;
+      fork
+        axil.read_raw(REG_ID, id, read_resp);
+        axil.write_raw(REG_SLOT_NEXT, 32'(slot_next), write_resp, 4'hF);
+      join
+      axil.no_delay = 0;
+      check(read_resp == RESP_OKAY && id == SSN_ID,
+            $sformatf("first read after reset: ID 0x%08h response %0d", id, read_resp));
+      check(write_resp == RESP_OKAY, "first write after reset refused");
+      check(axil.last_ar_cycle - release_cycle <= 2,
+            $sformatf("read after reset accepted %0d edges after release", axil.last_ar_cycle -
+                      release_cycle));
+      check(axil.last_aw_cycle - release_cycle <= 2,
+            $sformatf("write after reset accepted %0d edges after release", axil.last_aw_cycle -
+                      release_cycle));
+    endtask
+
+    task load_coefficients();
+      foreach (plan.coef_set[i]) begin
+        int set = plan.coef_set[i];
+        int bank = plan.coef_bank[i];
+        axil.write_ok(REG_COEF_BANK, 32'(bank));
+        for (int j = 0; j < plan.coef_words[set].size(); j++)
+          axil.write_ok(REG_COEF_WINDOW + 13'(4 * j), plan.coef_words[set][j]);
+        axil.write_ok(REG_COEF_COMMIT, 32'(set) | (32'(plan.coef_look[i]) << 8));
+      end
+      foreach (plan.coef_set[i]) begin
+        int b = plan.coef_bank[i];
+        axil.read_check(REG_COEF_STATUS, 32'(1 | (plan.coef_set[i] << 2) | (plan.coef_look[i] << 6))
+                        << (8 * b), 32'hFD << (8 * b), "after the commit");
+      end
+    endtask
+
+    task configure();
+      axil.read_check(REG_ID, SSN_ID);
+      axil.read_check(REG_BUILD, 32'(nant) | (32'(llr_w) << 4) | (32'(lanes / 48) << 8) |
+                      (32'(depth) << 16), 32'h00FF_FFF7);
+      axil.write_ok(REG_SLOT_LEN, 32'(plan.slot_len));
+      axil.write_ok(REG_DETECT, 32'(plan.detect));
+      axil.write_ok(REG_BACKOFF, 32'(plan.backoff));
+      axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      axil.read_check(REG_SLOT_LEN, 32'(plan.slot_len), 32'hFFFF);
+      axil.read_check(REG_DETECT, 32'(plan.detect));
+      load_coefficients();
+    endtask
+
+    task post(exp_burst eb);
+      bit [31:0] w[4];
+      bit [1:0] resp;
+      bit [31:0] queue_word;
+      while (sb.pending.size() >= depth) @(posedge vif.clk);
+      eb.desc.to_words(w);
+      for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
+      axil.write(REG_DESC_POST, $urandom, resp);
+      check(resp == RESP_OKAY, $sformatf("post of burst %0d (%s) refused", eb.model_seq,
+                                         eb.desc.to_text()));
+      if (resp != RESP_OKAY) return;
+      eb.dut_seq = next_seq;
+      next_seq = (next_seq + 1) % 256;
+      axil.read_ok(REG_QUEUE, queue_word);
+      check(queue_word[31:24] == 8'(eb.dut_seq), $sformatf("QUEUE.LAST_SEQ %0d after a post, expected %0d",
+                                                    queue_word[31:24], eb.dut_seq));
+      if (eb.preamble >= 0) begin
+        burst_timing t = new();
+        t.seq = eb.dut_seq;
+        t.model_seq = eb.model_seq;
+        t.preamble = eb.preamble;
+        t.sym_len = eb.desc.sym_len();
+        t.nsym = eb.desc.nsym;
+        t.last_sample = eb.last_sample;
+        t.cpl_bounded = eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10;
+        timing_by_seq[eb.dut_seq] = t;
+      end
+      sb.posted(eb);
+      all.push_back(eb);
+    endtask
+
+    // Descriptors that fail a static check take no sequence number
+    task post_refused(int count);
+      bit [31:0] queue_before;
+      bit [31:0] refused_before;
+      axil.read_ok(REG_QUEUE, queue_before);
+      axil.read_ok(REG_CNT_REFUSED, refused_before);
+      for (int n = 0; n < count; n++) begin
+        top_desc d = descs.illegal();
+        bit [31:0] w[4];
+        bit [1:0] resp;
+        d.to_words(w);
+        for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
+        axil.write(REG_DESC_POST, $urandom, resp);
+        check(resp == RESP_SLVERR, $sformatf("illegal descriptor accepted: %s", d.to_text()));
+        axil.read_check(REG_ERROR, 32'(1) << ERR_FIELD, 32'(1) << ERR_FIELD, "after a refused post");
+        axil.write_ok(REG_ERROR, 32'(1) << ERR_FIELD);
+      end
+      axil.read_check(REG_QUEUE, queue_before, 32'hFF00_0000, "LAST_SEQ after refused posts");
+      axil.read_check(REG_CNT_REFUSED, refused_before + 32'(count));
+    endtask
+
+    task watchdog();
+      repeat (watchdog_cycles) @(posedge vif.clk);
+      $display("TEST FAILED: watchdog after %0d cycles, %0d completions and %0d packets seen, %0d bursts and %0d packets outstanding",
+               watchdog_cycles, sb.completions, sb.packets_seen, sb.pending.size(),
+               sb.packets.size());
+      $fatal(1, "watchdog");
+    endtask
+
+    // Reset inside a data symbol of one burst, then the later bursts again
+    task reset_in_burst(exp_burst victim);
+      longint at;
+      int symbol;
+      int gap;
+      longint next_mark;
+      int slot_next;
+      int idx;
+
+      symbol = $urandom_range(1, victim.desc.nsym - 2);
+      at = victim.preamble + (symbol + 1) * victim.desc.sym_len() +
+          $urandom_range(0, victim.desc.sym_len() - 1);
+      $display("[%0t] reset planned at sample %0d, data symbol %0d of burst %0d", $time, at, symbol,
+               victim.model_seq);
+      while (drivers[0].index < at) @(posedge vif.clk);
+
+      smon.busy.get();
+      axil.lock.get();
+      @(posedge vif.clk);
+      $display("[%0t] reset at sample %0d", $time, drivers[0].index);
+      reset_pins($urandom_range(3, 30));
+      sb.reset_drop();
+      timing_by_seq.delete();
+      next_seq = 0;
+
+      // Slot number that the next mark must take
+      idx = 0;
+      while (idx < plan.mark_index.size() && plan.mark_index[idx] <= drivers[0].index + 2) idx++;
+      slot_next = idx < plan.mark_index.size() ? plan.mark_slot[idx] : 0;
+      first_access(slot_next);
+      axil.lock.put();
+
+      configure();
+      axil.read_check(REG_QUEUE, 32'd0, 32'h003F_3F3F, "after reset");
+      axil.read_check(REG_CNT_COMPLETED, 32'd0, '1, "after reset");
+      foreach (descs.items[i])
+        if (descs.items[i].model_seq > victim.model_seq) begin
+          exp_burst eb = descs.items[i];
+          if (eb.window_start >= 0 && eb.window_start <= drivers[0].index + 64)
+            fail($sformatf("burst %0d: window passed before it could be posted again",
+                           eb.model_seq));
+          eb.dut_seq = -1;
+          post(eb);
+        end
+      smon.busy.put();
+    endtask
+
+    task final_checks();
+      bit [31:0] value;
+      axil.read_check(REG_CNT_OVERRUN, 32'd0, '1, "no sample lost");
+      axil.read_check(REG_CNT_COMPLETED, 32'(sb.since_reset), '1, "completions since reset");
+      axil.read_check(REG_QUEUE, 32'd0, 32'h003F_3F3F, "queues empty at the end");
+      axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
+      axil.read_ok(REG_ERROR, value);
+      check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
+      foreach (all[i])
+        if (!all[i].dropped) begin
+          check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));
+          cov.sample(all[i]);
+        end
+    endtask
+
+    task report();
+      $display("latency: worst LLR %0d cycles (bound %0d), worst completion %0d cycles where bounded (bound %0d), %0d over all bursts",
+               llr_worst_all, LLR_BOUND, cpl_worst_bounded, CPL_BOUND, cpl_worst_all);
+      $display("traffic: %0d writes, %0d reads, %0d packets, %0d completions, %0d samples per port",
+               axil.writes, axil.reads, sb.packets_seen, sb.completions, drivers[0].index);
+      cov.report();
+      if (tb_errors == 0 && sb.finished()) $display("TEST PASSED: %0d checks", tb_checks);
+      else begin
+        $display("TEST FAILED: %0d errors in %0d checks, %0d bursts and %0d packets outstanding",
+                 tb_errors, tb_checks, sb.pending.size(), sb.packets.size());
+        $fatal(1, "test failed");
+      end
+    endtask
+
+    task run();
+      vif.m_tready <= 1'b0;
+      vif.ant_tvalid <= '0;
+      vif.ant_tuser <= '0;
+      vif.ant_tdata <= '0;
+      configure_from_args();
+
+      fork
+        watchdog();
+      join_none
+
+      // The first reset is already low, from tb_top
+      axil.idle();
+      repeat (10) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      first_access(plan.first_slot);
+      configure();
+      $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
+      if (random_refused > 0) post_refused(random_refused);
+      foreach (descs.items[i]) post(descs.items[i]);
+      $display("[%0t] %0d descriptors posted, samples start", $time, sb.pending.size());
+
+      fork
+        pmon.run();
+        smon.run();
+      join_none
+      foreach (drivers[a]) begin
+        automatic int ant = a;
+        fork
+          drivers[ant].run();
+        join_none
+      end
+
+      if (reset_burst >= 0) reset_in_burst(descs.items[reset_burst]);
+
+      while (!sb.finished()) @(posedge vif.clk);
+      repeat (3000) @(posedge vif.clk);
+      smon.busy.get();
+      final_checks();
+      smon.busy.put();
+      report();
+    endtask
+  endclass
+endpackage

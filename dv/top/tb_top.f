@@ -1,0 +1,9 @@
+-F ../../rtl/ssn.f
+-F ../../rtl/common/macros/macros.f
+-F ../../rtl/ssn_chk.f
+ssn_top_tb_if.sv
+ssn_top_tb_pkg.sv
+ssn_top_tb_lat.sv
+ssn_top_tb_chk.sv
+ssn_top_tb_bind.sv
+tb_top.sv
