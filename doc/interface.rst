@@ -285,7 +285,9 @@ SNR per antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at
 The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that
 sample is accepted on the ports to the cycle in which the completion record is
-written. For a burst that completes without data (``LATE``, ``MISSED``,
+written. The block knows that sample from its own timing estimate, so
+``t_done`` can differ from the true figure by the timing error, which is within
+two samples (38 cycles) on an AWGN channel. For a burst that completes without data (``LATE``, ``MISSED``,
 ``COEF_MISSING``, ``ABORTED`` in the queue) it counts from the cycle of that
 decision.
 
