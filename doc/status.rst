@@ -1,0 +1,107 @@
+Status
+======
+
+Every unit is built at its final microarchitecture and passes its own tests in
+both simulators. The top level connects all eleven units, and the requirements'
+QPSK burst (Z=96, one codeword, nsym=6) goes from the sample ports to the
+payload stream with the payload, CRC flags and completion fields that the
+reference model expects. What is measured, and what is not done yet, is listed
+below. Every figure names the make target that measured it.
+
+Measured
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Measured by
+   * - Sample port to FFT input
+     - about 40 cycles
+     - 26 to 27 cycles
+     - ``make test`` (``ingress_2ant``)
+   * - Preamble decision after its last sample
+     - 4,000 cycles
+     - 1,400 to 3,650 cycles
+     - ``make test`` (``sync_*``)
+   * - Symbol in the ring after its last windowed sample, N=1024, two antennas
+     - 2·N + 100 from the port, about 2·N + 60 from the feeder
+     - 2,085 cycles
+     - ``make test`` (``fft``, seeds 2 and 5)
+   * - Pilot estimates and phase terms after the symbol's last bin
+     - 150 cycles
+     - 128 cycles (93 at 512 points)
+     - ``make test`` (``pilot_*``)
+   * - Channel estimator pass, 840 carriers
+     - 450 cycles
+     - 445 cycles
+     - ``make test`` (``chest_head``)
+   * - Decoder iteration at 42 layers
+     - under 400 cycles
+     - 353 cycles
+     - ``make test`` (``ldpc_*``)
+   * - Equalizer EVM against floating point, 30 dB SNR, two-path Rayleigh
+     - within 0.5 dB
+     - within 0.01 dB (unit level)
+     - ``make test`` (``eq_ant2``)
+   * - Last sample to completion, QPSK, Z=96, one codeword
+     - not bounded at this format
+     - about 3,550 cycles
+     - ``make test`` (``top_qpsk``)
+
+Top-level tests
+---------------
+
+``top_qpsk`` (two seeds), ``top_back_to_back``, ``top_missed`` and
+``top_reset`` pass in both simulators: payload bytes, ``tuser``, sequence,
+status, flags, CRC and codeword counts match the model exactly, and the worst
+LLR latency is 2,713 cycles against 3,000. ``top_rayleigh`` fails (below).
+
+Known issues
+------------
+
+Each line is one open item and its reason.
+
+* ``top_rayleigh`` fails in both simulators. On a two-path channel (paths at 0
+  and 31 samples) fine timing locks about 30 samples late, on the second path,
+  so the SNR reads 8 dB instead of 28 dB and symbol 0's LLRs leave 3,292 cycles
+  after symbol 3 ends. The payload still decodes. The test stays in the list
+  and is marked as a known failure.
+
+* Latency targets at the largest format are not measured yet. No top-level
+  test runs Z=384, 256-QAM and 10 iterations, so the 12,000-cycle completion
+  bound and the 3,000-cycle LLR bound are only checked at QPSK, Z=96.
+* The EVM target (within 0.5 dB of the floating-point model at 30 dB SNR on a
+  two-path Rayleigh channel) is measured per unit only, not through the whole
+  chain.
+* The frame error rate comparison (2,000 frames per point at QPSK rate 1/5 and
+  256-QAM rate 2/3) has not been run. The model's ``fer.py`` can run it.
+* Back-to-back bursts at the highest format, the four-antenna build, the
+  192-lane build and LLR_W 7 at the top level are not tested yet.
+* ``make coverage`` does not exist yet, so line and branch coverage is not
+  measured.
+* ``make synth`` and ``make pnr`` do not exist yet. Per-unit synthesis
+  estimates at the slow corner met 1,739 ps with 0 to 92 ps to spare, and the
+  equalizer missed by up to 22 ps in some runs at default effort. Nothing has
+  been placed and routed.
+* The column pool ownership proof is not finished: its harness is in
+  ``formal/deint_pool`` and it is not part of ``make formal``.
+* A wrong channel LLR at full confidence on a degree-one parity column cannot
+  be corrected, because check messages reach at most ``2^(LLR_W-1) - 2``. Such
+  a codeword runs to its iteration cap with ``converged`` low, although its
+  payload is usually right.
+* At 0 dB on one antenna the preamble was reported missed for 1 of 40 sweep
+  seeds in the sync unit's own sweep.
+* A preamble that starts before the window but whose plateau reaches into it
+  gives ``MISSED``, and a later preamble in the same window is not searched.
+* The decoder keeps one APP memory, so loading the next group overlaps only the
+  previous group's output, not its decode (about 78 cycles per group).
+* Several units hold wide pipelines or buffers in flops above the team's
+  1,000-bit guide (deint row buffers, ingress feeder FIFOs, decoder output
+  queue), and the FFT and chest pipelines stall on one wide enable, which is a
+  layout risk.
+* A data stream that ends before a burst's last codeword without a kill sends
+  an empty group (``group_cw = 0``) to the decoder, which is decoded as a
+  group of no codewords. This path is not tested.
