@@ -101,6 +101,8 @@ module tb_ssn_ctl
   int same_cycle_timeout_trailer = 0;
   int first_cycle_access = 0;
   int refused_fields = 0;
+  int writes_open = 0;
+  int reads_open = 0;
 
   // Model step on every rising edge, on the values the unit sees there
   always @(posedge clk) begin
@@ -155,6 +157,16 @@ module tb_ssn_ctl
       if (c.wr && c.wr_addr == 13'(A_COEF_COMMIT) && c.bind_valid) same_cycle_commit_bind++;
       if (c.wr && c.wr_addr >= 13'(A_WINDOW) && c.bind_valid) same_cycle_window_bind++;
       if (model.post_at == longint'(cycle) && c.take) same_cycle_post_take++;
+    end
+    // One write and one read at a time
+    if (vif.rst_n) begin
+      if (c.wr) check(writes_open == 0, "write accepted before the previous response was taken");
+      if (c.rd) check(reads_open == 0, "read accepted before the previous data was taken");
+      writes_open += int'(c.wr) - int'(c.b);
+      reads_open += int'(c.rd) - int'(c.r);
+    end else begin
+      writes_open = 0;
+      reads_open  = 0;
     end
     model.step(c);
     cycle++;
@@ -647,6 +659,102 @@ module tb_ssn_ctl
     drv.wr(13'(A_TIMEOUT), 0);
   endtask
 
+  // Second request offered while the first response is held back
+  task automatic test_held_responses();
+    desc_words_t d;
+
+    // Write to a read-only register, then a good write behind it
+    @(negedge clk);
+    vif.awvalid = 1;
+    vif.wvalid  = 1;
+    vif.awaddr  = 13'(A_ID);
+    vif.wdata   = 32'h0000_0077;
+    vif.wstrb   = 4'hF;
+    @(posedge clk);
+    while (!vif.awready) @(posedge clk);
+    @(negedge clk);
+    vif.awaddr = 13'(A_TIMEOUT);
+    vif.wdata  = 32'h0000_0055;
+    repeat (8) begin
+      @(negedge clk);
+      check(!vif.awready, "second write accepted while bready is low");
+      check(vif.bvalid && vif.bresp == SLVERR, "first write response held");
+    end
+    vif.bready = 1;
+    @(negedge clk);
+    vif.bready = 0;
+    @(posedge clk);
+    while (!vif.awready) @(posedge clk);
+    @(negedge clk);
+    vif.awvalid = 0;
+    vif.wvalid  = 0;
+    vif.bready  = 1;
+    @(posedge clk);
+    while (!vif.bvalid) @(posedge clk);
+    check(vif.bresp == OKAY, "second write response");
+    @(negedge clk);
+    vif.bready = 0;
+    expect_read(A_TIMEOUT, 32'h0000_0055, '1, "TIMEOUT after the held write");
+
+    // Read of ID, then a read of TIMEOUT behind it
+    @(negedge clk);
+    vif.arvalid = 1;
+    vif.araddr  = 13'(A_ID);
+    @(posedge clk);
+    while (!vif.arready) @(posedge clk);
+    @(negedge clk);
+    vif.araddr = 13'(A_TIMEOUT);
+    repeat (8) begin
+      @(negedge clk);
+      check(!vif.arready, "second read accepted while rready is low");
+      check(vif.rvalid && vif.rdata == 32'h5353_4E01, "first read data held");
+    end
+    vif.rready = 1;
+    @(negedge clk);
+    vif.rready = 0;
+    @(posedge clk);
+    while (!vif.arready) @(posedge clk);
+    @(negedge clk);
+    vif.arvalid = 0;
+    vif.rready  = 1;
+    @(posedge clk);
+    while (!vif.rvalid) @(posedge clk);
+    check(vif.rdata == 32'h0000_0055, "second read data");
+    @(negedge clk);
+    vif.rready = 0;
+    drv.wr(13'(A_TIMEOUT), 0);
+
+    // Post answered late with bready high all along, a write behind it
+    d = base_desc();
+    d.w[3] = 1;
+    for (int i = 0; i < 4; i++) drv.wr(13'(A_DESC0 + 4 * i), d.w[i]);
+    @(negedge clk);
+    vif.bready  = 1;
+    vif.awvalid = 1;
+    vif.wvalid  = 1;
+    vif.awaddr  = 13'(A_DESC_POST);
+    vif.wdata   = 0;
+    @(posedge clk);
+    while (!vif.awready) @(posedge clk);
+    @(negedge clk);
+    vif.awaddr = 13'(A_TIMEOUT);
+    vif.wdata  = 0;
+    @(posedge clk);
+    while (!vif.bvalid) @(posedge clk);
+    check(vif.bresp == OKAY, "post response");
+    while (!vif.awready) @(posedge clk);
+    @(negedge clk);
+    vif.awvalid = 0;
+    vif.wvalid  = 0;
+    @(posedge clk);
+    while (!vif.bvalid) @(posedge clk);
+    check(vif.bresp == OKAY, "write response after the post");
+    @(negedge clk);
+    vif.bready = 0;
+    retire_all();
+    expect_write(A_ERROR, 32'h1FF, OKAY, "ERROR clear");
+  endtask
+
   // Coefficient banks
   task automatic test_coefficients();
     bit ok;
@@ -991,6 +1099,7 @@ module tb_ssn_ctl
     test_queue_and_credit();
     test_pop_meets_write();
     test_read_meets_write();
+    test_held_responses();
     test_coefficients();
     test_aborts();
     test_timeouts();

@@ -111,6 +111,18 @@ def make_burst(rng, nant, spec, pilots):
             for a in active:
                 hi[n, k, a] = rng.integers(-2, 3)
                 hq[n, k, a] = rng.integers(1, 3)
+    if spec.get("outliers"):
+        # Residuals near 64000 on a pilot of symbol 1 (real part, odd carrier) and of
+        # symbol 2 (imaginary part, even carrier), so that both lanes saturate
+        a = active[0]
+        for n, part in ((1, 1.0), (2, 1j)):
+            k = int(np.flatnonzero(is_pilot[n])[2])
+            sign = x[n, k].real
+            hi[n, k, a] = -round(sign * part.real * 32000)
+            hq[n, k, a] = -round(sign * part.imag * 32000)
+            y_big = 32000 * part * rot[n, k]
+            yi[n, k, a] = round(y_big.real)
+            yq[n, k, a] = round(y_big.imag)
     for a in range(nant):
         if a not in active:
             yi[:, :, a] = rng.integers(-IQ_MAX, IQ_MAX, (nsym, nu))
@@ -133,6 +145,7 @@ def float_model(burst):
     with np.errstate(divide="ignore", invalid="ignore"):
         xf = np.where(den_int > 0, num / np.maximum(den_int, 1), 0)
     resid = yr - hq_ * burst["x"][:, :, None]
+    resid = np.clip(resid.real, -IQ_MAX, IQ_MAX) + 1j * np.clip(resid.imag, -IQ_MAX, IQ_MAX)
     pil = burst["is_pilot"]
     n_sum = np.sum(np.abs(resid[pil]) ** 2)
     s_sum = np.sum(np.abs(hq_[pil]) ** 2)
@@ -158,7 +171,8 @@ def main():
     amp = 6000.0
     snr30 = amp ** 2 / 1000.0
 
-    # Burst list: EVM at 30 dB, weak antenna, 512 points, kill, reset, noise report
+    # Burst list: EVM at 30 dB, weak antenna, 512 points, kill, reset, noise report,
+    # saturated residuals
     specs = [
         dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
         dict(nfft=1, nsym=4, ant=full, qm=6, sigma2=snr30, weak=True, kill=-1, reset=-1, evm=0),
@@ -176,6 +190,8 @@ def main():
         dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=0.0, weak=False, kill=-1, reset=-1, evm=0,
              dead=True),
         dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
+        dict(nfft=1, nsym=4, ant=full, qm=4, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
+             outliers=True),
     ]
     out = pathlib.Path(opts.out)
     stim = [f"NB {len(specs)}"]
@@ -238,7 +254,7 @@ def main():
             snr = -32768.0
         else:
             snr = 160 * math.log10(s_sum / n_sum)
-        if s_sum == 0 or n_sum == 0 or known_noise * 1.5 > 65535:
+        if s_sum == 0 or n_sum == 0 or known_noise * 1.5 > 65535 or spec.get("outliers"):
             # Degenerate or saturated report: only the exact values are checked
             known_noise = known_snr = tol_db = -1.0
         else:

@@ -62,6 +62,7 @@ def main():
     settings = {"kill": (70, 1, 0), "rate": (100, 0, 1)}.get(name, (70 if opts.lanes > 96 else 40, 0, 0))
     (out / "settings.txt").write_text(f"{name} {settings[0]} {settings[1]} {settings[2]}\n")
     zmax = {96: 1, 192: 2, 384: 3}[opts.lanes]
+    fill_kill_done = False
     with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp:
         for n in range(opts.bursts):
             seq = (17 * n + opts.seed) % 256
@@ -77,7 +78,11 @@ def main():
                 kb, zc = 10, min(zmax, 1)
                 z = 48 << zc
                 k = kb * z
-            stim.write(f"B {seq} {slot} {zc} {kb} {ncw} {kill_cw}\n")
+            # The first odd burst with data is killed once its first column is taken, so
+            # none of its packets leave
+            fill_kill = int(opts.kill and n % 2 == 1 and ncw > 0 and not fill_kill_done)
+            fill_kill_done = fill_kill_done or fill_kill == 1
+            stim.write(f"B {seq} {slot} {zc} {kb} {ncw} {kill_cw} {fill_kill}\n")
             exp.write(f"B {seq} {ncw} {kill_cw}\n")
             iters_max = 0
             crc_pass = 0
@@ -95,11 +100,13 @@ def main():
                     stim.write(f"{value:x}\n")
                 beats = beats_of(bits)
                 crc_ok = int(crc16(bits[:-16]) == int("".join(str(b) for b in bits[-16:]), 2))
+                if fill_kill:
+                    continue
                 crc_pass += crc_ok
                 exp.write(f"P {cw} {len(beats)} {crc_ok} {int(cw == ncw - 1)} {converged}\n")
                 for word, keep in beats:
                     exp.write(f"{word:032x} {keep:04x}\n")
-            exp.write(f"T {iters_max} {crc_pass} {ncw}\n")
+            exp.write(f"T {iters_max} {crc_pass} {0 if fill_kill else ncw}\n")
         stim.write("E\n")
         exp.write("E\n")
 

@@ -37,6 +37,7 @@ module ssn_out_tb #(
     int kb;
     int ncw;
     int kill_cw;
+    int fill_kill;
     cw_stim cws[$];
   endclass
 
@@ -143,7 +144,8 @@ module ssn_out_tb #(
       if (code != 1 || tag == "E") break;
       if (tag == "B") begin
         burst_stim b = new();
-        code = $fscanf(fd, "%d %d %d %d %d %d", b.seq, b.slot, b.zc, b.kb, b.ncw, b.kill_cw);
+        code = $fscanf(fd, "%d %d %d %d %d %d %d", b.seq, b.slot, b.zc, b.kb, b.ncw, b.kill_cw,
+                       b.fill_kill);
         stims.push_back(b);
       end else begin
         cw_stim c = new();
@@ -341,6 +343,17 @@ module ssn_out_tb #(
     tready <= ($urandom_range(0, 99) < ready_pct);
   end
 
+  // Kill at the first column taken, while the slot is only part filled
+  always @(posedge clk) begin
+    bit first_column;
+    first_column = rst_n && in_valid && in_ready_s && in_beat.kind == BEAT_DATA &&
+        in_beat.cw == '0 && in_beat.col == '0;
+    if (first_column && stims[drv_burst].fill_kill != 0 && !killed.exists(drv_burst)) begin
+      kill[in_beat.burst.seq] <= 1'b1;
+      killed[drv_burst] = 1;
+    end
+  end
+
   // Trailers
   int trl_seen = 0;
   always @(posedge clk) begin
@@ -364,6 +377,9 @@ module ssn_out_tb #(
       end
       if (killed.exists(mon_burst)) begin
         if (int'(ctl_burst_s.cw_done) >= e.ncw) fail("killed burst delivered every packet");
+        if (stims[mon_burst].fill_kill != 0 &&
+            (int'(ctl_burst_s.cw_done) != e.cw_done || int'(ctl_burst_s.crc_pass) != e.crc_pass))
+          fail("burst killed at its first column delivered a packet");
         kill[e.seq] <= 1'b0;
       end else begin
         if (int'(ctl_burst_s.cw_done) != e.cw_done)
