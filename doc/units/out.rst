@@ -104,7 +104,8 @@ Every beat is compared, and ``ssn_out_chk`` checks the AXI4-Stream rules,
        at 96 lanes) of the cycles
    * - kill
      - ``out_l384`` 2, 5 and ``out_l96`` 2
-     - Kill in the middle of a packet: cut, dropped packets, trailer
+     - Kill in the middle of a packet (cut, dropped packets, trailer), and a
+       kill right after a burst's first column
    * - rate
      - ``out_l384`` 3, 6
      - ``tready`` always high: no idle cycle inside a packet
