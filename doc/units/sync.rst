@@ -164,9 +164,29 @@ signs of the first 64 samples of the preamble's useful part
 ``rtl/sync/gen_pre_table.py`` from the preamble sequence for both sizes). The
 candidates come in blocks of 32. For each block the buffer streams 95 samples
 per antenna into 32 lanes that only add and subtract, and each lane's
-``|C|^2`` is summed over the burst's antennas. The largest sum of all blocks
-wins, the earliest on a tie. The burst start is the winning useful start minus
-``CP``, and a start outside the window makes the burst MISSED.
+``|C|^2`` is summed over the burst's antennas. The burst start is the winning
+useful start minus ``CP``, and a start outside the window makes the burst
+MISSED.
+
+On a multipath channel every path gives its own peak, and the strongest one is
+often a later path. A window placed on a later path takes the start of the
+earlier paths' next symbol into the FFT, so we place it on the first path and
+let the FFT's ``BACKOFF`` move it into the cyclic prefix. The winner is the
+earliest candidate whose sum is at least half the largest sum and not below
+the sum of the next later candidate. For example, with paths at 0 and 15
+samples and the second one about 1 dB stronger, the first path wins. A path more
+than 3 dB below the strongest is not taken.
+
+The margin is small because the 64-sample sign reference has sidelobes of its
+own, up to 8.9 dB below the peak at ``N`` = 512 and 9.7 dB at 1024. With the
+9 dB margin that is common for a full-length reference, a sidelobe wins in
+most single-path bursts at ``N`` = 512 even at 20 dB. With 6 dB one still wins
+in a few percent of bursts at 5 dB on one antenna.
+
+The blocks are searched from the last to the first, and each block's sums are
+ranked from the latest candidate to the earliest, one per cycle. In that order
+a new largest sum is always the new first path, so one pass finds the winner
+and the sums of earlier blocks need not be kept.
 
 The noise on ``|P|`` moves the falling edge, so the coarse start is least
 certain when the plateau is weak. We search 128 candidates (coarse start
@@ -210,11 +230,12 @@ Decision time
 -------------
 
 The run ends about ``L/8 + 32`` samples after the preamble's last sample. Fine
-timing takes about 150 cycles per antenna and block, and the results five
+timing takes about 150 cycles per antenna and block, and the results six
 more. Over 96 runs of the scenarios below the unit tests measure 1,400 to
 2,900 cycles from the preamble's last sample to the decision with one or two
-antennas at 12 dB and above, up to 3,300 with four, and up to 3,650 at 0 dB,
-against 4,000.
+antennas at 12 dB and above, up to 3,300 with four (3,600 for the two paths of
+similar power, whose plateau ends later), and up to 3,650 at 0 dB, against
+4,000.
 
 Synthesis for the slow ASAP7 corner (RVT cells, buffers as RAM macros) gives
 about 47,000 cells, 8,400 of them flops, and meets 1,739 ps by the estimate
@@ -235,6 +256,9 @@ Limits
 * At 0 dB on one antenna the falling edge moves by tens of samples, and in
   about one burst of 40 the true start falls outside the 128 candidates, so
   the burst is MISSED or mistimed.
+* On a two-path channel whose first path is more than 3 dB below the second,
+  the start is placed on the second path, and every FFT window then holds the
+  path delay minus ``BACKOFF`` samples of the first path's next symbol.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the run and is then rejected as MISSED. A later preamble in the same
   window is not searched for.
@@ -249,8 +273,9 @@ playing ``ssn_ctl`` and the feeders. One stream covers a preamble at the
 window's first sample (+0.45 subcarrier, two antennas), one at its last
 sample (-0.45 subcarrier, one antenna), MISSED with a preamble just after the
 window, COEF_MISSING, an aborted descriptor, LATE, the two-path channel on the
-odd antenna with cyclic prefix 1/4, 0 dB per antenna with ``DETECT.THRESHOLD``
-at 0x3000, a kill during a search, and a reset during a search followed by a
+odd antenna with cyclic prefix 1/4, two paths 15 samples apart with the later
+one 0.9 dB stronger (the first path's start is expected), 0 dB per antenna
+with ``DETECT.THRESHOLD`` at 0x3000, a kill during a search, and a reset during a search followed by a
 descriptor and a sample in the first cycle after it. It runs on the builds
 with one, two and four antennas. The bound checker ``ssn_sync_chk`` asserts the
 handshakes, single bind and schedule pulses, one schedule pulse per decision

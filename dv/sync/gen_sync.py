@@ -239,6 +239,10 @@ def main():
     reset_index = stream.reset(5)
     stream.grow(120)
     found(1, 10, 40, full, 512, 1, -0.2, 20, 3, reset_index)
+    # Two paths of similar power inside the prefix, the later one stronger
+    stream.grow(2 * SLOT_LEN - 400)
+    found(2, 40, 100, full, 1024, 1, 0.1, 25, 4, stream.index_of(2 * SLOT_LEN - 500),
+          channel=((0, 0.9), (15, 1.0)))
     stream.grow(stream.count + 400)
 
     out = pathlib.Path(args.out)

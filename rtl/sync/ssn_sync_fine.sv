@@ -1,9 +1,10 @@
 // Fine timing: cross-correlation of up to 128 candidate useful starts with the
 // signs of the preamble's first 64 samples, in blocks of 32. For each block the
-// samples stream out of the sync buffer once per antenna; lane i correlates
+// samples stream out of the sync buffer once per antenna, and lane i correlates
 // candidate base+32*block+i, fed by a shift register of reference signs. The
-// lanes' |C|^2 are summed over the burst's antennas and the best candidate of
-// all blocks wins (the earliest one on a tie).
+// lanes' |C|^2 are summed over the burst's antennas. On multipath we want the
+// first path, not the strongest, so the winner is the earliest local peak at or
+// above half the largest metric.
 module ssn_sync_fine
   import ssn_pkg::*;
   import ssn_sync_pkg::*;
@@ -147,10 +148,39 @@ module ssn_sync_fine
     pr_sum_q  <= SQ_W'(SQ_W'(sq_re_q) * SQ_W'(sq_re_q)) + SQ_W'(SQ_W'(sq_im_q) * SQ_W'(sq_im_q));
   end
 
-  // Argmax
-  logic [FINE_METRIC_W-1:0] best_metric_q;
-  logic [  FINE_LANE_W-1:0] argmax_lane;
-  assign argmax_lane = argmax_q[FINE_LANE_W-1:0];
+  // Peak pick, one candidate per cycle from the latest to the earliest. Going
+  // backwards, a new largest metric is always the new first path, so we need no
+  // second pass over the candidates.
+  logic [FINE_LANE_W-1:0] pick_lane;
+  logic pick_valid_q;
+  logic [FINE_LANE_W+FINE_BLOCK_W-1:0] pick_index_q;
+  logic [FINE_METRIC_W-1:0] pick_metric_q;
+  logic [FINE_METRIC_W-1:0] later_metric_q;
+  logic [FINE_METRIC_W-1:0] largest_metric_q;
+  logic pick_in_margin;
+  logic pick_is_peak;
+  logic pick_is_largest;
+
+  assign pick_lane = ~argmax_q[FINE_LANE_W-1:0];
+  assign pick_in_margin = {pick_metric_q, FINE_MARGIN_SHIFT'(0)} >=
+      (FINE_METRIC_W + FINE_MARGIN_SHIFT)'(largest_metric_q);
+  assign pick_is_peak = pick_metric_q >= later_metric_q;
+  assign pick_is_largest = pick_metric_q > largest_metric_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= (state_q == X_ARGMAX) && !argmax_q[FINE_LANE_W] && !cancel_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == X_ARGMAX) && !argmax_q[FINE_LANE_W]) begin
+      pick_index_q  <= {block_q, pick_lane};
+      pick_metric_q <= metric_q[pick_lane];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,13 +197,23 @@ module ssn_sync_fine
       ref_i_neg_q <= '0;
       ref_q_neg_q <= '0;
       metric_q <= '0;
-      best_metric_q <= '0;
+      later_metric_q <= '0;
+      largest_metric_q <= '0;
       best_o <= '0;
       done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
       if (pr_valid_q) begin
         metric_q[pr_lane_q] <= metric_q[pr_lane_q] + FINE_METRIC_W'(pr_sum_q);
+      end
+      if (pick_valid_q) begin
+        later_metric_q <= pick_metric_q;
+      end
+      if (pick_valid_q && pick_is_largest) begin
+        largest_metric_q <= pick_metric_q;
+      end
+      if (pick_valid_q && pick_in_margin && pick_is_peak) begin
+        best_o <= pick_index_q;
       end
       if (cancel_i) begin
         state_q <= X_IDLE;
@@ -182,7 +222,7 @@ module ssn_sync_fine
           X_IDLE: begin
             if (start_i) begin
               state_q <= first_found ? X_READ : X_ARGMAX;
-              block_q <= '0;
+              block_q <= first_found ? last_block_i : '0;
               ant_q <= first_ant;
               req_q <= '0;
               resp_q <= '0;
@@ -191,7 +231,8 @@ module ssn_sync_fine
               lane_im_q <= '0;
               ref_valid_q <= '0;
               metric_q <= '0;
-              best_metric_q <= '0;
+              later_metric_q <= '0;
+              largest_metric_q <= '0;
               best_o <= '0;
             end
           end
@@ -243,13 +284,9 @@ module ssn_sync_fine
           end
           X_ARGMAX: begin
             if (!argmax_q[FINE_LANE_W]) begin
-              if ((block_q == '0 && argmax_q == '0) || metric_q[argmax_lane] > best_metric_q) begin
-                best_metric_q <= metric_q[argmax_lane];
-                best_o <= {block_q, argmax_lane};
-              end
               argmax_q <= argmax_q + 1'b1;
-            end else if (block_q != last_block_i && first_found) begin
-              block_q <= block_q + 1'b1;
+            end else if (block_q != '0) begin
+              block_q <= block_q - 1'b1;
               ant_q <= first_ant;
               state_q <= X_READ;
               req_q <= '0;

@@ -31,6 +31,11 @@ package ssn_sync_pkg;
   localparam int unsigned FINE_ACC_W = IQ_W + 1 + 6;
   localparam int unsigned FINE_METRIC_W = SQ_W + ANT_W;
 
+  // First path: the earliest peak at or above half the largest (3 dB). The
+  // 64-sample sign reference has its own sidelobes up to 9 dB below the peak, so
+  // a wider margin picks those.
+  localparam int unsigned FINE_MARGIN_SHIFT = 1;
+
   // Angle in 2^-24 turns
   localparam int unsigned ANGLE_W = 24;
 
