@@ -64,11 +64,14 @@ Known issues
 
 Each line is one open item and its reason.
 
-* ``top_rayleigh`` fails in both simulators. On a two-path channel (paths at 0
-  and 31 samples) fine timing locks about 30 samples late, on the second path,
-  so the SNR reads 8 dB instead of 28 dB and symbol 0's LLRs leave 3,292 cycles
-  after symbol 3 ends. The payload still decodes. The test stays in the list
-  and is marked as a known failure.
+* ``top_rayleigh`` fails in both simulators. On its two-path channel (paths
+  at 0 and 31 samples) the first path is 7.3 dB weaker than the second at the
+  fine-timing correlator, so timing locks on the second path, about 31 samples
+  late. The SNR then reads 8 dB instead of 28 dB and symbol 0's LLRs leave
+  3,292 cycles after symbol 3 ends. The payload still decodes. Fine timing
+  takes the earliest path within 3 dB of the strongest, because the 64-sample
+  sign reference has sidelobes only about 9 dB down. A longer reference would
+  allow a wider margin. The test stays in the list as a known failure.
 
 * Latency targets at the largest format are not measured yet. No top-level
   test runs Z=384, 256-QAM and 10 iterations, so the 12,000-cycle completion
