@@ -89,7 +89,7 @@ Each line is one open item and its reason.
   estimates at the slow corner met 1,739 ps with 0 to 92 ps to spare, and the
   equalizer missed by up to 22 ps in some runs at default effort. Nothing has
   been placed and routed.
-* Of the 30 mutants, 21 are killed by their tests, 2 are proved equivalent
+* Of the 30 mutants, 23 are killed by their tests, 2 are proved equivalent
   with eqy (13, 19) and 2 are waived with reasons (10, 12). Mutant 4 is a real
   fault in the deinterleaver's row-start path of wrapped streams that no test
   reaches yet, and the equivalence runs for 17 and 27 did not finish. These
