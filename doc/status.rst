@@ -89,11 +89,11 @@ Each line is one open item and its reason.
   estimates at the slow corner met 1,739 ps with 0 to 92 ps to spare, and the
   equalizer missed by up to 22 ps in some runs at default effort. Nothing has
   been placed and routed.
-* Of the 30 mutants, 23 are killed by their tests, 2 are proved equivalent
-  with eqy (13, 19) and 2 are waived with reasons (10, 12). Mutant 4 is a real
-  fault in the deinterleaver's row-start path of wrapped streams that no test
-  reaches yet, and the equivalence runs for 17 and 27 did not finish. These
-  three are listed in ``dv/mutants/open.txt`` and do not fail ``make mutants``.
+* Of the 30 mutants, 24 are killed by their tests, 2 are proved equivalent
+  with eqy (13, 19) and 2 are waived with reasons (10, 12). The equivalence
+  runs for 17 and 27 (loops that write past the end of an array) did not
+  finish. These two are listed in ``dv/mutants/open.txt`` and do not fail
+  ``make mutants``.
 * The column pool ownership proof is not finished: its harness is in
   ``formal/deint_pool`` and it is not part of ``make formal``.
 * A wrong channel LLR at full confidence on a degree-one parity column cannot

@@ -235,7 +235,7 @@ def run_one(row, build, jobs):
     copy = make_copy(row, build)
     if copy is None:
         return "line-gone"
-    proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "verilator", "--filter",
+    proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "both", "--filter",
                            f"^{re.escape(row['test'])}$", "-j", str(jobs),
                            "--build", str(copy / "build")],
                           cwd=copy, capture_output=True, text=True, check=False)

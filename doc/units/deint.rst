@@ -159,6 +159,10 @@ interleaver and rate matching equations of the interface specification.
      - ``deint_l96`` 6, 9
      - Reset in mid-burst, a burst without data, then a clean burst from
        column 0
+   * - rowstart
+     - ``deint_l384`` 5
+     - Wrapped bursts whose interleaver rows start inside a chunk, at 64-QAM,
+       QPSK and 256-QAM, the last one in two groups
 
 The generator picks the scenario from the seed and writes the testbench
 settings (decoder hold, expected back-pressure or kill) beside the stimulus.

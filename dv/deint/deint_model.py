@@ -111,6 +111,11 @@ def scenario(name, rng, lanes, llr_w):
         return [burst(rng, lanes, llr_w, 3, 0, 10, 18432, 2, 5, seq=7),
                 burst(rng, lanes, llr_w, 0, 0, 6, 18432, 1, 0, seq=8),
                 burst(rng, lanes, llr_w, 1, 1, 10, 9240, 1, 9, seq=9)]
+    if name == "rowstart":
+        # E chosen so that rows 1 and up start inside a chunk of a wrapped buffer
+        return [burst(rng, lanes, llr_w, 2, 0, 6, 2700, 3, 5, seq=10),
+                burst(rng, lanes, llr_w, 0, 1, 10, 5000, 2, 0, seq=11),
+                burst(rng, lanes, llr_w, 3, 0, 8, 5600, 9, 2, seq=12)]
     if name == "orders":
         return [random_burst(rng, lanes, llr_w, seq=20 + n, qam=n % 4) for n in range(8)]
     if name == "groups":
