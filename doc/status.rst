@@ -50,14 +50,24 @@ Measured
      - not bounded at this format
      - about 3,550 cycles
      - ``make test`` (``top_qpsk``)
+   * - Last sample to completion, 256-QAM, Z=384, four codewords, cap 10
+     - 12,000 cycles
+     - 2,719 cycles (codewords converge after 2 iterations at 35 dB)
+     - ``make test`` (``top_b2b_max``)
+   * - LLRs of symbol n after the last sample of symbol n+3
+     - 3,000 cycles
+     - 2,712 cycles at 256-QAM, Z=384
+     - ``make test`` (``top_b2b_max``)
 
 Top-level tests
 ---------------
 
-``top_qpsk`` (two seeds), ``top_back_to_back``, ``top_missed`` and
-``top_reset`` pass in both simulators: payload bytes, ``tuser``, sequence,
-status, flags, CRC and codeword counts match the model exactly, and the worst
-LLR latency is 2,713 cycles against 3,000. ``top_rayleigh`` fails (below).
+``top_qpsk`` (two seeds), ``top_qam64``, ``top_back_to_back``,
+``top_b2b_max``, ``top_missed`` and ``top_reset`` pass in both simulators:
+payload bytes, ``tuser``, sequence, status, flags, CRC and codeword counts
+match the model exactly, and the worst LLR latency is 2,713 cycles against
+3,000. ``top_b2b_max`` runs two bursts at the largest format one symbol apart
+without a lost sample. ``top_rayleigh`` fails (below).
 
 Known issues
 ------------
@@ -73,16 +83,17 @@ Each line is one open item and its reason.
   sign reference has sidelobes only about 9 dB down. A longer reference would
   allow a wider margin. The test stays in the list as a known failure.
 
-* Latency targets at the largest format are not measured yet. No top-level
-  test runs Z=384, 256-QAM and 10 iterations, so the 12,000-cycle completion
-  bound and the 3,000-cycle LLR bound are only checked at QPSK, Z=96.
+* The completion bound at the largest format is measured only with codewords
+  that converge after two iterations. No top-level test yet forces all 10
+  iterations at Z=384 and 256-QAM, which is the case the 12,000-cycle budget
+  is sized for.
 * The EVM target (within 0.5 dB of the floating-point model at 30 dB SNR on a
   two-path Rayleigh channel) is measured per unit only, not through the whole
   chain.
 * The frame error rate comparison (2,000 frames per point at QPSK rate 1/5 and
   256-QAM rate 2/3) has not been run. The model's ``fer.py`` can run it.
-* Back-to-back bursts at the highest format, the four-antenna build, the
-  192-lane build and LLR_W 7 at the top level are not tested yet.
+* The four-antenna build, the 96- and 192-lane builds and LLR_W 5 and 7 are
+  not run at the top level yet (only in the unit tests and in lint).
 * ``make coverage`` does not exist yet, so line and branch coverage is not
   measured.
 * ``make synth`` and ``make pnr`` do not exist yet. Per-unit synthesis
