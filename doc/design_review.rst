@@ -33,7 +33,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - 48-lane slice banks, chunk assembly per row, a side store for chunks
        that a row boundary splits, read-modify-write only for wrapped streams.
-     - ``deint_l384`` (64-QAM with E/Qm = 2,695 and 256-QAM with E/Qm = 720). No top-level 64-QAM test exists yet.
+     - ``deint_l384`` (64-QAM with E/Qm = 2,695 and 256-QAM with E/Qm = 720) and ``top_qam64`` (the 64-QAM descriptor end to end).
    * - R3
      - Small codewords (Z=48, kb=6, E=384, 256-QAM) give 16 codewords per
        symbol. Decoding one codeword at a time put the LLRs of a symbol about
