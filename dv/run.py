@@ -66,7 +66,7 @@ def run(cmd, cwd, log, timeout, env=None):
 
 
 def build_key(test):
-    return (test["top"], test["flist"], test["vlt"])
+    return (test.get("top"), test.get("flist"), test["vlt"])
 
 
 def build_verilator(test, build):
