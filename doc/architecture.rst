@@ -91,8 +91,8 @@ before the beat moves and never changes the beat while valid is high.
        it is free.
    * - pilot to chest
      - ``pilot_chest_valid/ready``, ``pilot_chest_beat``
-     - HDR; per data symbol the corrected estimates of its grid points for
-       every active antenna, then a SYM beat with CPE and slope; TRL
+     - HDR; per data symbol one beat per pilot grid point with the corrected
+       estimates of every antenna, then a SYM beat with CPE and slope; TRL
    * - chest to eq
      - ``chest_eq_valid/ready``, ``chest_eq_beat``, ``chest_eq_h[NANT][2]``
      - HDR; per data symbol in order ``Nu/2`` beats for pairs 0 up, ``last`` on
