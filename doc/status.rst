@@ -87,6 +87,10 @@ Each line is one open item and its reason.
   that converge after two iterations. No top-level test yet forces all 10
   iterations at Z=384 and 256-QAM, which is the case the 12,000-cycle budget
   is sized for.
+* The top-level latency check of 17 codewords at Z=48 on the 384-lane build,
+  where the short group must go first, and of the smallest codewords at
+  256-QAM with iteration cap 16, is not written yet. The group order is checked
+  in the deinterleaver's own tests.
 * The EVM target (within 0.5 dB of the floating-point model at 30 dB SNR on a
   two-path Rayleigh channel) is measured per unit only, not through the whole
   chain.
