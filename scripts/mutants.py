@@ -172,7 +172,10 @@ def run(rows, build, jobs, only=None):
             print(f"  waived: mutant {row['id']}")
         elif result not in ("killed", "equivalent") and row["id"] in known:
             print(f"  known issue: mutant {row['id']} {result}")
-    print(f"{handled} passed, {len(results) - handled} failed")
+    waived_count = sum(1 for row, r in results if r not in ("killed", "equivalent") and row["id"] in waived)
+    print(f"mutants: {handled} killed or equivalent, {waived_count} waived, "
+          f"{len(results) - handled - waived_count - len(blocking)} listed open, "
+          f"{len(blocking)} unexpected survivors")
     if len(waived) > 2:
         print("more than two mutants are waived")
         return 1
