@@ -13,9 +13,10 @@ MACRO_MODELS := $(addprefix rtl/common/macros/,$(shell cat $(MACRO_LIST)))
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # Shipped builds: name and parameter overrides
-BUILDS := default lanes96 ant1 ant4 llr5 llr7 depth4 depth32
+BUILDS := default lanes96 lanes192 ant1 ant4 llr5 llr7 depth4 depth32
 PARAMS_default :=
 PARAMS_lanes96 := LANES=96
+PARAMS_lanes192 := LANES=192
 PARAMS_ant1 := NANT=1
 PARAMS_ant4 := NANT=4
 PARAMS_llr5 := LLR_W=5

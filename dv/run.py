@@ -36,6 +36,7 @@ def load_tests():
             fields.setdefault("gen", "")
             fields.setdefault("vlt", "")
             fields.setdefault("timeout", "900")
+            fields.setdefault("params", "")
             tests.append(fields)
     return tests
 
@@ -66,7 +67,12 @@ def run(cmd, cwd, log, timeout, env=None):
 
 
 def build_key(test):
-    return (test.get("top"), test.get("flist"), test["vlt"])
+    return (test.get("top"), test.get("flist"), test["vlt"], test["params"])
+
+
+def param_args(test):
+    """Top-level parameter overrides (params="NANT=4 LANES=96") as -G options."""
+    return [f"-G{word}" for word in test["params"].split()]
 
 
 def build_verilator(test, build):
@@ -74,7 +80,7 @@ def build_verilator(test, build):
     log = obj.parent / "build.log"
     obj.parent.mkdir(parents=True, exist_ok=True)
     cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "build", str(obj), test["top"],
-           str(ROOT / test["flist"])] + shlex.split(test["vlt"])
+           str(ROOT / test["flist"])] + shlex.split(test["vlt"]) + param_args(test)
     code, _ = run(cmd, ROOT, log, 1800)
     return code == 0, obj, log
 
@@ -104,7 +110,7 @@ def run_one(test, sim, seed, build, obj):
     args += [f"+data={run_dir}"]
     if sim == "sim":
         cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(run_dir), test["top"], str(seed),
-               str(ROOT / test["flist"])] + args
+               str(ROOT / test["flist"])] + param_args(test) + args
     else:
         cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "run", str(obj), test["top"], str(seed),
                str(run_dir)] + args

@@ -124,6 +124,8 @@ def main():
     parser.add_argument("--snr", type=float, default=None, help="SNR per carrier in dB for every burst")
     parser.add_argument("--cfo", type=float, default=None, help="CFO in subcarriers for every burst")
     parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
+    parser.add_argument("--nant", type=int, default=2, choices=(1, 2, 4),
+                        help="antenna ports of the build; descriptors without their own mask take all of them")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -135,8 +137,10 @@ def main():
         bursts = [(d, off, replace(ch, snr_db=opts.snr)) for d, off, ch in bursts]
     if opts.cfo is not None:
         bursts = [(d, off, replace(ch, cfo=opts.cfo / d.nfft)) for d, off, ch in bursts]
+    nant = opts.nant
+    every = (1 << nant) - 1
+    bursts = [(d if d.ant != 0b11 or nant == 2 else replace(d, ant=every), off, ch) for d, off, ch in bursts]
     first_slot = min(d.slot for d, _, _ in bursts)
-    nant = 2
     nfft = bursts[0][0].nfft
 
     # tx stream, one channel per burst

@@ -1,12 +1,13 @@
 // Top-level testbench of ssn_top
-module tb_top;
+module tb_top
   import ssn_pkg::*;
   import ssn_top_tb_pkg::*;
-
-  localparam int unsigned NANT = 2;
-  localparam int unsigned LLR_W = 6;
-  localparam int unsigned LANES = 384;
-  localparam int unsigned DESC_DEPTH = 16;
+#(
+    parameter int unsigned NANT = 2,
+    parameter int unsigned LLR_W = 6,
+    parameter int unsigned LANES = 384,
+    parameter int unsigned DESC_DEPTH = 16
+);
 
   logic clk = 1'b0;
   always #0.8695 clk = ~clk;
