@@ -37,6 +37,7 @@ def load_tests():
             fields.setdefault("vlt", "")
             fields.setdefault("timeout", "900")
             fields.setdefault("params", "")
+            fields.setdefault("tier", "ci")
             tests.append(fields)
     return tests
 
@@ -133,11 +134,14 @@ def main():
     parser.add_argument("--filter", default="")
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--tier", default="ci",
+                        help="tests of this tier (tier= in tests.txt, ci when absent), or all")
     parser.add_argument("--list", action="store_true")
     opts = parser.parse_args()
 
     build = pathlib.Path(opts.build).resolve()
-    tests = [t for t in load_tests() if re.search(opts.filter, t["name"])]
+    tests = [t for t in load_tests() if re.search(opts.filter, t["name"])
+             and opts.tier in ("all", t["tier"])]
     sims = (SIMULATORS if opts.sim == "both" else (opts.sim,)) + (SCRIPTED,)
     if opts.list:
         for test in tests:
