@@ -24,7 +24,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean check-tools
+.PHONY: all lint lint-verilator lint-slang test elab mutants fer clean check-tools
 
 all: lint test elab
 
@@ -56,6 +56,11 @@ test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants
+
+# Frame error rate sweep of the decoder, outside CI
+FER_JOBS ?= 3
+fer:
+	$(PYTHON) dv/fer/run_fer.py -j $(FER_JOBS) --build $(abspath $(BUILD))/fer
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done

@@ -1,72 +1,269 @@
 #!/usr/bin/env python3
-"""Frame error rate of the fixed-point decoder against floating-point min-sum over AWGN."""
+"""Frame error rate of the decoder arithmetic against floating-point layered min-sum."""
 
 import argparse
+import fractions
 import os
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import ldpc, rx, tx  # noqa: E402
+from ssn_model import ldpc, tx  # noqa: E402
+
+# Codes of the comparison: name, Qm, Z, kb, E
+CODES = {
+    "qpsk_r1_5": (2, 96, 10, 4800),
+    "qam256_r2_3": (8, 96, 10, 1440),
+}
+ITERS = 10
+
+# Demapper constants: 1/A in Q.12 and 1/A^2
+INV_A_Q12 = {2: 5793, 4: 12953, 6: 26545, 8: 53405}
+INV_A2 = {2: 2, 4: 10, 6: 42, 8: 170}
+
+# Receiver operating point of the channel: one antenna, a flat channel of
+# power D in FFT output units squared, 1024-point transform
+NFFT = 1024
+CHANNEL_POWER = 1 << 24
+NOISE_MAX = 65535
+HALVINGS_MAX = 10
 
 
-def run_point(opts, snr_db, rng):
-    qm = {4: 2, 16: 4, 64: 6, 256: 8}[opts.qam]
-    z, kb, e = opts.z, opts.kb, opts.e
-    layers = ldpc.layers_run(z, kb, e)
-    sigma2 = 10 ** (-snr_db / 10)
-    errors = {"fixed": 0, "float": 0}
-    done = 0
-    while done < opts.frames:
-        batch = min(opts.batch, opts.frames - done)
-        infos, fixed_in, float_in = [], [], []
-        for _ in range(batch):
+def frame_seed(code, snr_db, base):
+    """Fixed seed per code and SNR point, so that any point can be rerun alone."""
+    index = list(CODES).index(code)
+    return [base, index, int(round(snr_db * 1000)) + 100000]
+
+
+# Demapper
+def csi_word(power):
+    """Channel-state weight of the equalizer notes: exponent and truncated mantissa."""
+    lead = 33 - int(power).bit_length() + 1
+    exp = max(0, 14 - lead)
+    return exp, power >> (exp + 8)
+
+
+def noise_report(sigma2, power):
+    """Header fields for a bin noise of sigma2·power: sync_noise and the halving count S.
+
+    We take the largest S that keeps sync_noise within 16 bits, so that the
+    noise reaches the demapper with the best precision the header allows.
+    """
+    bin_noise = sigma2 * power
+    for halvings in range(HALVINGS_MAX, -1, -1):
+        sync = int(round(bin_noise * 4 ** halvings / (NFFT * 256)))
+        if sync <= NOISE_MAX:
+            return max(sync, 0), halvings
+    raise ValueError("noise beyond the header's range")
+
+
+def pam_tables(qm):
+    """Levels of one Gray PAM dimension (in units of A) and bit labels, shape (M,), (M, Qm/2)."""
+    points, labels = tx.constellation(qm)
+    scale = tx.QAM_SCALE[qm]
+    levels = np.rint(points.real * scale).astype(np.int64)
+    order = np.unique(levels, return_index=True)[1]
+    return levels[order], labels[order][:, 0::2]
+
+
+def demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings, ants=1):
+    """LLRs of the demapper's scaling rule, shape (symbols, Qm), positive for a 0 bit.
+
+    x_i and x_q are the equalizer output in Q3.12 integers. Every step is exact
+    except the final scaling, which is done in double precision and redone
+    with rational arithmetic where the value lies near a rounding tie.
+    """
+    exp, mant = csi
+    top = 2 ** (llr_w - 1) - 1
+    levels, labels = pam_tables(qm)
+    num_scale = 2 ** (llr_w - 5) * mant * 2 ** exp * 4 ** halvings * ants
+    den_scale = max(sync_noise, 1) * NFFT * INV_A2[qm] * 2 ** 24
+    out = np.zeros((x_i.size, qm), dtype=np.int64)
+    for dim, x in enumerate((x_i, x_q)):
+        xp = (np.asarray(x, dtype=np.int64) * INV_A_Q12[qm] + 2048) >> 12
+        dist = (xp[:, None] - levels[None, :] * 4096) ** 2
+        for k in range(qm // 2):
+            one = labels[:, k] == 1
+            diff = dist[:, one].min(axis=1) - dist[:, ~one].min(axis=1)
+            value = diff.astype(np.float64) * (num_scale / den_scale)
+            lam = np.floor(value + 0.5)
+            near = np.abs(value - np.floor(value) - 0.5) < 1e-6
+            for j in np.nonzero(near)[0]:
+                exact = fractions.Fraction(int(diff[j]) * num_scale, den_scale)
+                lam[j] = (exact + fractions.Fraction(1, 2)).__floor__()
+            out[:, 2 * k + dim] = np.clip(lam, -top, top).astype(np.int64)
+    return out
+
+
+def demap_float(symbols, sigma2, qm):
+    """Max-log LLRs in nats, shape (symbols, Qm)."""
+    points, labels = tx.constellation(qm)
+    dist = np.abs(symbols[:, None] - points[None, :]) ** 2
+    llr = np.zeros((symbols.size, qm))
+    for i in range(qm):
+        one = labels[:, i] == 1
+        llr[:, i] = dist[:, one].min(axis=1) - dist[:, ~one].min(axis=1)
+    return llr / sigma2
+
+
+# Frames
+class Point:
+    """Frames of one code and SNR, with both decoders' inputs."""
+
+    def __init__(self, code, snr_db, frames, llr_w, seed=1):
+        qm, z, kb, e = CODES[code]
+        self.code, self.snr_db, self.llr_w = code, snr_db, llr_w
+        self.qm, self.z, self.kb, self.e = qm, z, kb, e
+        self.layers = ldpc.layers_run(z, kb, e)
+        rng = np.random.default_rng(frame_seed(code, snr_db, seed))
+        sigma2 = 10 ** (-snr_db / 10)
+        csi = csi_word(CHANNEL_POWER)
+        sync_noise, halvings = noise_report(sigma2, CHANNEL_POWER)
+        self.header = (sync_noise, halvings)
+        order = ldpc.arrival_order(e, qm)
+        top = 2 ** (llr_w - 1) - 1
+        self.info = np.zeros((frames, kb * z), dtype=np.uint8)
+        self.app_fixed = np.zeros((frames, ldpc.COLS, z), dtype=np.int64)
+        self.app_float = np.zeros((frames, ldpc.COLS, z))
+        filler = np.zeros(ldpc.COLS, dtype=bool)
+        filler[kb:ldpc.SYS_COLS] = True
+        for f in range(frames):
             info = ldpc.attach_crc(rng.integers(0, 2, kb * z - 16))
             stream = ldpc.rate_match(ldpc.encode(info, z, kb), z, kb, e)
             sym = tx.qam_map(tx.interleave(stream, qm).reshape(-1), qm)
-            noisy = sym + (rng.normal(size=sym.size) + 1j * rng.normal(size=sym.size)) * np.sqrt(sigma2 / 2)
-            llr = tx.deinterleave(rx.demap(noisy, np.full(sym.size, 1 / sigma2), qm), qm)
-            infos.append(info)
-            float_in.append(rx.recover_float(llr, z, kb, e))
-            fixed_in.append(ldpc.rate_recover(rx.quantize_llr(llr, opts.scale, opts.llr_w), z, kb, e,
-                                              opts.llr_w))
-        hard_q, _, _ = ldpc.decode_fixed(np.stack(fixed_in), z, kb, layers, opts.iters, opts.llr_w)
-        hard_f, _, _ = ldpc.decode_float(np.stack(float_in), z, kb, layers, opts.iters, opts.offset)
-        for f, info in enumerate(infos):
-            errors["fixed"] += not np.array_equal(hard_q[f, :kb * z], info)
-            errors["float"] += not np.array_equal(hard_f[f, :kb * z], info)
-        done += batch
-    return errors["fixed"] / done, errors["float"] / done
+            noise = rng.normal(size=(2, sym.size)) * np.sqrt(sigma2 / 2)
+            y = sym + noise[0] + 1j * noise[1]
+            x_i = np.clip(np.rint(y.real * 4096), -32767, 32767).astype(np.int64)
+            x_q = np.clip(np.rint(y.imag * 4096), -32767, 32767).astype(np.int64)
+            llr_q = demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings)
+            self.info[f] = info
+            self.app_fixed[f] = ldpc.rate_recover(tx.deinterleave(llr_q, qm), z, kb, e, llr_w,
+                                                  order)
+            app = np.zeros(ldpc.COLS * z)
+            pos = ldpc.buffer_index(z, kb)[np.arange(e) % ldpc.ncb(z, kb)]
+            np.add.at(app, pos, tx.deinterleave(demap_float(y, sigma2, qm), qm))
+            app = app.reshape(ldpc.COLS, z)
+            # Filler bits are known zeros: a large finite LLR keeps min-sum exact
+            app[filler] = 1e3
+            self.app_float[f] = app
+        assert np.all(self.app_fixed[:, filler] == top)
+
+    def frame_errors(self, hard):
+        return np.any(hard.reshape(hard.shape[0], -1)[:, :self.kb * self.z] != self.info, axis=1)
+
+    def decode_model(self):
+        hard, count, conv = ldpc.decode_fixed(self.app_fixed, self.z, self.kb, self.layers, ITERS,
+                                              self.llr_w)
+        return hard, count, conv
+
+    def decode_float(self, offset=0.0):
+        hard, _, _ = ldpc.decode_float(self.app_float, self.z, self.kb, self.layers, ITERS,
+                                       offset)
+        return hard
+
+
+# Arithmetic variants of the fixed-point decoder
+def decode_variant(app_in, z, layers, iters, app_w, check_w, offset, in_shift=0):
+    """Layered offset min-sum with chosen widths, for locating a loss.
+
+    app_w is the APP and Q width, check_w the width of a check magnitude, and
+    offset is in LSBs. in_shift scales the channel LLRs up by 2^in_shift before
+    decoding, which gives the arithmetic finer steps than the channel LLRs.
+    With app_w = LLR_W + 2, check_w = LLR_W - 1, offset 1 and in_shift 0 this
+    is the decoder of the specification.
+    """
+    amax = 2 ** (app_w - 1) - 1
+    cmax = 2 ** check_w - 1
+    a_all = (np.asarray(app_in, dtype=np.int64) << in_shift).reshape(-1, ldpc.COLS * z)
+    a_all = np.clip(a_all, -amax, amax)
+    frames = a_all.shape[0]
+    index = ldpc.layer_index(z)[:layers]
+    r_msg = [np.zeros((frames,) + idx.shape, dtype=np.int64) for idx in index]
+    active = np.ones(frames, dtype=bool)
+    for _ in range(iters):
+        changed = np.zeros(frames, dtype=bool)
+        bad = np.zeros(frames, dtype=bool)
+        for layer, idx in enumerate(index):
+            a = a_all[:, idx]
+            q = np.clip(a - r_msg[layer], -amax, amax)
+            mag = np.minimum(np.abs(q), cmax)
+            first = np.argmin(mag, axis=1)
+            min1 = np.take_along_axis(mag, first[:, None, :], axis=1)
+            rest = mag.copy()
+            np.put_along_axis(rest, first[:, None, :], cmax + 1, axis=1)
+            min2 = rest.min(axis=1, keepdims=True)
+            edge = np.arange(mag.shape[1])[None, :, None]
+            m = np.maximum(np.where(edge == first[:, None, :], min2, min1) - offset, 0)
+            neg = q < 0
+            flip = np.logical_xor.reduce(neg, axis=1, keepdims=True) ^ neg
+            r_new = np.where(flip, -m, m)
+            a_new = np.clip(q + r_new, -amax, amax)
+            hard = a_new < 0
+            changed |= np.any(hard != (a < 0), axis=(1, 2))
+            bad |= np.any(np.logical_xor.reduce(hard, axis=1), axis=1)
+            keep = active[:, None, None]
+            a_all[:, idx] = np.where(keep, a_new, a)
+            r_msg[layer] = np.where(keep, r_new, r_msg[layer])
+        active &= changed | bad
+        if not active.any():
+            break
+    return (a_all < 0).astype(np.uint8)
+
+
+# Interpolation
+def snr_at(points, target=1e-2):
+    """SNR where the FER falls through target, linear in log10(FER) between the bracketing points.
+
+    points is a list of (snr, errors, frames) in increasing SNR. Returns None
+    when no pair of neighbours brackets the target with errors on both sides.
+    """
+    for (s0, e0, n0), (s1, e1, n1) in zip(points, points[1:]):
+        f0, f1 = e0 / n0, e1 / n1
+        if f0 >= target > f1:
+            if e1 == 0:
+                return None
+            t = (np.log10(f0) - np.log10(target)) / (np.log10(f0) - np.log10(f1))
+            return s0 + t * (s1 - s0)
+    return None
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--qam", type=int, default=4)
-    parser.add_argument("--z", type=int, default=96)
-    parser.add_argument("--kb", type=int, default=10)
-    parser.add_argument("--e", type=int, default=4800, help="4800 gives rate 1/5 at z=96, kb=10")
-    parser.add_argument("--iters", type=int, default=10)
-    parser.add_argument("--llr-w", type=int, default=6)
-    parser.add_argument("--scale", type=float, default=2.0, help="fixed-point LLR per unit of LLR")
-    parser.add_argument("--offset", type=float, default=None,
-                        help="offset of the float decoder, by default the fixed offset 1 in LLR units")
-    parser.add_argument("--snr", default="-5:-3:0.5", help="first:last:step in dB per QAM symbol")
+    parser.add_argument("--code", choices=list(CODES), default="qpsk_r1_5")
+    parser.add_argument("--snr", required=True, help="comma-separated SNR points in dB per QAM symbol")
     parser.add_argument("--frames", type=int, default=2000)
-    parser.add_argument("--batch", type=int, default=200)
+    parser.add_argument("--llr-w", type=int, default=6)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--variant", action="append", default=[],
+                        help="app_w,check_w,offset,in_shift of an extra fixed-point decoder")
+    parser.add_argument("--float-offset", type=float, action="append", default=[],
+                        help="extra floating-point offset min-sum, offset in nats")
     opts = parser.parse_args()
 
-    if opts.offset is None:
-        opts.offset = 1.0 / opts.scale
-    rng = np.random.default_rng(opts.seed)
-    first, last, step = (float(v) for v in opts.snr.split(":"))
-    print(f"# qam={opts.qam} z={opts.z} kb={opts.kb} e={opts.e} rate={(opts.kb * opts.z) / opts.e:.3f} "
-          f"llr_w={opts.llr_w} scale={opts.scale} frames={opts.frames}")
-    print("# snr_db fer_fixed fer_float")
-    for snr in np.arange(first, last + step / 2, step):
-        fixed, floating = run_point(opts, snr, rng)
-        print(f"{snr:6.2f} {fixed:.4f} {floating:.4f}", flush=True)
+    snrs = [float(s) for s in opts.snr.split(",")]
+    variants = [tuple(int(v) for v in text.split(",")) for text in opts.variant]
+    columns = ["model", "float"] + [f"float_off{o:g}" for o in opts.float_offset] + \
+        [f"var{'_'.join(str(v) for v in var)}" for var in variants]
+    qm, z, kb, e = CODES[opts.code]
+    print(f"# {opts.code}: Qm={qm} Z={z} kb={kb} E={e} rate={kb * z / e:.3f} llr_w={opts.llr_w} "
+          f"iters={ITERS} frames={opts.frames}")
+    print("# snr_db " + " ".join(columns) + "  (frame errors)")
+    table = {c: [] for c in columns}
+    for snr in snrs:
+        point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed)
+        counts = [int(point.frame_errors(point.decode_model()[0]).sum()),
+                  int(point.frame_errors(point.decode_float()).sum())]
+        counts += [int(point.frame_errors(point.decode_float(o)).sum()) for o in opts.float_offset]
+        for var in variants:
+            hard = decode_variant(point.app_fixed, z, point.layers, ITERS, *var)
+            counts.append(int(point.frame_errors(hard).sum()))
+        for c, n in zip(columns, counts):
+            table[c].append((snr, n, opts.frames))
+        print(f"{snr:6.2f} " + " ".join(f"{n:5d}" for n in counts), flush=True)
+    for c in columns:
+        at = snr_at(table[c])
+        print(f"# {c}: FER 1e-2 at " + ("not bracketed" if at is None else f"{at:.3f} dB"))
     return 0
 
 
