@@ -33,10 +33,11 @@ GAP_LIMIT_DB = 0.2
 OFFSET_NATS = 2.0 ** (5 - LLR_W)
 TARGET = 1e-2
 
-# SNR points in dB per QAM symbol, on both sides of FER 1e-2 for both decoders
+# SNR points in dB per QAM symbol, on both sides of FER 1e-2 for both decoders.
+# The last three QPSK points are there for plain min-sum, which falls far later.
 POINTS = {
-    "qpsk_r1_5": [-3.4, -3.2, -3.0, -2.8, -2.6],
-    "qam256_r2_3": [19.0, 19.2, 19.4, 19.6, 19.8],
+    "qpsk_r1_5": [-3.3, -3.2, -3.1, -3.0, -2.9, -2.8, -2.7, -2.4, -2.0, -1.6],
+    "qam256_r2_3": [19.0, 19.2, 19.4, 19.6, 19.8, 20.0],
 }
 
 

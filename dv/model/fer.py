@@ -239,11 +239,14 @@ def main():
                         help="app_w,check_w,offset,in_shift of an extra fixed-point decoder")
     parser.add_argument("--float-offset", type=float, action="append", default=[],
                         help="extra floating-point offset min-sum, offset in nats")
+    parser.add_argument("--float-quantized", type=float, action="append", default=[],
+                        help="floating-point offset min-sum on the fixed-point channel LLRs")
     opts = parser.parse_args()
 
     snrs = [float(s) for s in opts.snr.split(",")]
     variants = [tuple(int(v) for v in text.split(",")) for text in opts.variant]
     columns = ["model", "float"] + [f"float_off{o:g}" for o in opts.float_offset] + \
+        [f"floatq_off{o:g}" for o in opts.float_quantized] + \
         [f"var{'_'.join(str(v) for v in var)}" for var in variants]
     qm, z, kb, e = CODES[opts.code]
     print(f"# {opts.code}: Qm={qm} Z={z} kb={kb} E={e} rate={kb * z / e:.3f} llr_w={opts.llr_w} "
@@ -255,6 +258,10 @@ def main():
         counts = [int(point.frame_errors(point.decode_model()[0]).sum()),
                   int(point.frame_errors(point.decode_float()).sum())]
         counts += [int(point.frame_errors(point.decode_float(o)).sum()) for o in opts.float_offset]
+        step = 2.0 ** (5 - opts.llr_w)
+        for o in opts.float_quantized:
+            hard, _, _ = ldpc.decode_float(point.app_fixed * step, z, kb, point.layers, ITERS, o)
+            counts.append(int(point.frame_errors(hard).sum()))
         for var in variants:
             hard = decode_variant(point.app_fixed, z, point.layers, ITERS, *var)
             counts.append(int(point.frame_errors(hard).sum()))
