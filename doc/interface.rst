@@ -847,6 +847,54 @@ Codewords with Z below ``LANES`` are decoded side by side in groups of up to
 codewords when ``r > 0``, and every other group holds ``G``. Grouping changes no
 result.
 
+Frame error rate
+~~~~~~~~~~~~~~~~
+
+The decoder must reach a frame error rate (FER) of 1e-2 within 0.2 dB of
+floating-point layered min-sum, on 2,000 frames per SNR point, with these two
+codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Rate
+     - Z
+     - ``kb``
+     - E
+     - Layers run
+   * - QPSK
+     - 1/5
+     - 96
+     - 10
+     - 4,800
+     - 42
+   * - 256-QAM
+     - 2/3
+     - 96
+     - 10
+     - 1,440
+     - 7
+
+Every frame carries random information bits and their CRC, and is encoded,
+rate matched, interleaved and mapped as above. It then passes a complex AWGN
+channel, whose SNR is Es/N0 per QAM symbol. Each SNR point draws its frames
+from a fixed seed. The decoder (96 lanes, ``LLR_W`` = 6) takes the LLRs of the
+demapper's scaling rule for a flat channel of unit gain, with the noise given
+to it in the header's ``sync_noise``. The reference decodes the same frames
+from the exact max-log LLRs in nats with floating-point layered offset
+min-sum. It uses the same layers, schedule, stopping rule and iteration cap
+(10), and an offset of 0.5 nat, which is one LSB of the decoder's LLR. A frame
+is in error when any of its information bits is wrong. For each decoder the
+SNR at FER 1e-2 is interpolated linearly in log FER between the two points that
+bracket it, and the gap is the decoder's SNR minus the reference's. ``make
+fer`` runs the sweep outside CI and also compares every decision of the
+decoder with the bit-exact model.
+
+Plain min-sum without an offset is decoded too, for information only. It is
+far weaker than offset min-sum at rate 1/5, so measuring the gap against it
+would hide the cost of the fixed-point arithmetic.
+
 Requests that meet
 ------------------
 
