@@ -67,17 +67,19 @@ def pam_tables(qm):
     return levels[order], labels[order][:, 0::2]
 
 
-def demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings, ants=1):
+def demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings, ants=1, step_shift=0):
     """LLRs of the demapper's scaling rule, shape (symbols, Qm), positive for a 0 bit.
 
     x_i and x_q are the equalizer output in Q3.12 integers. Every step is exact
     except the final scaling, which is done in double precision and redone
     with rational arithmetic where the value lies near a rounding tie.
+    step_shift other than 0 departs from the rule: it makes the LLR step
+    2^(5 - LLR_W - step_shift) nats, to probe a finer channel LLR.
     """
     exp, mant = csi
     top = 2 ** (llr_w - 1) - 1
     levels, labels = pam_tables(qm)
-    num_scale = 2 ** (llr_w - 5) * mant * 2 ** exp * 4 ** halvings * ants
+    num_scale = 2 ** (llr_w - 5 + step_shift) * mant * 2 ** exp * 4 ** halvings * ants
     den_scale = max(sync_noise, 1) * NFFT * INV_A2[qm] * 2 ** 24
     out = np.zeros((x_i.size, qm), dtype=np.int64)
     for dim, x in enumerate((x_i, x_q)):
@@ -111,7 +113,7 @@ def demap_float(symbols, sigma2, qm):
 class Point:
     """Frames of one code and SNR, with both decoders' inputs."""
 
-    def __init__(self, code, snr_db, frames, llr_w, seed=1):
+    def __init__(self, code, snr_db, frames, llr_w, seed=1, step_shift=0):
         qm, z, kb, e = CODES[code]
         self.code, self.snr_db, self.llr_w = code, snr_db, llr_w
         self.qm, self.z, self.kb, self.e = qm, z, kb, e
@@ -136,7 +138,8 @@ class Point:
             y = sym + noise[0] + 1j * noise[1]
             x_i = np.clip(np.rint(y.real * 4096), -32767, 32767).astype(np.int64)
             x_q = np.clip(np.rint(y.imag * 4096), -32767, 32767).astype(np.int64)
-            llr_q = demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings)
+            llr_q = demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings,
+                                step_shift=step_shift)
             self.info[f] = info
             self.app_fixed[f] = ldpc.rate_recover(tx.deinterleave(llr_q, qm), z, kb, e, llr_w,
                                                   order)
@@ -235,6 +238,8 @@ def main():
     parser.add_argument("--frames", type=int, default=2000)
     parser.add_argument("--llr-w", type=int, default=6)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--step-shift", type=int, default=0,
+                        help="channel LLR step of 2^(5 - llr_w - shift) nats instead of the rule's")
     parser.add_argument("--variant", action="append", default=[],
                         help="app_w,check_w,offset,in_shift of an extra fixed-point decoder")
     parser.add_argument("--float-offset", type=float, action="append", default=[],
@@ -250,15 +255,15 @@ def main():
         [f"var{'_'.join(str(v) for v in var)}" for var in variants]
     qm, z, kb, e = CODES[opts.code]
     print(f"# {opts.code}: Qm={qm} Z={z} kb={kb} E={e} rate={kb * z / e:.3f} llr_w={opts.llr_w} "
-          f"iters={ITERS} frames={opts.frames}")
+          f"step_shift={opts.step_shift} iters={ITERS} frames={opts.frames}")
     print("# snr_db " + " ".join(columns) + "  (frame errors)")
     table = {c: [] for c in columns}
     for snr in snrs:
-        point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed)
+        point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed, opts.step_shift)
         counts = [int(point.frame_errors(point.decode_model()[0]).sum()),
                   int(point.frame_errors(point.decode_float()).sum())]
         counts += [int(point.frame_errors(point.decode_float(o)).sum()) for o in opts.float_offset]
-        step = 2.0 ** (5 - opts.llr_w)
+        step = 2.0 ** (5 - opts.llr_w - opts.step_shift)
         for o in opts.float_quantized:
             hard, _, _ = ldpc.decode_float(point.app_fixed * step, z, kb, point.layers, ITERS, o)
             counts.append(int(point.frame_errors(hard).sum()))
