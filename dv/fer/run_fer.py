@@ -109,10 +109,13 @@ def run_point(obj, folder, code, snr, frames, seed):
 
     start = time.monotonic()
     with open(folder / "sim.log", "w") as handle:
-        subprocess.run(["bash", str(VLT), "run", str(obj), TOP, "1", str(folder),
-                        f"+data={folder}"], stdout=handle, stderr=subprocess.STDOUT,
-                       check=False)
+        exit_code = subprocess.run(["bash", str(VLT), "run", str(obj), TOP, "1", str(folder),
+                                    f"+data={folder}"], stdout=handle, stderr=subprocess.STDOUT,
+                                   check=False).returncode
     sim_time = time.monotonic() - start
+    log = (folder / "sim.log").read_text(errors="replace")
+    if exit_code != 0 or "%Error" in log or "codewords decoded" not in log:
+        raise RuntimeError(f"simulation of {folder.name} failed, see {folder / 'sim.log'}")
     rtl = read_decisions(folder, point)
 
     float_hard = point.decode_float(OFFSET_NATS)
@@ -127,6 +130,7 @@ def run_point(obj, folder, code, snr, frames, seed):
         "float": int(point.frame_errors(float_hard).sum()),
         "minsum": int(point.frame_errors(minsum_hard).sum()),
         "differ": int(np.any(rtl != model, axis=1).sum()),
+        "beats_equal": "TEST PASSED" in log,
         "sync_noise": point.header[0],
         "halvings": point.header[1],
         "gen_s": round(gen_time, 1),
@@ -176,6 +180,11 @@ def summary(results, codes):
         if differ:
             ok = False
             lines.append(f"  {differ} frames where the RTL differs from the bit-exact model: FAIL")
+        unequal = [r["snr"] for r in rows if not r["beats_equal"]]
+        if unequal:
+            ok = False
+            lines.append("  iteration counts or flags differ from the bit-exact model at "
+                         f"{unequal} dB (see sim.log): FAIL")
         lines.append("")
     lines.append("RESULT: " + ("PASS" if ok else "FAIL"))
     return lines, ok
@@ -198,6 +207,8 @@ def main():
     parser.add_argument("--code", action="append", choices=list(fer.CODES))
     parser.add_argument("--snr", help="comma-separated points instead of the list, with one --code")
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--report-only", action="store_true",
+                        help="summarize the points already in the build folder")
     opts = parser.parse_args()
 
     if opts.smoke:
@@ -213,22 +224,43 @@ def main():
         if len(codes) != 1:
             sys.exit("--snr needs exactly one --code")
         points = {codes[0]: [float(s) for s in opts.snr.split(",")]}
-    if not opts.no_build:
+    if not (opts.no_build or opts.report_only):
         build(obj)
 
     jobs = [(c, s) for c in codes for s in points[c]]
     results = []
+    failed = []
+    if opts.report_only:
+        for c, s in jobs:
+            path = build_dir / f"{c}_{s:+.2f}" / "result.json"
+            if path.exists():
+                result = json.loads(path.read_text())
+                log = (path.parent / "sim.log").read_text(errors="replace")
+                result.setdefault("beats_equal", "TEST PASSED" in log)
+                results.append(result)
+            else:
+                failed.append(f"{c} {s:+.2f} dB: no {path.name}")
+        jobs = results + failed
     with futures.ProcessPoolExecutor(max_workers=opts.jobs) as pool:
-        running = {pool.submit(run_point, obj, build_dir / f"{c}_{s:+.2f}", c, s, opts.frames,
-                               opts.seed): (c, s) for c, s in jobs}
+        running = {} if opts.report_only else {
+            pool.submit(run_point, obj, build_dir / f"{c}_{s:+.2f}", c, s, opts.frames,
+                        opts.seed): (c, s) for c, s in jobs}
         for done in futures.as_completed(running):
-            r = done.result()
+            try:
+                r = done.result()
+            except Exception as error:  # pylint: disable=broad-except
+                failed.append(f"{running[done][0]} {running[done][1]:+.2f} dB: {error}")
+                print(f"FAILED {failed[-1]}", flush=True)
+                continue
             results.append(r)
             print(f"{r['code']} {r['snr']:+.2f} dB: rtl {r['rtl']}, float {r['float']}, "
                   f"minsum {r['minsum']}, model {r['model']}, differ {r['differ']} "
                   f"(stimulus {r['gen_s']} s, simulation {r['sim_s']} s)", flush=True)
 
-    lines, ok = summary(results, codes)
+    lines, ok = summary(results, [c for c in codes if any(r["code"] == c for r in results)])
+    for text in failed:
+        lines.insert(-1, f"point not measured, {text}")
+    ok &= not failed and len(results) == len(jobs)
     text = "\n".join(lines) + "\n"
     (build_dir / "fer.txt").write_text(text)
     print(text, end="")
