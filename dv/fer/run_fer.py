@@ -186,6 +186,11 @@ def summary(results, codes):
             lines.append("  iteration counts or flags differ from the bit-exact model at "
                          f"{unequal} dB (see sim.log): FAIL")
         lines.append("")
+    frames = sum(r["frames"] for r in results)
+    seconds = sum(r["sim_s"] for r in results)
+    if seconds:
+        lines.append(f"Simulation: {frames} frames in {seconds:.0f} s, {frames / seconds:.1f} "
+                     "frames per second")
     lines.append("RESULT: " + ("PASS" if ok else "FAIL"))
     return lines, ok
 
