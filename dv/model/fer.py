@@ -250,7 +250,7 @@ def main():
 
     snrs = [float(s) for s in opts.snr.split(",")]
     variants = [tuple(int(v) for v in text.split(",")) for text in opts.variant]
-    columns = ["model", "float"] + [f"float_off{o:g}" for o in opts.float_offset] + \
+    columns = ["model", "minsum"] + [f"float_off{o:g}" for o in opts.float_offset] + \
         [f"floatq_off{o:g}" for o in opts.float_quantized] + \
         [f"var{'_'.join(str(v) for v in var)}" for var in variants]
     qm, z, kb, e = CODES[opts.code]
