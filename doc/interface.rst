@@ -276,11 +276,64 @@ where ``d`` is the candidate position of the preamble's useful part. A position
 qualifies when ``|P(d)|^2 >= T·R(d)^2`` with ``T = DETECT.THRESHOLD / 65536``
 and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
 fractional CFO comes from the angle of ``P`` at the plateau and is estimated
-within half a subcarrier spacing. Fine timing is found by cross-correlation
-with the known preamble near the coarse peak. A burst whose preamble starts
-within the window with CFO up to ±0.45 subcarrier is detected from about 4 dB
-SNR per antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at
-0x3000 or below. A fine-timed start outside the window gives ``MISSED``.
+within half a subcarrier spacing. A burst whose preamble starts within the
+window with CFO up to ±0.45 subcarrier is detected from about 4 dB SNR per
+antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at 0x3000 or
+below.
+
+The first qualifying position opens a run, which follows the largest
+``|P(d)|^2`` and ends 32 positions after ``|P(d)|^2`` was last at or above 3/4
+of that largest value, or ``N + CP`` positions after it opened. With ``d_e``
+the last position at or above 3/4, the coarse useful start is
+``c0 = d_e - N/16``. The plateau is strong when ``|P|^2 >= R^2/2`` at the
+largest ``|P|^2`` of the run.
+
+Fine timing correlates the received preamble with a reference of one
+preamble half, ``N/2`` samples with five levels per component. The reference
+is built from the preamble's spectrum with a Hamming weight across the band,
+which keeps the correlation's sidelobes low next to its peak:
+
+.. math::
+
+   g(n) = \sum_b w(b)\, X_b\, e^{j 2\pi b n / N}, \qquad
+   w(b) = 0.54 + 0.46 \cos\frac{\pi b}{N_u/2 + 2}, \qquad n = 0 \ldots N/2-1
+
+   q(n) = Q(\mathrm{Re}\, g(n)) + j\, Q(\mathrm{Im}\, g(n)), \qquad
+   Q(v) = \mathrm{clip}(\mathrm{round}(v / 0.7\sigma), -2, 2)
+
+where ``b`` runs over the preamble's even bins, ``X_b`` is the bin's value
+(see `Air interface`_), ``Nu`` is 840 or 420 and ``σ^2`` is the mean of
+``|g(n)|^2 / 2`` over the half. The candidates are the 64 useful starts
+``c0 - 52`` to ``c0 + 11`` when the plateau is strong and the 128 starts
+``c0 - 84`` to ``c0 + 43`` otherwise. With ``c1`` the first candidate, every
+candidate is measured on the same samples, the ``N/2`` from ``w = c1 + N/2``:
+
+.. math::
+
+   M(c) = \sum_a \Big| \sum_{m=0}^{N/2-1} r_a(w+m)\, q^*\big((w + m - c) \bmod N/2\big) \Big|^2
+
+The whole preamble symbol, prefix included, is periodic with period ``N/2``,
+and those samples lie inside it for every candidate, so ``M`` is the cyclic
+correlation of the reference with the preamble. Its sidelobes stand at least
+25 dB below its peak (at both sizes, beyond one sample from the peak). The
+chosen candidate is the earliest ``c`` with ``20·M(c) >= max M`` (13 dB) and
+``M(c) >= M(c+1)``, where ``M`` after the last candidate counts as 0. The
+burst start is the chosen candidate minus ``CP``, the first sample of the
+preamble's prefix on the earliest path. A start outside the window gives
+``MISSED``.
+
+Every path within 13 dB of the strongest, summed over the burst's antennas,
+is then at or after the chosen candidate, and the chosen candidate is within
+±2 samples of the useful start of the earliest such path. The candidate range
+finds an earliest path that leads the strongest by up to about 35 samples,
+because ``c0`` follows the end of the strongest path's plateau. A path at
+delay ``D`` after the earliest one appears in the FFT window at a delay of
+``BACKOFF + D - e``, with ``e`` the timing error (positive when late). The
+recommended ``BACKOFF`` is the reset value 8, which covers the error and
+keeps paths up to 6 samples ahead of the chosen one, weaker than the 13 dB
+limit, out of the previous symbol. Firmware computes the Wiener sets for the
+delay window from ``BACKOFF - 2`` to ``BACKOFF + D_max + 2`` samples, where
+``D_max`` is the largest path delay it expects.
 
 The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that
