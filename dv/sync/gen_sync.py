@@ -123,7 +123,8 @@ def burst_waveform(nfft, cp, nsym_sent, rms, cfo_sc, first_count, channel, mask,
         d = data_useful(nfft, rng)
         parts.append(with_cp(d / np.sqrt(np.mean(np.abs(d) ** 2)) * rms, cp))
     x = np.concatenate(parts)
-    out = np.zeros((nant, len(x) + 16), dtype=complex)
+    tail = max(16, max(delay for delay, _ in channel) + 1)
+    out = np.zeros((nant, len(x) + tail), dtype=complex)
     t = first_count + np.arange(out.shape[1])
     for a in range(nant):
         if not (mask >> a) & 1:
@@ -140,6 +141,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--nant", type=int, default=2)
     parser.add_argument("--seed", type=int, default=int(os.environ.get("SSN_SEED", "1")))
+    parser.add_argument("--scenario", choices=["base", "multipath"], default="base")
     parser.add_argument("--out", default=os.environ.get("SSN_RUN_DIR", "."))
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -196,6 +198,25 @@ def main():
     full = (1 << nant) - 1
     odd = 2 if nant > 1 else 1
     stream.grow(200)
+    if args.scenario == "multipath":
+        # Paths at 0 and 31 samples: first 10 dB weaker, second 10 dB weaker,
+        # equal. The expected start is the first path's, whatever the powers.
+        weak = 10 ** (-10 / 20)
+        channels = [((0, weak), (31, 1.0)), ((0, 1.0), (31, weak)), ((0, 1.0), (31, 1.0))]
+        slot = 1
+        for nfft in (512, 1024):
+            for cp_code in (0, 2):
+                for channel in channels:
+                    stream.grow(slot * SLOT_LEN - 400)
+                    offset = int(rng.integers(0, 100))
+                    stages = 4 if nfft == 1024 else 3
+                    found(slot, offset, 100, full, nfft, cp_code, float(rng.uniform(-0.3, 0.3)), 20,
+                          stages, stream.index_of(slot * SLOT_LEN - 500), channel=channel,
+                          start_tol=2)
+                    slot += 2
+        stream.grow(stream.count + 400)
+        write(args.out, stream, descs)
+        return
     # Preamble at the window's first sample, +0.45 subcarrier
     found(1, 0, 200, full, 1024, 1, 0.45, 20, 4, 0, bank=1)
     # Preamble at the window's last sample, -0.45 subcarrier, one antenna
@@ -244,8 +265,11 @@ def main():
     found(2, 40, 100, full, 1024, 1, 0.1, 25, 4, stream.index_of(2 * SLOT_LEN - 500),
           channel=((0, 0.9), (15, 1.0)))
     stream.grow(stream.count + 400)
+    write(args.out, stream, descs)
 
-    out = pathlib.Path(args.out)
+
+def write(out_dir, stream, descs):
+    out = pathlib.Path(out_dir)
     (out / "samples.txt").write_text("\n".join(stream.finish()) + "\n")
     keys = ["kill", "threshold", "seq", "slot", "win", "ant", "nfft", "cp", "nsym", "coef", "aborted", "bind_ok", "bank",
             "post_index", "flags", "start", "start_tol", "cfo", "cfo_tol", "scale", "power", "noise",

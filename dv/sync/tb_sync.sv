@@ -5,7 +5,7 @@ module tb_sync
     parameter int unsigned NANT = 2
 );
 
-  localparam int unsigned MAX_LINES = 40000;
+  localparam int unsigned MAX_LINES = 80000;
   localparam int unsigned MAX_DESC = 32;
   localparam longint WATCHDOG = 64'd2_000_000;
 
@@ -85,6 +85,9 @@ module tb_sync
     fd = $fopen({data_dir, "/desc.txt"}, "r");
     if (fd == 0) $fatal(1, "TEST FAILED: no desc.txt in %s", data_dir);
     code = $fscanf(fd, "%d %d", lines, ndesc);
+    if (code != 2 || lines > MAX_LINES || ndesc > MAX_DESC) begin
+      $fatal(1, "TEST FAILED: stimulus of %0d lines and %0d descriptors does not fit", lines, ndesc);
+    end
     for (int d = 0; d < ndesc; d++) begin
       code = $fscanf(
           fd,

@@ -130,11 +130,10 @@ module ssn_sync
   logic signed [NANT-1:0][SUM_W-1:0] sums_r;
   logic signed [NANT-1:0][SUM_W-1:0] sums_e;
   logic fine_req;
-  logic [ANT_W-1:0] fine_ant;
   logic [BUF_ADDR_W-1:0] fine_addr;
   logic fine_gnt;
   logic fine_rvalid;
-  ssn_iq_t fine_rdata;
+  ssn_iq_t [NANT-1:0] fine_rdata;
 
   ssn_sync_acorr #(
       .NANT(NANT)
@@ -153,7 +152,6 @@ module ssn_sync
       .sums_r_o(sums_r),
       .sums_e_o(sums_e),
       .fine_req_i(fine_req),
-      .fine_ant_i(fine_ant),
       .fine_addr_i(fine_addr),
       .fine_gnt_o(fine_gnt),
       .fine_rvalid_o(fine_rvalid),
@@ -206,30 +204,25 @@ module ssn_sync
   logic fine_done;
   logic [FINE_LANE_W+FINE_BLOCK_W-1:0] fine_best;
   logic [FINE_BLOCK_W-1:0] fine_last_block;
-  logic [TIME_W-1:0] fine_half;
-  logic [ANT_W:0] active;
+  logic [TIME_W-1:0] fine_lead;
   logic fine_wide;
   logic [TIME_W-1:0] fine_base_q;
   logic [TIME_W-1:0] fine_base;
+  logic [BUF_ADDR_W-1:0] fine_window;
   logic [5:0] fine_shift;
   logic [5:0] fine_shift_q;
   logic [5:0] power_top;
   logic [6:0] rms_log;
 
   assign fine_start = (state_q == S_SEARCH) && detect_done && detect_found && !killed;
-  // Four blocks (+-64) for a weak preamble on one or two antennas, whose plateau
-  // end is least certain; two blocks (+-32) otherwise, which keeps four
-  // antennas inside the decision budget
-  always_comb begin
-    active = '0;
-    for (int a = 0; a < NANT; a++) begin
-      active = active + (ANT_W + 1)'(burst_q.desc.ant[a]);
-    end
-  end
-  assign fine_wide = !peak_strong && (active <= (ANT_W + 1)'(2));
-  assign fine_last_block = fine_wide ? 2'd3 : 2'd1;
-  assign fine_half = fine_wide ? TIME_W'(2 * FINE_LANES) : TIME_W'(FINE_LANES);
-  assign fine_base = detect_coarse - fine_half;
+  // The plateau end of a weak preamble is least certain, so it gets two blocks
+  // of candidates. A later strong path pulls the coarse start late, so the
+  // candidates reach further before it than after it.
+  assign fine_wide = !peak_strong;
+  assign fine_last_block = fine_wide ? FINE_BLOCK_W'(1) : FINE_BLOCK_W'(0);
+  assign fine_lead = fine_wide ? TIME_W'(FINE_WIDE_LEAD) : TIME_W'(FINE_NARROW_LEAD);
+  assign fine_base = detect_coarse - fine_lead;
+  assign fine_window = fine_base[BUF_ADDR_W-1:0] + BUF_ADDR_W'(nfft_points(burst_q.desc.nfft) / 2);
   always_comb begin
     power_top = '0;
     for (int b = 0; b < SUM_W; b++) begin
@@ -237,9 +230,9 @@ module ssn_sync
     end
   end
   assign rms_log = (7'(power_top) + 7'd1 - 7'(log2_lag)) >> 1;
-  assign fine_shift = (rms_log > 7'd9) ? 6'(rms_log - 7'd9) : '0;
+  assign fine_shift = (rms_log > 7'(FINE_SCALE_LOG)) ? 6'(rms_log - 7'(FINE_SCALE_LOG)) : '0;
 
-  // The lanes are squared at least a hundred cycles after the start, so the shift is registered
+  // The first sample is scaled after the 64-cycle reference fill, so the shift is registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fine_shift_q <= '0;
@@ -255,13 +248,12 @@ module ssn_sync
       .rst_ni(rst_ni),
       .start_i(fine_start),
       .cancel_i(cancel),
-      .base_i(fine_base[BUF_ADDR_W-1:0]),
+      .window_i(fine_window),
       .nfft_i(burst_q.desc.nfft),
       .mask_i(burst_q.desc.ant),
       .shift_i(fine_shift_q),
       .last_block_i(fine_last_block),
       .rd_req_o(fine_req),
-      .rd_ant_o(fine_ant),
       .rd_addr_o(fine_addr),
       .rd_gnt_i(fine_gnt),
       .rd_valid_i(fine_rvalid),

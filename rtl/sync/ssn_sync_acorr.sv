@@ -25,12 +25,11 @@ module ssn_sync_acorr
     output logic signed [  NANT-1:0][SUM_W-1:0] sums_r_o,
     output logic signed [  NANT-1:0][SUM_W-1:0] sums_e_o,
 
-    input  logic                     fine_req_i,
-    input  logic    [     ANT_W-1:0] fine_ant_i,
-    input  logic    [BUF_ADDR_W-1:0] fine_addr_i,
-    output logic                     fine_gnt_o,
-    output logic                     fine_rvalid_o,
-    output ssn_iq_t                  fine_rdata_o
+    input  logic                             fine_req_i,
+    input  logic    [BUF_ADDR_W-1:0]         fine_addr_i,
+    output logic                             fine_gnt_o,
+    output logic                             fine_rvalid_o,
+    output ssn_iq_t [      NANT-1:0]         fine_rdata_o
 );
 
   localparam int unsigned LOG2_NANT = $clog2(NANT);
@@ -95,7 +94,6 @@ module ssn_sync_acorr
   logic [BUF_ADDR_W-1:0] buf_addr;
   ssn_iq_t [NANT-1:0] buf_rdata;
   logic fine_gnt_q;
-  logic [INDEX_W-1:0] fine_ant_q;
 
   assign buf_own = busy_q && (step_q <= 5'd2);
   always_comb begin
@@ -107,15 +105,14 @@ module ssn_sync_acorr
   end
   assign fine_gnt_o = fine_req_i && !buf_own && !sample_valid_i;
 
+  // Fine timing reads every antenna at the same address
   for (genvar a = 0; a < NANT; a++) begin : g_buf
-    logic fine_sel;
-    assign fine_sel = fine_gnt_o && (fine_ant_i == ANT_W'(a));
     ssn_ram_1p #(
         .WIDTH(2 * IQ_W),
         .DEPTH(BUF_DEPTH)
     ) u_ram (
         .clk_i(clk_i),
-        .en_i(buf_own || fine_sel),
+        .en_i(buf_own || fine_gnt_o),
         .we_i(buf_own && (step_q == 5'd2)),
         .addr_i(buf_own ? buf_addr : fine_addr_i),
         .wdata_i(now_q[a]),
@@ -126,14 +123,12 @@ module ssn_sync_acorr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fine_gnt_q <= 1'b0;
-      fine_ant_q <= '0;
     end else begin
       fine_gnt_q <= fine_gnt_o;
-      fine_ant_q <= (NANT > 1) ? INDEX_W'(fine_ant_i) : '0;
     end
   end
   assign fine_rvalid_o = fine_gnt_q;
-  assign fine_rdata_o  = buf_rdata[fine_ant_q];
+  assign fine_rdata_o  = buf_rdata;
 
   always_ff @(posedge clk_i) begin
     if (busy_q && step_q == 5'd1) begin

@@ -4,6 +4,7 @@
 // opens a run; the run follows the largest |P|^2 and ends 32 candidates after
 // |P|^2 last stood above 3/4 of that peak. The coarse useful start is placed
 // L/8 before that point, where the falling edge of |P| crosses 0.87 of its peak.
+// The sums for CFO, power and noise are kept where E^2 - 4|P|^2 is smallest.
 module ssn_sync_detect
   import ssn_pkg::*;
   import ssn_sync_pkg::*;
@@ -41,6 +42,7 @@ module ssn_sync_detect
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned MISS_LIMIT = 32;
   localparam int unsigned METRIC_W = SQ_W + 2;
+  localparam int unsigned GAP_W = METRIC_W + 2;
 
   logic [SYM_LEN_W-1:0] lag;
   logic [SYM_LEN_W-1:0] nfft;
@@ -152,6 +154,7 @@ module ssn_sync_detect
   logic signed [NORM_W-1:0] m2_r_q;
   logic signed [NORM_W-1:0] m2_t_re_q;
   logic signed [NORM_W-1:0] m2_t_im_q;
+  logic signed [NORM_W-1:0] m2_e_q;
   logic [SHIFT_W-1:0] m2_track_shift_q;
   logic [SHIFT_W-1:0] track_shift;
 
@@ -172,6 +175,7 @@ module ssn_sync_detect
       m2_r_q <= shift_sat(comb_r_q, m1_shift_q);
       m2_t_re_q <= shift_sat(comb_p_q.re, track_shift);
       m2_t_im_q <= shift_sat(comb_p_q.im, track_shift);
+      m2_e_q <= shift_sat(comb_e_q, track_shift);
       m2_track_shift_q <= track_shift;
     end
   end
@@ -183,6 +187,7 @@ module ssn_sync_detect
   logic signed [SQ_W-1:0] m3_r_q;
   logic signed [SQ_W-1:0] m3_t_re_q;
   logic signed [SQ_W-1:0] m3_t_im_q;
+  logic signed [SQ_W-1:0] m3_e_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +204,7 @@ module ssn_sync_detect
       m3_r_q <= SQ_W'(m2_r_q) * SQ_W'(m2_r_q);
       m3_t_re_q <= SQ_W'(m2_t_re_q) * SQ_W'(m2_t_re_q);
       m3_t_im_q <= SQ_W'(m2_t_im_q) * SQ_W'(m2_t_im_q);
+      m3_e_q <= SQ_W'(m2_e_q) * SQ_W'(m2_e_q);
     end
   end
 
@@ -206,6 +212,7 @@ module ssn_sync_detect
   logic [METRIC_W-1:0] m4_pp_q;
   logic [NORM_W-1:0] m4_rr_q;
   logic [METRIC_W-1:0] m4_track_q;
+  logic [SQ_W-1:0] m4_e_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,6 +227,7 @@ module ssn_sync_detect
       m4_pp_q <= METRIC_W'(m3_p_re_q) + METRIC_W'(m3_p_im_q);
       m4_rr_q <= NORM_W'(m3_r_q >>> 16);
       m4_track_q <= METRIC_W'(m3_t_re_q) + METRIC_W'(m3_t_im_q);
+      m4_e_q <= m3_e_q;
     end
   end
 
@@ -228,6 +236,7 @@ module ssn_sync_detect
   logic [METRIC_W-1:0] m5_pp_q;
   logic [METRIC_W-1:0] m5_thr_q;
   logic [METRIC_W-1:0] m5_track_q;
+  logic signed [GAP_W-1:0] m5_gap_q;
   logic [NORM_W-1:0] m5_rr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +252,7 @@ module ssn_sync_detect
       m5_pp_q <= m4_pp_q;
       m5_thr_q <= METRIC_W'(threshold_i) * METRIC_W'(m4_rr_q);
       m5_track_q <= m4_track_q;
+      m5_gap_q <= GAP_W'(m4_e_q) - (GAP_W'(m4_track_q) <<< 2);
       m5_rr_q <= m4_rr_q;
     end
   end
@@ -284,6 +294,7 @@ module ssn_sync_detect
   logic above;
   logic run_long;
   logic [METRIC_W+1:0] peak_three_q;
+  logic signed [GAP_W-1:0] gap_min_q;
 
   assign qualify = (m5_pp_q >= m5_thr_q) && (hold_r_q >= $signed(SUM_W'({min_power_i, 16'h0000})));
   // |P|^2 >= R^2 / 2 at the peak means an SNR above about 4 dB
@@ -302,6 +313,7 @@ module ssn_sync_detect
       run_shift_q <= '0;
       peak_q <= '0;
       peak_three_q <= '0;
+      gap_min_q <= '0;
       run_start_q <= '0;
       run_end_q <= '0;
       miss_q <= '0;
@@ -337,6 +349,7 @@ module ssn_sync_detect
             run_q <= 1'b1;
             run_shift_q <= m2_track_shift_q;
             peak_q <= m5_track_q;
+            gap_min_q <= m5_gap_q;
             run_start_q <= hold_d_q;
             run_end_q <= hold_d_q;
             miss_q <= '0;
@@ -348,10 +361,17 @@ module ssn_sync_detect
         end else begin
           peak_q <= peak_new;
           if (m5_track_q > peak_q) begin
+            peak_strong_o <= high_snr;
+          end
+          // Take the sums where the halves differ least, E^2 - 4|P|^2 being
+          // E - 2|P| times about 2E. On multipath the |P|^2 peak can sit beside
+          // the short stretch that every path fills, and E - 2|P| then holds
+          // the other paths' symbol edges as well as the noise.
+          if (m5_gap_q < gap_min_q) begin
+            gap_min_q <= m5_gap_q;
             peak_p_o <= hold_p_q;
             peak_e_o <= hold_e_q;
             peak_r_max_o <= hold_r_max_q;
-            peak_strong_o <= high_snr;
           end
           if (above) begin
             run_end_q <= hold_d_q;

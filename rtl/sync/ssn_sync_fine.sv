@@ -1,10 +1,10 @@
-// Fine timing: cross-correlation of up to 128 candidate useful starts with the
-// signs of the preamble's first 64 samples, in blocks of 32. For each block the
-// samples stream out of the sync buffer once per antenna, and lane i correlates
-// candidate base+32*block+i, fed by a shift register of reference signs. The
-// lanes' |C|^2 are summed over the burst's antennas. On multipath we want the
-// first path, not the strongest, so the winner is the earliest local peak at or
-// above half the largest metric.
+// Fine timing: correlation of 64 or 128 candidate useful starts with a
+// five-level reference of one preamble half. All candidates are measured on
+// the same N/2 samples, which stream out of every antenna's buffer at once;
+// lane i of antenna a correlates them with the reference rotated by i, fed
+// from a shift register, so the lanes only select, shift and add. The lanes
+// then shift out one candidate per cycle, latest first, and the earliest
+// candidate within 13 dB of the largest that is a local peak wins.
 module ssn_sync_fine
   import ssn_pkg::*;
   import ssn_sync_pkg::*;
@@ -17,194 +17,304 @@ module ssn_sync_fine
 
     input logic                     start_i,
     input logic                     cancel_i,
-    input logic  [  BUF_ADDR_W-1:0] base_i,
+    input logic  [  BUF_ADDR_W-1:0] window_i,
     input nfft_e                    nfft_i,
     input logic  [    NANT_MAX-1:0] mask_i,
     input logic  [             5:0] shift_i,
     input logic  [FINE_BLOCK_W-1:0] last_block_i,
 
-    output logic                     rd_req_o,
-    output logic    [     ANT_W-1:0] rd_ant_o,
-    output logic    [BUF_ADDR_W-1:0] rd_addr_o,
-    input  logic                     rd_gnt_i,
-    input  logic                     rd_valid_i,
-    input  ssn_iq_t                  rd_data_i,
+    output logic                             rd_req_o,
+    output logic    [BUF_ADDR_W-1:0]         rd_addr_o,
+    input  logic                             rd_gnt_i,
+    input  logic                             rd_valid_i,
+    input  ssn_iq_t [      NANT-1:0]         rd_data_i,
 
     output logic                                done_o,
     output logic [FINE_LANE_W+FINE_BLOCK_W-1:0] best_o
 );
 
-  localparam int unsigned READS = FINE_REF_LEN + FINE_LANES - 1;
-  localparam int unsigned READ_W = $clog2(READS + 1);
+  localparam int unsigned INDEX_W = LOG2_LAG_MAX;
+  localparam int unsigned COUNT_W = LOG2_LAG_MAX + 1;
+  localparam int unsigned SQUARE_W = FINE_LANE_W + 1;
+  localparam int unsigned NPAIR = (NANT + 1) / 2;
+  localparam int unsigned PAIR_SUM_W = FINE_POWER_W + 1;
+  localparam int unsigned SCALED_W = FINE_METRIC_W + 5;
+  localparam int unsigned SAMPLE_MAX = 2 ** (FINE_SAMPLE_W - 1) - 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     X_IDLE,
+    X_FILL,
     X_READ,
-    X_SQUARE,
-    X_NEXT,
-    X_ARGMAX
+    X_SQUARE
   } state_e;
+
+  typedef struct packed {
+    logic signed [FINE_LEVEL_W-1:0] q;
+    logic signed [FINE_LEVEL_W-1:0] i;
+  } level_t;
+
+  typedef struct packed {
+    logic signed [FINE_SAMPLE_W-1:0] pos;
+    logic signed [FINE_SAMPLE_W-1:0] neg;
+  } signed_sample_t;
 
   state_e state_q;
   logic [FINE_BLOCK_W-1:0] block_q;
-  logic [ANT_W-1:0] ant_q;
-  logic [READ_W-1:0] req_q;
-  logic [READ_W-1:0] resp_q;
-  logic [FINE_LANE_W:0] square_q;
-  logic [FINE_LANE_W:0] argmax_q;
+  logic [BUF_ADDR_W-1:0] window_q;
+  logic [COUNT_W-1:0] req_q;
+  logic [COUNT_W-1:0] update_q;
+  logic [FINE_LANE_W:0] fill_q;
+  logic [SQUARE_W-1:0] square_q;
+  logic [INDEX_W-1:0] rom_index_q;
 
-  logic signed [FINE_LANES-1:0][FINE_ACC_W-1:0] lane_re_q;
-  logic signed [FINE_LANES-1:0][FINE_ACC_W-1:0] lane_im_q;
-  logic [FINE_LANES-2:0] ref_valid_q;
-  logic [FINE_LANES-2:0] ref_i_neg_q;
-  logic [FINE_LANES-2:0] ref_q_neg_q;
-  logic [FINE_LANES-1:0][FINE_METRIC_W-1:0] metric_q;
+  logic [COUNT_W-1:0] lag;
+  logic [INDEX_W-1:0] index_mask;
+  assign lag = (nfft_i == NFFT_1024) ? COUNT_W'(NFFT_MAX / 2) : COUNT_W'(NFFT_MAX / 4);
+  assign index_mask = INDEX_W'(lag - 1'b1);
 
-  // Next antenna of the mask after ant_q
-  logic next_found;
-  logic [ANT_W-1:0] next_ant;
-  logic first_found;
-  logic [ANT_W-1:0] first_ant;
-  always_comb begin
-    next_found = 1'b0;
-    next_ant = '0;
-    first_found = 1'b0;
-    first_ant = '0;
-    for (int a = NANT - 1; a >= 0; a--) begin
-      if (mask_i[a]) begin
-        first_found = 1'b1;
-        first_ant   = ANT_W'(a);
-        if (ANT_W'(a) > ant_q) begin
-          next_found = 1'b1;
-          next_ant   = ANT_W'(a);
+  // Reference index of lane 63's first entry in a block: lane i of block b
+  // starts at -(64b + i) mod N/2
+  function automatic logic [INDEX_W-1:0] fill_start(logic [FINE_BLOCK_W-1:0] block,
+                                                    logic [INDEX_W-1:0] mask);
+    return INDEX_W'(-(INDEX_W'(block) * INDEX_W'(FINE_LANES)) - INDEX_W'(FINE_LANES - 1)) & mask;
+  endfunction
+
+  // Reference table
+  level_t rom_level;
+  assign rom_level = (nfft_i == NFFT_1024) ? PRE_1024[FINE_REF_W*rom_index_q+:FINE_REF_W] :
+      PRE_512[FINE_REF_W*rom_index_q[INDEX_W-2:0]+:FINE_REF_W];
+
+  // Sample pipeline: scale and saturate, then both signs
+  logic s1_valid_q;
+  logic s2_valid_q;
+  logic signed [NANT-1:0][FINE_SAMPLE_W-1:0] s1_i_q;
+  logic signed [NANT-1:0][FINE_SAMPLE_W-1:0] s1_q_q;
+  signed_sample_t [NANT-1:0] s2_i_q;
+  signed_sample_t [NANT-1:0] s2_q_q;
+
+  function automatic logic signed [FINE_SAMPLE_W-1:0] scale_sat(logic signed [IQ_W-1:0] value,
+                                                                logic [5:0] shift);
+    logic signed [IQ_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > IQ_W'(SAMPLE_MAX)) return FINE_SAMPLE_W'(SAMPLE_MAX);
+    if (shifted < -IQ_W'(SAMPLE_MAX)) return -FINE_SAMPLE_W'(SAMPLE_MAX);
+    return shifted[FINE_SAMPLE_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= rd_valid_i && (state_q == X_READ) && !cancel_i;
+      s2_valid_q <= s1_valid_q && !cancel_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i) begin
+      for (int a = 0; a < NANT; a++) begin
+        s1_i_q[a] <= scale_sat(rd_data_i[a].i, shift_i);
+        s1_q_q[a] <= scale_sat(rd_data_i[a].q, shift_i);
+      end
+    end
+    if (s1_valid_q) begin
+      for (int a = 0; a < NANT; a++) begin
+        s2_i_q[a].pos <= s1_i_q[a];
+        s2_i_q[a].neg <= -s1_i_q[a];
+        s2_q_q[a].pos <= s1_q_q[a];
+        s2_q_q[a].neg <= -s1_q_q[a];
+      end
+    end
+  end
+
+  // Level times sample: the doubling is a shift
+  function automatic logic signed [FINE_TERM_W-1:0] term(logic signed [FINE_LEVEL_W-1:0] level,
+                                                         logic signed [FINE_SAMPLE_W-1:0] pos,
+                                                         logic signed [FINE_SAMPLE_W-1:0] neg);
+    case (level)
+      3'sd1: return FINE_TERM_W'(pos);
+      3'sd2: return FINE_TERM_W'(pos) <<< 1;
+      -3'sd1: return FINE_TERM_W'(neg);
+      -3'sd2: return FINE_TERM_W'(neg) <<< 1;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Reference shift register, lane i reads entry i
+  level_t [FINE_LANES-1:0] ref_q;
+  logic ref_shift;
+  logic fill_busy;
+
+  assign fill_busy = (state_q == X_FILL || state_q == X_SQUARE) && !fill_q[FINE_LANE_W];
+  assign ref_shift = s2_valid_q || fill_busy;
+
+  always_ff @(posedge clk_i) begin
+    if (ref_shift) begin
+      ref_q <= {ref_q[FINE_LANES-2:0], rom_level};
+    end
+  end
+
+  // Lanes
+  logic signed [NANT-1:0][FINE_LANES-1:0][FINE_ACC_W-1:0] lane_re_q;
+  logic signed [NANT-1:0][FINE_LANES-1:0][FINE_ACC_W-1:0] lane_im_q;
+  logic lane_clear;
+  logic lane_shift;
+
+  assign lane_clear = (state_q == X_IDLE) && start_i;
+  assign lane_shift = (state_q == X_SQUARE) && !square_q[FINE_LANE_W];
+
+  always_ff @(posedge clk_i) begin
+    if (lane_clear) begin
+      lane_re_q <= '0;
+      lane_im_q <= '0;
+    end else if (lane_shift) begin
+      for (int a = 0; a < NANT; a++) begin
+        lane_re_q[a] <= {lane_re_q[a][FINE_LANES-2:0], FINE_ACC_W'(0)};
+        lane_im_q[a] <= {lane_im_q[a][FINE_LANES-2:0], FINE_ACC_W'(0)};
+      end
+    end else if (s2_valid_q) begin
+      for (int a = 0; a < NANT; a++) begin
+        for (int i = 0; i < FINE_LANES; i++) begin
+          lane_re_q[a][i] <= $signed(lane_re_q[a][i]) +
+              FINE_ACC_W'(term(ref_q[i].i, s2_i_q[a].pos, s2_i_q[a].neg)) +
+              FINE_ACC_W'(term(ref_q[i].q, s2_q_q[a].pos, s2_q_q[a].neg));
+          lane_im_q[a][i] <= $signed(lane_im_q[a][i]) +
+              FINE_ACC_W'(term(ref_q[i].i, s2_q_q[a].pos, s2_q_q[a].neg)) +
+              FINE_ACC_W'(term(ref_q[i].q, s2_i_q[a].neg, s2_i_q[a].pos));
         end
       end
     end
   end
 
-  // Requests
-  assign rd_req_o  = (state_q == X_READ) && (req_q != READ_W'(READS));
-  assign rd_ant_o  = ant_q;
-  assign rd_addr_o = base_i + BUF_ADDR_W'({block_q, {FINE_LANE_W{1'b0}}}) + BUF_ADDR_W'(req_q);
+  // Squares of the latest lane, per antenna, then the sum over the mask
+  logic a_valid_q;
+  logic [FINE_LANE_W-1:0] a_lane_q;
+  logic signed [FINE_SQ_IN_W-1:0] a_re_q[NANT];
+  logic signed [FINE_SQ_IN_W-1:0] a_im_q[NANT];
+  logic b_valid_q;
+  logic [FINE_LANE_W-1:0] b_lane_q;
+  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_re_q;
+  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_im_q;
+  logic c_valid_q;
+  logic [FINE_LANE_W-1:0] c_lane_q;
+  logic [NANT-1:0][FINE_POWER_W-1:0] c_power_q;
+  logic d_valid_q;
+  logic [FINE_LANE_W-1:0] d_lane_q;
+  logic [NPAIR-1:0][PAIR_SUM_W-1:0] d_pair_q;
+  logic e_valid_q;
+  logic [FINE_LANE_W-1:0] e_lane_q;
+  logic [FINE_METRIC_W-1:0] e_metric_q;
+  logic pick_valid_q;
+  logic [FINE_LANE_W+FINE_BLOCK_W-1:0] pick_index_q;
+  logic [FINE_METRIC_W-1:0] pick_metric_q;
+  logic [SCALED_W-1:0] pick_scaled_q;
+  logic [FINE_METRIC_W-1:0] e_sum;
 
-  // Reference sign for the sample that returns
-  logic ref_in_valid;
-  logic ref_in_i_neg;
-  logic ref_in_q_neg;
-  logic [5:0] ref_index;
-  assign ref_index = resp_q[5:0];
-  assign ref_in_valid = resp_q < READ_W'(FINE_REF_LEN);
-  assign ref_in_i_neg = (nfft_i == NFFT_1024) ? PRE_1024_I_NEG[ref_index] : PRE_512_I_NEG[ref_index];
-  assign ref_in_q_neg = (nfft_i == NFFT_1024) ? PRE_1024_Q_NEG[ref_index] : PRE_512_Q_NEG[ref_index];
-
-  logic [FINE_LANES-1:0] ref_valid_next;
-  logic [FINE_LANES-1:0] ref_i_neg_next;
-  logic [FINE_LANES-1:0] ref_q_neg_next;
-  assign ref_valid_next = {ref_valid_q, ref_in_valid};
-  assign ref_i_neg_next = {ref_i_neg_q, ref_in_i_neg};
-  assign ref_q_neg_next = {ref_q_neg_q, ref_in_q_neg};
-
-  logic signed [FINE_ACC_W-1:0] sample_re;
-  logic signed [FINE_ACC_W-1:0] sample_im;
-  assign sample_re = FINE_ACC_W'(rd_data_i.i);
-  assign sample_im = FINE_ACC_W'(rd_data_i.q);
-
-  // Squaring pipeline: scale, multiply, accumulate
-  logic sq_valid_q;
-  logic [FINE_LANE_W-1:0] sq_lane_q;
-  logic signed [NORM_W-1:0] sq_re_q;
-  logic signed [NORM_W-1:0] sq_im_q;
-  logic pr_valid_q;
-  logic [FINE_LANE_W-1:0] pr_lane_q;
-  logic [SQ_W-1:0] pr_sum_q;
-  logic [FINE_LANE_W-1:0] square_lane;
-
-  function automatic logic signed [NORM_W-1:0] scale_sat(logic signed [FINE_ACC_W-1:0] value,
-                                                         logic [5:0] shift);
-    logic signed [FINE_ACC_W-1:0] shifted;
-    shifted = value >>> shift;
-    if (shifted > FINE_ACC_W'(2 ** (NORM_W - 1) - 1)) return NORM_W'(2 ** (NORM_W - 1) - 1);
-    if (shifted < -FINE_ACC_W'(2 ** (NORM_W - 1) - 1)) return -NORM_W'(2 ** (NORM_W - 1) - 1);
-    return shifted[NORM_W-1:0];
-  endfunction
-
-  assign square_lane = square_q[FINE_LANE_W-1:0];
+  always_comb begin
+    e_sum = '0;
+    for (int p = 0; p < NPAIR; p++) begin
+      e_sum = e_sum + FINE_METRIC_W'(d_pair_q[p]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_valid_q <= 1'b0;
-      pr_valid_q <= 1'b0;
+      a_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
+      c_valid_q <= 1'b0;
+      d_valid_q <= 1'b0;
+      e_valid_q <= 1'b0;
+      pick_valid_q <= 1'b0;
     end else begin
-      sq_valid_q <= (state_q == X_SQUARE) && !square_q[FINE_LANE_W];
-      pr_valid_q <= sq_valid_q;
+      a_valid_q <= lane_shift && !cancel_i;
+      b_valid_q <= a_valid_q && !cancel_i;
+      c_valid_q <= b_valid_q && !cancel_i;
+      d_valid_q <= c_valid_q && !cancel_i;
+      e_valid_q <= d_valid_q && !cancel_i;
+      pick_valid_q <= e_valid_q && !cancel_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sq_lane_q <= square_lane;
-    sq_re_q   <= scale_sat(lane_re_q[square_lane], shift_i);
-    sq_im_q   <= scale_sat(lane_im_q[square_lane], shift_i);
-    pr_lane_q <= sq_lane_q;
-    pr_sum_q  <= SQ_W'(SQ_W'(sq_re_q) * SQ_W'(sq_re_q)) + SQ_W'(SQ_W'(sq_im_q) * SQ_W'(sq_im_q));
+    if (lane_shift) begin
+      a_lane_q <= ~square_q[FINE_LANE_W-1:0];
+      for (int a = 0; a < NANT; a++) begin
+        a_re_q[a] <= FINE_SQ_IN_W'($signed(lane_re_q[a][FINE_LANES-1]) >>> (FINE_ACC_W - FINE_SQ_IN_W));
+        a_im_q[a] <= FINE_SQ_IN_W'($signed(lane_im_q[a][FINE_LANES-1]) >>> (FINE_ACC_W - FINE_SQ_IN_W));
+      end
+    end
+    if (a_valid_q) begin
+      b_lane_q <= a_lane_q;
+      for (int a = 0; a < NANT; a++) begin
+        b_re_q[a] <= (2 * FINE_SQ_IN_W)'(a_re_q[a]) * (2 * FINE_SQ_IN_W)'(a_re_q[a]);
+        b_im_q[a] <= (2 * FINE_SQ_IN_W)'(a_im_q[a]) * (2 * FINE_SQ_IN_W)'(a_im_q[a]);
+      end
+    end
+    if (b_valid_q) begin
+      c_lane_q <= b_lane_q;
+      for (int a = 0; a < NANT; a++) begin
+        c_power_q[a] <= mask_i[a] ? FINE_POWER_W'(b_re_q[a]) + FINE_POWER_W'(b_im_q[a]) : '0;
+      end
+    end
+    if (c_valid_q) begin
+      d_lane_q <= c_lane_q;
+      for (int p = 0; p < NPAIR; p++) begin
+        d_pair_q[p] <= (2 * p + 1 < NANT) ?
+            PAIR_SUM_W'(c_power_q[2*p]) + PAIR_SUM_W'(c_power_q[(2*p+1)%NANT]) : PAIR_SUM_W'(c_power_q[2*p]);
+      end
+    end
+    if (d_valid_q) begin
+      e_lane_q   <= d_lane_q;
+      e_metric_q <= e_sum;
+    end
+    if (e_valid_q) begin
+      pick_index_q  <= {block_q, e_lane_q};
+      pick_metric_q <= e_metric_q;
+      pick_scaled_q <= (SCALED_W'(e_metric_q) << 4) + (SCALED_W'(e_metric_q) << 2);
+    end
   end
 
-  // Peak pick, one candidate per cycle from the latest to the earliest. Going
-  // backwards, a new largest metric is always the new first path, so we need no
-  // second pass over the candidates.
-  logic [FINE_LANE_W-1:0] pick_lane;
-  logic pick_valid_q;
-  logic [FINE_LANE_W+FINE_BLOCK_W-1:0] pick_index_q;
-  logic [FINE_METRIC_W-1:0] pick_metric_q;
+  // Peak pick from the latest candidate to the earliest. Going backwards, a
+  // new largest metric is always the new first path, so one pass is enough.
   logic [FINE_METRIC_W-1:0] later_metric_q;
   logic [FINE_METRIC_W-1:0] largest_metric_q;
   logic pick_in_margin;
   logic pick_is_peak;
   logic pick_is_largest;
+  logic drained;
 
-  assign pick_lane = ~argmax_q[FINE_LANE_W-1:0];
-  assign pick_in_margin = {pick_metric_q, FINE_MARGIN_SHIFT'(0)} >=
-      (FINE_METRIC_W + FINE_MARGIN_SHIFT)'(largest_metric_q);
+  assign pick_in_margin = pick_scaled_q >= SCALED_W'(largest_metric_q);
   assign pick_is_peak = pick_metric_q >= later_metric_q;
   assign pick_is_largest = pick_metric_q > largest_metric_q;
+  assign drained = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
+      !pick_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-    end else begin
-      pick_valid_q <= (state_q == X_ARGMAX) && !argmax_q[FINE_LANE_W] && !cancel_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if ((state_q == X_ARGMAX) && !argmax_q[FINE_LANE_W]) begin
-      pick_index_q  <= {block_q, pick_lane};
-      pick_metric_q <= metric_q[pick_lane];
-    end
-  end
+  // Control
+  assign rd_req_o  = (state_q == X_READ) && (req_q != lag);
+  assign rd_addr_o = window_q + BUF_ADDR_W'(req_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= X_IDLE;
       block_q <= '0;
-      ant_q <= '0;
+      window_q <= '0;
       req_q <= '0;
-      resp_q <= '0;
+      update_q <= '0;
+      fill_q <= '0;
       square_q <= '0;
-      argmax_q <= '0;
-      lane_re_q <= '0;
-      lane_im_q <= '0;
-      ref_valid_q <= '0;
-      ref_i_neg_q <= '0;
-      ref_q_neg_q <= '0;
-      metric_q <= '0;
+      rom_index_q <= '0;
       later_metric_q <= '0;
       largest_metric_q <= '0;
       best_o <= '0;
       done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
-      if (pr_valid_q) begin
-        metric_q[pr_lane_q] <= metric_q[pr_lane_q] + FINE_METRIC_W'(pr_sum_q);
+      if (ref_shift) begin
+        rom_index_q <= (rom_index_q + 1'b1) & index_mask;
+      end
+      if (fill_busy) begin
+        fill_q <= fill_q + 1'b1;
       end
       if (pick_valid_q) begin
         later_metric_q <= pick_metric_q;
@@ -221,86 +331,52 @@ module ssn_sync_fine
         case (state_q)
           X_IDLE: begin
             if (start_i) begin
-              state_q <= first_found ? X_READ : X_ARGMAX;
-              block_q <= first_found ? last_block_i : '0;
-              ant_q <= first_ant;
-              req_q <= '0;
-              resp_q <= '0;
-              argmax_q <= '0;
-              lane_re_q <= '0;
-              lane_im_q <= '0;
-              ref_valid_q <= '0;
-              metric_q <= '0;
+              state_q <= X_FILL;
+              block_q <= last_block_i;
+              window_q <= window_i;
+              fill_q <= '0;
+              rom_index_q <= fill_start(last_block_i, index_mask);
               later_metric_q <= '0;
               largest_metric_q <= '0;
               best_o <= '0;
+            end
+          end
+          X_FILL: begin
+            if (fill_q == (FINE_LANE_W + 1)'(FINE_LANES - 1)) begin
+              state_q  <= X_READ;
+              req_q    <= '0;
+              update_q <= '0;
             end
           end
           X_READ: begin
             if (rd_req_o && rd_gnt_i) begin
               req_q <= req_q + 1'b1;
             end
-            if (rd_valid_i) begin
-              resp_q <= resp_q + 1'b1;
-              ref_valid_q <= ref_valid_next[FINE_LANES-2:0];
-              ref_i_neg_q <= ref_i_neg_next[FINE_LANES-2:0];
-              ref_q_neg_q <= ref_q_neg_next[FINE_LANES-2:0];
-              for (int i = 0; i < FINE_LANES; i++) begin
-                if (ref_valid_next[i]) begin
-                  lane_re_q[i] <= lane_re_q[i] +
-                      (ref_i_neg_next[i] ? -sample_re : sample_re) +
-                      (ref_q_neg_next[i] ? -sample_im : sample_im);
-                  lane_im_q[i] <= lane_im_q[i] +
-                      (ref_i_neg_next[i] ? -sample_im : sample_im) -
-                      (ref_q_neg_next[i] ? -sample_re : sample_re);
-                end
-              end
-              if (resp_q == READ_W'(READS - 1)) begin
-                state_q  <= X_SQUARE;
+            if (s2_valid_q) begin
+              update_q <= update_q + 1'b1;
+              if (update_q == lag - 1'b1) begin
+                state_q <= X_SQUARE;
                 square_q <= '0;
+                fill_q <= '0;
+                rom_index_q <= fill_start(block_q - 1'b1, index_mask);
               end
             end
           end
-          X_SQUARE: begin
-            if (!square_q[FINE_LANE_W]) begin
+          default: begin
+            if (lane_shift) begin
               square_q <= square_q + 1'b1;
-            end else if (!sq_valid_q && !pr_valid_q) begin
-              state_q <= X_NEXT;
+            end else if (drained) begin
+              if (block_q != '0) begin
+                block_q  <= block_q - 1'b1;
+                state_q  <= X_READ;
+                req_q    <= '0;
+                update_q <= '0;
+              end else begin
+                state_q <= X_IDLE;
+                done_o  <= 1'b1;
+              end
             end
           end
-          X_NEXT: begin
-            lane_re_q <= '0;
-            lane_im_q <= '0;
-            ref_valid_q <= '0;
-            req_q <= '0;
-            resp_q <= '0;
-            if (next_found) begin
-              ant_q   <= next_ant;
-              state_q <= X_READ;
-            end else begin
-              state_q  <= X_ARGMAX;
-              argmax_q <= '0;
-            end
-          end
-          X_ARGMAX: begin
-            if (!argmax_q[FINE_LANE_W]) begin
-              argmax_q <= argmax_q + 1'b1;
-            end else if (block_q != '0) begin
-              block_q <= block_q - 1'b1;
-              ant_q <= first_ant;
-              state_q <= X_READ;
-              req_q <= '0;
-              resp_q <= '0;
-              lane_re_q <= '0;
-              lane_im_q <= '0;
-              ref_valid_q <= '0;
-              metric_q <= '0;
-            end else begin
-              state_q <= X_IDLE;
-              done_o  <= 1'b1;
-            end
-          end
-          default: state_q <= X_IDLE;
         endcase
       end
     end

@@ -23,18 +23,29 @@ package ssn_sync_pkg;
   localparam int unsigned NORM_W = 18;
   localparam int unsigned SQ_W = 2 * NORM_W;
 
-  // Fine timing: blocks of 32 candidates, up to 4 blocks, 64-sample sign-quantized reference
-  localparam int unsigned FINE_LANES = 32;
-  localparam int unsigned FINE_LANE_W = 5;
-  localparam int unsigned FINE_BLOCK_W = 2;
-  localparam int unsigned FINE_REF_LEN = 64;
-  localparam int unsigned FINE_ACC_W = IQ_W + 1 + 6;
-  localparam int unsigned FINE_METRIC_W = SQ_W + ANT_W;
+  // Fine timing: 64 candidates per block and antenna, one or two blocks, a
+  // five-level reference of one preamble half (N/2 entries of two 3-bit levels)
+  localparam int unsigned FINE_LANES = 64;
+  localparam int unsigned FINE_LANE_W = 6;
+  localparam int unsigned FINE_BLOCK_W = 1;
+  localparam int unsigned FINE_LEVEL_W = 3;
+  localparam int unsigned FINE_REF_W = 2 * FINE_LEVEL_W;
 
-  // First path: the earliest peak at or above half the largest (3 dB). The
-  // 64-sample sign reference has its own sidelobes up to 9 dB below the peak, so
-  // a wider margin picks those.
-  localparam int unsigned FINE_MARGIN_SHIFT = 1;
+  // Samples scaled to a complex RMS of about 16 and saturated to 7 bits. A
+  // lane adds two level-times-sample terms of at most 2 * 63 each per sample,
+  // so N/2 = 512 samples stay within 18 bits.
+  localparam int unsigned FINE_SAMPLE_W = 7;
+  localparam int unsigned FINE_TERM_W = FINE_SAMPLE_W + 2;
+  localparam int unsigned FINE_ACC_W = 18;
+  localparam int unsigned FINE_SQ_IN_W = 16;
+  localparam int unsigned FINE_POWER_W = 2 * FINE_SQ_IN_W + 1;
+  localparam int unsigned FINE_METRIC_W = FINE_POWER_W + ANT_W;
+  localparam int unsigned FINE_SCALE_LOG = 4;
+
+  // Candidates start this far before the coarse start: 64 of them for a
+  // strong plateau, 128 otherwise
+  localparam int unsigned FINE_NARROW_LEAD = 52;
+  localparam int unsigned FINE_WIDE_LEAD = 84;
 
   // Angle in 2^-24 turns
   localparam int unsigned ANGLE_W = 24;
