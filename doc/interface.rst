@@ -303,9 +303,9 @@ which keeps the correlation's sidelobes low next to its peak:
 
 where ``b`` runs over the preamble's even bins, ``X_b`` is the bin's value
 (see `Air interface`_), ``Nu`` is 840 or 420 and ``σ^2`` is the mean of
-``|g(n)|^2 / 2`` over the half. The candidates are the 64 useful starts
-``c0 - 52`` to ``c0 + 11`` when the plateau is strong and the 128 starts
-``c0 - 84`` to ``c0 + 43`` otherwise. With ``c1`` the first candidate, every
+``|g(n)|^2 / 2`` over the half. The candidates are the 96 useful starts
+``c0 - 64`` to ``c0 + 31`` when the plateau is strong and the 192 starts
+``c0 - 112`` to ``c0 + 79`` otherwise. With ``c1`` the first candidate, every
 candidate is measured on the same samples, the ``N/2`` from ``w = c1 + N/2``:
 
 .. math::
@@ -314,26 +314,28 @@ candidate is measured on the same samples, the ``N/2`` from ``w = c1 + N/2``:
 
 The whole preamble symbol, prefix included, is periodic with period ``N/2``,
 and those samples lie inside it for every candidate, so ``M`` is the cyclic
-correlation of the reference with the preamble. Its sidelobes stand at least
-25 dB below its peak (at both sizes, beyond one sample from the peak). The
-chosen candidate is the earliest ``c`` with ``20·M(c) >= max M`` (13 dB) and
-``M(c) >= M(c+1)``, where ``M`` after the last candidate counts as 0. The
-burst start is the chosen candidate minus ``CP``, the first sample of the
-preamble's prefix on the earliest path. A start outside the window gives
-``MISSED``.
+correlation of the reference with the preamble. Beyond one sample from its
+peak it stays 25.0 dB (``N`` = 512) and 25.7 dB (``N`` = 1024) below the
+peak. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
+(13 dB) and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
+as 0. The burst start is the chosen candidate minus ``CP``, the first sample
+of the preamble's prefix on the earliest path. A start outside the window
+gives ``MISSED``.
 
-Every path within 13 dB of the strongest, summed over the burst's antennas,
-is then at or after the chosen candidate, and the chosen candidate is within
-±2 samples of the useful start of the earliest such path. The candidate range
-finds an earliest path that leads the strongest by up to about 35 samples,
-because ``c0`` follows the end of the strongest path's plateau. A path at
-delay ``D`` after the earliest one appears in the FFT window at a delay of
-``BACKOFF + D - e``, with ``e`` the timing error (positive when late). The
-recommended ``BACKOFF`` is the reset value 8, which covers the error and
-keeps paths up to 6 samples ahead of the chosen one, weaker than the 13 dB
-limit, out of the previous symbol. Firmware computes the Wiener sets for the
-delay window from ``BACKOFF - 2`` to ``BACKOFF + D_max + 2`` samples, where
-``D_max`` is the largest path delay it expects.
+The 13 dB rule finds an earliest path down to 10 dB below the strongest
+(powers summed over the burst's antennas), with 3 dB left for noise and for
+the other paths' sidelobes. The chosen candidate is then within ±2 samples of
+that path's useful start. Because ``c0`` follows the end of the strongest
+path's plateau, the candidates reach an earliest path that leads the
+strongest by up to about 40 samples.
+
+A path at delay ``D`` after the earliest one appears in the FFT window at a
+delay of ``BACKOFF + D - e``, with ``e`` the timing error (positive when
+late). The recommended ``BACKOFF`` is the reset value 8, which covers the
+error and keeps paths up to 6 samples ahead of the chosen one, weaker than
+the 13 dB limit, out of the previous symbol. Firmware computes the Wiener
+sets for the delay window from ``BACKOFF - 2`` to ``BACKOFF + D_max + 2``
+samples, where ``D_max`` is the largest path delay it expects.
 
 The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that

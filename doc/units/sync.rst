@@ -15,7 +15,7 @@ feeders as one ``ssn_burst_t`` beat and to ``ssn_ctl`` as one schedule pulse.
    ingress_sync_* ─> sample buffer (per antenna, 2048 x 32) ─> shared complex multiplier
                           │                                        └─> running sums P, R, E per antenna
                           │                                                └─> detect: sum over mask, |P|^2 >= T*R^2, plateau run
-                          └── fine timing: 64 lanes per antenna x N/2-sample five-level reference <─┘
+                          └── fine timing: 96 lanes per antenna x N/2-sample five-level reference <─┘
    ctl_sync_* ─> control ─> bind pulse, schedule pulse ─> 2-entry queue ─> sync_ingress_*
                         └─> vectoring CORDIC on P where E - 2|P| is smallest: CFO, |P|
 
@@ -192,9 +192,11 @@ margin to 3 dB.
 Every candidate is measured on the same ``N/2`` samples, from ``c1 + N/2``
 with ``c1`` the first candidate, so one stream of samples serves all lanes.
 Lane ``i`` correlates them with the reference rotated by ``i``, which it takes
-from a 64-stage shift register of reference entries filled from the table
-before the samples arrive. Each antenna has its own 64 lanes, and the buffers
-of all antennas are read at the same address in the same cycle. A lane adds
+from a 96-stage shift register of reference entries. The register is loaded
+whole at the start of a block from one of four constant patterns (two sizes,
+two blocks), and then takes one new table entry per sample. Each antenna has
+its own 96 lanes, and the buffers of all antennas are read at the same
+address in the same cycle. A lane adds
 two level-times-sample terms per sample, where a level of 2 is a shift, so it
 only selects and adds. The samples are scaled by the strongest antenna's
 ``R`` to a complex RMS of about 16 and saturated to 7 bits, which keeps the
@@ -220,21 +222,23 @@ lanes at 18 bits.
      - Sum of ``re^2 + im^2`` over four antennas
 
 A strong plateau (``|P|^2 >= R^2/2`` at its peak, an SNR above about 4 dB)
-gets one block of 64 candidates, ``c0 - 52`` to ``c0 + 11``. The coarse start
-follows the end of the strongest path's plateau, so a strong path 31 samples
-after a weak first one puts ``c0`` up to 49 samples after the first path, and
-the range reaches further back than forward. A weak plateau, whose end moves
-by tens of samples, gets two blocks, ``c0 - 84`` to ``c0 + 43``. The second
-block's reference fill runs while the first block's lanes are emptied.
+gets one block of 96 candidates, ``c0 - 64`` to ``c0 + 31``. The coarse start
+follows the end of the strongest path's plateau, and the data after the
+preamble moves that end by several samples. In our study ``c0`` fell 12
+samples before to 21 after the strongest path, and a strong path 31 samples
+after a weak first one put it up to 49 samples after the first path. The
+range therefore reaches further back than forward, and it must hold the
+strongest path as well: with the strongest path outside, its sidelobes are
+measured against a smaller largest metric and can win. A weak plateau, whose
+end moves by tens of samples, gets two blocks, ``c0 - 112`` to ``c0 + 79``.
 
 After a block's ``N/2`` samples the lanes shift out towards the last lane, one
 candidate per cycle from the latest to the earliest. Each antenna squares its
 last lane, and the squares of the antennas in the burst's mask are added.
 Ranked in that order, a new largest metric is always the new first path, so
-one pass finds the winner and no metric is kept. A block takes 64 cycles of
-reference fill, ``N/2`` buffer reads (which wait while the autocorrelation
-owns the buffer, 3 of every 18 or 19 cycles) and 64 cycles of ranking, about
-750 cycles at ``N`` = 1024. The burst start is the winning useful start minus
+one pass finds the winner and no metric is kept. A block takes ``N/2`` buffer reads (which wait while the autocorrelation owns
+the buffer, 3 of every 18 or 19 cycles) and 96 cycles of ranking, about 720
+cycles at ``N`` = 1024 and 410 at 512. The burst start is the winning useful start minus
 ``CP``, and a start outside the window makes the burst MISSED.
 
 Measurements

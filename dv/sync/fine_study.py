@@ -9,11 +9,12 @@ import numpy as np
 import gen_sync as gen
 
 # Rule of the Interface specification, section Burst timing and detection
-LANES = 64
-NARROW_FIRST = -52
-WIDE_FIRST = -84
+LANES = 96
+NARROW_FIRST = -64
+WIDE_FIRST = -112
 MARGIN = 13.0
 STEP = 0.7
+BOUND = 2
 
 
 def reference(nfft):
@@ -141,7 +142,7 @@ def errors(nfft, cp_code, paths, snr_db, nant, trials, rng, rayleigh=False):
 def main():
     global MARGIN
     parser = argparse.ArgumentParser()
-    parser.add_argument("--trials", type=int, default=40)
+    parser.add_argument("--trials", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--margin", type=float, default=13.0)
     args = parser.parse_args()
@@ -153,28 +154,35 @@ def main():
     for nfft in (512, 1024):
         lobes = sidelobes(nfft)
         print(f"  N = {nfft}: " + ", ".join(f"{v:.1f}" for v in lobes.values()))
-        if lobes[5] > -20.0:
-            print("  FAIL: sidelobes beyond 4 samples above -20 dB")
+        if lobes[2] > -24.9:
+            print("  FAIL: a sidelobe beyond one sample stands less than 24.9 dB below the peak")
             failed += 1
 
-    print("Timing error, chosen minus true first-path useful start (samples)")
-    cases = [("one path", ((0, 0.0),), 20), ("first 10 dB weaker", ((0, -10.0), (31, 0.0)), 20),
-             ("second 10 dB weaker", ((0, 0.0), (31, -10.0)), 20),
-             ("equal", ((0, 0.0), (31, 0.0)), 20), ("one path, 0 dB", ((0, 0.0),), 0)]
+    print(f"Timing error, chosen minus true first-path useful start (samples), "
+          f"{MARGIN:.0f} dB rule, bound -{BOUND}..+{BOUND}")
+    cases = [("one path", ((0.5, 0.0),), 20),
+             ("first 10 dB weaker", ((0.3, -10.0), (31.7, 0.0)), 20),
+             ("second 10 dB weaker", ((0.6, 0.0), (31.2, -10.0)), 20),
+             ("equal", ((0.4, 0.0), (31.4, 0.0)), 20),
+             ("first 10 dB weaker", ((0.0, -10.0), (31.0, 0.0)), 12),
+             ("one path", ((0.0, 0.0),), 0)]
     for nfft in (512, 1024):
         for cp_code in (0, 2):
             for name, paths, snr in cases:
                 for nant in (1, 2, 4):
                     err = errors(nfft, cp_code, paths, snr, nant, args.trials, rng)
-                    bad = np.sum((err < -3) | (err > 1))
+                    bad = int(np.sum(np.abs(err) > BOUND))
                     print(f"  N = {nfft} CP code {cp_code} {name:20s} {snr:2d} dB {nant} ant: "
-                          f"{err.min():+d} to {err.max():+d}, {bad} of {len(err)} outside -3..+1")
-                    failed += int(bad > 0 and snr > 0)
-    print("Rayleigh paths at 0 and 31 samples, 28 dB, two antennas")
+                          f"{err.min():+d} to {err.max():+d}, {bad} of {len(err)} outside the bound")
+                    # At 0 dB the coarse start itself misses now and then, a limit of detection
+                    if snr > 0 and bad:
+                        failed += 1
+
+    print("Rayleigh paths at 0 and 31 samples (0 and -3 dB), 28 dB, two antennas")
     for nfft in (512, 1024):
         err = errors(nfft, 1, ((0, 0.0), (31, -3.0)), 28, 2, args.trials, rng, rayleigh=True)
-        print(f"  N = {nfft}: {err.min():+d} to {err.max():+d}, late by 16 or more in "
-              f"{np.sum(err >= 16)} of {len(err)}")
+        print(f"  N = {nfft}: {err.min():+d} to {err.max():+d}, on the second path in "
+              f"{int(np.sum(err >= 16))} of {len(err)}")
     print("STUDY FAILED" if failed else "STUDY PASSED")
     return 1 if failed else 0
 

@@ -86,7 +86,8 @@ module tb_sync
     if (fd == 0) $fatal(1, "TEST FAILED: no desc.txt in %s", data_dir);
     code = $fscanf(fd, "%d %d", lines, ndesc);
     if (code != 2 || lines > MAX_LINES || ndesc > MAX_DESC) begin
-      $fatal(1, "TEST FAILED: stimulus of %0d lines and %0d descriptors does not fit", lines, ndesc);
+      $fatal(1, "TEST FAILED: stimulus of %0d lines and %0d descriptors does not fit", lines,
+             ndesc);
     end
     for (int d = 0; d < ndesc; d++) begin
       code = $fscanf(

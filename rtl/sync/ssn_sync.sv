@@ -202,7 +202,7 @@ module ssn_sync
   // Fine timing
   logic fine_start;
   logic fine_done;
-  logic [FINE_LANE_W+FINE_BLOCK_W-1:0] fine_best;
+  logic [FINE_OFFSET_W-1:0] fine_best;
   logic [FINE_BLOCK_W-1:0] fine_last_block;
   logic [TIME_W-1:0] fine_lead;
   logic fine_wide;

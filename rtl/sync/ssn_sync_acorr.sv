@@ -25,11 +25,11 @@ module ssn_sync_acorr
     output logic signed [  NANT-1:0][SUM_W-1:0] sums_r_o,
     output logic signed [  NANT-1:0][SUM_W-1:0] sums_e_o,
 
-    input  logic                             fine_req_i,
-    input  logic    [BUF_ADDR_W-1:0]         fine_addr_i,
-    output logic                             fine_gnt_o,
-    output logic                             fine_rvalid_o,
-    output ssn_iq_t [      NANT-1:0]         fine_rdata_o
+    input  logic                     fine_req_i,
+    input  logic    [BUF_ADDR_W-1:0] fine_addr_i,
+    output logic                     fine_gnt_o,
+    output logic                     fine_rvalid_o,
+    output ssn_iq_t [      NANT-1:0] fine_rdata_o
 );
 
   localparam int unsigned LOG2_NANT = $clog2(NANT);

@@ -1,4 +1,4 @@
-// Fine timing: correlation of 64 or 128 candidate useful starts with a
+// Fine timing: correlation of 96 or 192 candidate useful starts with a
 // five-level reference of one preamble half. All candidates are measured on
 // the same N/2 samples, which stream out of every antenna's buffer at once;
 // lane i of antenna a correlates them with the reference rotated by i, fed
@@ -23,14 +23,14 @@ module ssn_sync_fine
     input logic  [             5:0] shift_i,
     input logic  [FINE_BLOCK_W-1:0] last_block_i,
 
-    output logic                             rd_req_o,
-    output logic    [BUF_ADDR_W-1:0]         rd_addr_o,
-    input  logic                             rd_gnt_i,
-    input  logic                             rd_valid_i,
-    input  ssn_iq_t [      NANT-1:0]         rd_data_i,
+    output logic                     rd_req_o,
+    output logic    [BUF_ADDR_W-1:0] rd_addr_o,
+    input  logic                     rd_gnt_i,
+    input  logic                     rd_valid_i,
+    input  ssn_iq_t [      NANT-1:0] rd_data_i,
 
-    output logic                                done_o,
-    output logic [FINE_LANE_W+FINE_BLOCK_W-1:0] best_o
+    output logic                     done_o,
+    output logic [FINE_OFFSET_W-1:0] best_o
 );
 
   localparam int unsigned INDEX_W = LOG2_LAG_MAX;
@@ -39,11 +39,11 @@ module ssn_sync_fine
   localparam int unsigned NPAIR = (NANT + 1) / 2;
   localparam int unsigned PAIR_SUM_W = FINE_POWER_W + 1;
   localparam int unsigned SCALED_W = FINE_METRIC_W + 5;
-  localparam int unsigned SAMPLE_MAX = 2 ** (FINE_SAMPLE_W - 1) - 1;
+  localparam logic signed [IQ_W-1:0] SAMPLE_HIGH = IQ_W'(2 ** (FINE_SAMPLE_W - 1) - 1);
+  localparam logic signed [IQ_W-1:0] SAMPLE_LOW = -SAMPLE_HIGH;
 
   typedef enum logic [1:0] {
     X_IDLE,
-    X_FILL,
     X_READ,
     X_SQUARE
   } state_e;
@@ -63,7 +63,6 @@ module ssn_sync_fine
   logic [BUF_ADDR_W-1:0] window_q;
   logic [COUNT_W-1:0] req_q;
   logic [COUNT_W-1:0] update_q;
-  logic [FINE_LANE_W:0] fill_q;
   logic [SQUARE_W-1:0] square_q;
   logic [INDEX_W-1:0] rom_index_q;
 
@@ -72,11 +71,40 @@ module ssn_sync_fine
   assign lag = (nfft_i == NFFT_1024) ? COUNT_W'(NFFT_MAX / 2) : COUNT_W'(NFFT_MAX / 4);
   assign index_mask = INDEX_W'(lag - 1'b1);
 
-  // Reference index of lane 63's first entry in a block: lane i of block b
-  // starts at -(64b + i) mod N/2
-  function automatic logic [INDEX_W-1:0] fill_start(logic [FINE_BLOCK_W-1:0] block,
+  // Lane i of block b starts at reference entry -(96b + i) mod N/2. The
+  // register is loaded whole at the start of a block, from one of four
+  // constant patterns, and then fed from the table one entry per sample.
+  localparam int unsigned PATTERN_W = FINE_LANES * FINE_REF_W;
+
+  function automatic logic [PATTERN_W-1:0] fill_pattern(
+      logic [FINE_REF_W*NFFT_MAX/2-1:0] table_bits, int unsigned half_len, int unsigned block);
+    logic [PATTERN_W-1:0] pattern;
+    int unsigned entry;
+    for (int i = 0; i < FINE_LANES; i++) begin
+      entry = (2 * half_len - block * FINE_LANES - i) % half_len;
+      pattern[FINE_REF_W*i+:FINE_REF_W] = table_bits[FINE_REF_W*entry+:FINE_REF_W];
+    end
+    return pattern;
+  endfunction
+
+  localparam logic [PATTERN_W-1:0] FILL_1024_0 = fill_pattern(PRE_1024, NFFT_MAX / 2, 0);
+  localparam logic [PATTERN_W-1:0] FILL_1024_1 = fill_pattern(PRE_1024, NFFT_MAX / 2, 1);
+  localparam logic [PATTERN_W-1:0] FILL_512_0 = fill_pattern(
+      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4, 0
+  );
+  localparam logic [PATTERN_W-1:0] FILL_512_1 = fill_pattern(
+      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4, 1
+  );
+
+  function automatic logic [PATTERN_W-1:0] fill_for(nfft_e nfft, logic [FINE_BLOCK_W-1:0] block);
+    if (nfft == NFFT_1024) return block[0] ? FILL_1024_1 : FILL_1024_0;
+    return block[0] ? FILL_512_1 : FILL_512_0;
+  endfunction
+
+  // Table entry that follows a loaded block: 1 - 96b mod N/2
+  function automatic logic [INDEX_W-1:0] next_entry(logic [FINE_BLOCK_W-1:0] block,
                                                     logic [INDEX_W-1:0] mask);
-    return INDEX_W'(-(INDEX_W'(block) * INDEX_W'(FINE_LANES)) - INDEX_W'(FINE_LANES - 1)) & mask;
+    return (INDEX_W'(1) - INDEX_W'(block) * INDEX_W'(FINE_LANES)) & mask;
   endfunction
 
   // Reference table
@@ -96,8 +124,8 @@ module ssn_sync_fine
                                                                 logic [5:0] shift);
     logic signed [IQ_W-1:0] shifted;
     shifted = value >>> shift;
-    if (shifted > IQ_W'(SAMPLE_MAX)) return FINE_SAMPLE_W'(SAMPLE_MAX);
-    if (shifted < -IQ_W'(SAMPLE_MAX)) return -FINE_SAMPLE_W'(SAMPLE_MAX);
+    if (shifted > SAMPLE_HIGH) return SAMPLE_HIGH[FINE_SAMPLE_W-1:0];
+    if (shifted < SAMPLE_LOW) return SAMPLE_LOW[FINE_SAMPLE_W-1:0];
     return shifted[FINE_SAMPLE_W-1:0];
   endfunction
 
@@ -114,8 +142,8 @@ module ssn_sync_fine
   always_ff @(posedge clk_i) begin
     if (rd_valid_i) begin
       for (int a = 0; a < NANT; a++) begin
-        s1_i_q[a] <= scale_sat(rd_data_i[a].i, shift_i);
-        s1_q_q[a] <= scale_sat(rd_data_i[a].q, shift_i);
+        s1_i_q[a] <= scale_sat($signed(rd_data_i[a].i), shift_i);
+        s1_q_q[a] <= scale_sat($signed(rd_data_i[a].q), shift_i);
       end
     end
     if (s1_valid_q) begin
@@ -133,24 +161,23 @@ module ssn_sync_fine
                                                          logic signed [FINE_SAMPLE_W-1:0] pos,
                                                          logic signed [FINE_SAMPLE_W-1:0] neg);
     case (level)
-      3'sd1: return FINE_TERM_W'(pos);
-      3'sd2: return FINE_TERM_W'(pos) <<< 1;
-      -3'sd1: return FINE_TERM_W'(neg);
-      -3'sd2: return FINE_TERM_W'(neg) <<< 1;
+      3'sd1:   return FINE_TERM_W'(pos);
+      3'sd2:   return FINE_TERM_W'(pos) <<< 1;
+      -3'sd1:  return FINE_TERM_W'(neg);
+      -3'sd2:  return FINE_TERM_W'(neg) <<< 1;
       default: return '0;
     endcase
   endfunction
 
   // Reference shift register, lane i reads entry i
   level_t [FINE_LANES-1:0] ref_q;
-  logic ref_shift;
-  logic fill_busy;
-
-  assign fill_busy = (state_q == X_FILL || state_q == X_SQUARE) && !fill_q[FINE_LANE_W];
-  assign ref_shift = s2_valid_q || fill_busy;
+  logic ref_load;
+  logic [FINE_BLOCK_W-1:0] ref_block;
 
   always_ff @(posedge clk_i) begin
-    if (ref_shift) begin
+    if (ref_load) begin
+      ref_q <= fill_for(nfft_i, ref_block);
+    end else if (s2_valid_q) begin
       ref_q <= {ref_q[FINE_LANES-2:0], rom_level};
     end
   end
@@ -162,7 +189,7 @@ module ssn_sync_fine
   logic lane_shift;
 
   assign lane_clear = (state_q == X_IDLE) && start_i;
-  assign lane_shift = (state_q == X_SQUARE) && !square_q[FINE_LANE_W];
+  assign lane_shift = (state_q == X_SQUARE) && (square_q != SQUARE_W'(FINE_LANES));
 
   always_ff @(posedge clk_i) begin
     if (lane_clear) begin
@@ -176,12 +203,20 @@ module ssn_sync_fine
     end else if (s2_valid_q) begin
       for (int a = 0; a < NANT; a++) begin
         for (int i = 0; i < FINE_LANES; i++) begin
-          lane_re_q[a][i] <= $signed(lane_re_q[a][i]) +
-              FINE_ACC_W'(term(ref_q[i].i, s2_i_q[a].pos, s2_i_q[a].neg)) +
-              FINE_ACC_W'(term(ref_q[i].q, s2_q_q[a].pos, s2_q_q[a].neg));
-          lane_im_q[a][i] <= $signed(lane_im_q[a][i]) +
-              FINE_ACC_W'(term(ref_q[i].i, s2_q_q[a].pos, s2_q_q[a].neg)) +
-              FINE_ACC_W'(term(ref_q[i].q, s2_i_q[a].neg, s2_i_q[a].pos));
+          lane_re_q[a][i] <= $signed(
+              lane_re_q[a][i]
+          ) + FINE_ACC_W'(term(
+              ref_q[i].i, s2_i_q[a].pos, s2_i_q[a].neg
+          )) + FINE_ACC_W'(term(
+              ref_q[i].q, s2_q_q[a].pos, s2_q_q[a].neg
+          ));
+          lane_im_q[a][i] <= $signed(
+              lane_im_q[a][i]
+          ) + FINE_ACC_W'(term(
+              ref_q[i].i, s2_q_q[a].pos, s2_q_q[a].neg
+          )) + FINE_ACC_W'(term(
+              ref_q[i].q, s2_i_q[a].neg, s2_i_q[a].pos
+          ));
         end
       end
     end
@@ -206,7 +241,7 @@ module ssn_sync_fine
   logic [FINE_LANE_W-1:0] e_lane_q;
   logic [FINE_METRIC_W-1:0] e_metric_q;
   logic pick_valid_q;
-  logic [FINE_LANE_W+FINE_BLOCK_W-1:0] pick_index_q;
+  logic [FINE_OFFSET_W-1:0] pick_index_q;
   logic [FINE_METRIC_W-1:0] pick_metric_q;
   logic [SCALED_W-1:0] pick_scaled_q;
   logic [FINE_METRIC_W-1:0] e_sum;
@@ -238,10 +273,14 @@ module ssn_sync_fine
 
   always_ff @(posedge clk_i) begin
     if (lane_shift) begin
-      a_lane_q <= ~square_q[FINE_LANE_W-1:0];
+      a_lane_q <= FINE_LANE_W'(FINE_LANES - 1) - square_q[FINE_LANE_W-1:0];
       for (int a = 0; a < NANT; a++) begin
-        a_re_q[a] <= FINE_SQ_IN_W'($signed(lane_re_q[a][FINE_LANES-1]) >>> (FINE_ACC_W - FINE_SQ_IN_W));
-        a_im_q[a] <= FINE_SQ_IN_W'($signed(lane_im_q[a][FINE_LANES-1]) >>> (FINE_ACC_W - FINE_SQ_IN_W));
+        a_re_q[a] <= FINE_SQ_IN_W'($signed(
+            lane_re_q[a][FINE_LANES-1]
+        ) >>> (FINE_ACC_W - FINE_SQ_IN_W));
+        a_im_q[a] <= FINE_SQ_IN_W'($signed(
+            lane_im_q[a][FINE_LANES-1]
+        ) >>> (FINE_ACC_W - FINE_SQ_IN_W));
       end
     end
     if (a_valid_q) begin
@@ -269,7 +308,8 @@ module ssn_sync_fine
       e_metric_q <= e_sum;
     end
     if (e_valid_q) begin
-      pick_index_q  <= {block_q, e_lane_q};
+      pick_index_q  <= block_q[0] ? FINE_OFFSET_W'(FINE_LANES) + FINE_OFFSET_W'(e_lane_q) :
+          FINE_OFFSET_W'(e_lane_q);
       pick_metric_q <= e_metric_q;
       pick_scaled_q <= (SCALED_W'(e_metric_q) << 4) + (SCALED_W'(e_metric_q) << 2);
     end
@@ -291,8 +331,13 @@ module ssn_sync_fine
       !pick_valid_q;
 
   // Control
-  assign rd_req_o  = (state_q == X_READ) && (req_q != lag);
-  assign rd_addr_o = window_q + BUF_ADDR_W'(req_q);
+  logic next_block;
+
+  assign rd_req_o   = (state_q == X_READ) && (req_q != lag);
+  assign rd_addr_o  = window_q + BUF_ADDR_W'(req_q);
+  assign next_block = (state_q == X_SQUARE) && !lane_shift && drained && (block_q != '0);
+  assign ref_load   = !cancel_i && (((state_q == X_IDLE) && start_i) || next_block);
+  assign ref_block  = (state_q == X_IDLE) ? last_block_i : block_q - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -301,7 +346,6 @@ module ssn_sync_fine
       window_q <= '0;
       req_q <= '0;
       update_q <= '0;
-      fill_q <= '0;
       square_q <= '0;
       rom_index_q <= '0;
       later_metric_q <= '0;
@@ -310,11 +354,10 @@ module ssn_sync_fine
       done_o <= 1'b0;
     end else begin
       done_o <= 1'b0;
-      if (ref_shift) begin
+      if (ref_load) begin
+        rom_index_q <= next_entry(ref_block, index_mask);
+      end else if (s2_valid_q) begin
         rom_index_q <= (rom_index_q + 1'b1) & index_mask;
-      end
-      if (fill_busy) begin
-        fill_q <= fill_q + 1'b1;
       end
       if (pick_valid_q) begin
         later_metric_q <= pick_metric_q;
@@ -331,21 +374,14 @@ module ssn_sync_fine
         case (state_q)
           X_IDLE: begin
             if (start_i) begin
-              state_q <= X_FILL;
+              state_q <= X_READ;
               block_q <= last_block_i;
               window_q <= window_i;
-              fill_q <= '0;
-              rom_index_q <= fill_start(last_block_i, index_mask);
+              req_q <= '0;
+              update_q <= '0;
               later_metric_q <= '0;
               largest_metric_q <= '0;
               best_o <= '0;
-            end
-          end
-          X_FILL: begin
-            if (fill_q == (FINE_LANE_W + 1)'(FINE_LANES - 1)) begin
-              state_q  <= X_READ;
-              req_q    <= '0;
-              update_q <= '0;
             end
           end
           X_READ: begin
@@ -355,26 +391,22 @@ module ssn_sync_fine
             if (s2_valid_q) begin
               update_q <= update_q + 1'b1;
               if (update_q == lag - 1'b1) begin
-                state_q <= X_SQUARE;
+                state_q  <= X_SQUARE;
                 square_q <= '0;
-                fill_q <= '0;
-                rom_index_q <= fill_start(block_q - 1'b1, index_mask);
               end
             end
           end
           default: begin
             if (lane_shift) begin
               square_q <= square_q + 1'b1;
+            end else if (next_block) begin
+              block_q  <= block_q - 1'b1;
+              state_q  <= X_READ;
+              req_q    <= '0;
+              update_q <= '0;
             end else if (drained) begin
-              if (block_q != '0) begin
-                block_q  <= block_q - 1'b1;
-                state_q  <= X_READ;
-                req_q    <= '0;
-                update_q <= '0;
-              end else begin
-                state_q <= X_IDLE;
-                done_o  <= 1'b1;
-              end
+              state_q <= X_IDLE;
+              done_o  <= 1'b1;
             end
           end
         endcase
