@@ -303,9 +303,9 @@ which keeps the correlation's sidelobes low next to its peak:
 
 where ``b`` runs over the preamble's even bins, ``X_b`` is the bin's value
 (see `Air interface`_), ``Nu`` is 840 or 420 and ``σ^2`` is the mean of
-``|g(n)|^2 / 2`` over the half. The candidates are the 96 useful starts
-``c0 - 64`` to ``c0 + 31`` when the plateau is strong and the 192 starts
-``c0 - 112`` to ``c0 + 79`` otherwise. With ``c1`` the first candidate, every
+``|g(n)|^2 / 2`` over the half. The candidates are 96 useful starts,
+``c0 - 64`` to ``c0 + 31`` when the plateau is strong and ``c0 - 48`` to
+``c0 + 47`` otherwise. With ``c1`` the first candidate, every
 candidate is measured on the same samples, the ``N/2`` from ``w = c1 + N/2``:
 
 .. math::

@@ -185,16 +185,16 @@ component. ``rtl/sync/gen_pre_table.py`` writes it for both sizes into
 symbol is periodic with period ``N/2``, so one full half sees the preamble's
 cyclic correlation: the band-limited peak, whose first neighbours are 5 dB
 down and whose other sidelobes the weighting keeps at 25 dB (``N`` = 512) and
-25.7 dB (``N`` = 1024) below it. A 64-sample sign reference, as we used
-before, has random sidelobes only 9 dB down, which limited the earliest-path
-margin to 3 dB.
+25.7 dB (``N`` = 1024) below it. A reference shorter than the half would
+see random partial sums instead, with sidelobes only about 9 dB down for 64
+samples of signs.
 
 Every candidate is measured on the same ``N/2`` samples, from ``c1 + N/2``
 with ``c1`` the first candidate, so one stream of samples serves all lanes.
 Lane ``i`` correlates them with the reference rotated by ``i``, which it takes
 from a 96-stage shift register of reference entries. The register is loaded
-whole at the start of a block from one of four constant patterns (two sizes,
-two blocks), and then takes one new table entry per sample. Each antenna has
+whole at the start from a constant pattern for each size, and then takes one
+new table entry per sample. Each antenna has
 its own 96 lanes, and the buffers of all antennas are read at the same
 address in the same cycle. A lane adds
 two level-times-sample terms per sample, where a level of 2 is a shift, so it
@@ -222,7 +222,7 @@ lanes at 18 bits.
      - Sum of ``re^2 + im^2`` over four antennas
 
 A strong plateau (``|P|^2 >= R^2/2`` at its peak, an SNR above about 4 dB)
-gets one block of 96 candidates, ``c0 - 64`` to ``c0 + 31``. The coarse start
+gets the 96 candidates ``c0 - 64`` to ``c0 + 31``. The coarse start
 follows the end of the strongest path's plateau, and the data after the
 preamble moves that end by several samples. In our study ``c0`` fell 12
 samples before to 21 after the strongest path, and a strong path 31 samples
@@ -230,16 +230,19 @@ after a weak first one put it up to 49 samples after the first path. The
 range therefore reaches further back than forward, and it must hold the
 strongest path as well: with the strongest path outside, its sidelobes are
 measured against a smaller largest metric and can win. A weak plateau, whose
-end moves by tens of samples, gets two blocks, ``c0 - 112`` to ``c0 + 79``.
+end moves by tens of samples either way, gets ``c0 - 48`` to ``c0 + 47``. A
+second block of candidates for the weak plateau would cost another 720
+cycles at ``N`` = 1024, which the 0 dB bursts cannot afford.
 
-After a block's ``N/2`` samples the lanes shift out towards the last lane, one
+After the ``N/2`` samples the lanes shift out towards the last lane, one
 candidate per cycle from the latest to the earliest. Each antenna squares its
 last lane, and the squares of the antennas in the burst's mask are added.
 Ranked in that order, a new largest metric is always the new first path, so
-one pass finds the winner and no metric is kept. A block takes ``N/2`` buffer reads (which wait while the autocorrelation owns
-the buffer, 3 of every 18 or 19 cycles) and 96 cycles of ranking, about 720
-cycles at ``N`` = 1024 and 410 at 512. The burst start is the winning useful start minus
-``CP``, and a start outside the window makes the burst MISSED.
+one pass finds the winner and no metric is kept. The search takes ``N/2``
+buffer reads, which wait while the autocorrelation owns the buffer (3 of
+every 18 or 19 cycles), and 96 cycles of ranking. That is about 720 cycles at
+``N`` = 1024 and 410 at 512. The burst start is the winning useful start
+minus ``CP``, and a start outside the window makes the burst MISSED.
 
 Measurements
 ------------
@@ -276,18 +279,23 @@ The condition ``p·N^2/Nu <= 2^26·4^S`` with ``p = R_max/L`` becomes
 Decision time
 -------------
 
-The run ends about ``L/8 + 32`` samples after the preamble's last sample. Fine
-timing takes about 150 cycles per antenna and block, and the results six
-more. Over 96 runs of the scenarios below the unit tests measure 1,400 to
-2,900 cycles from the preamble's last sample to the decision with one or two
-antennas at 12 dB and above, up to 3,300 with four (3,600 for the two paths of
-similar power, whose plateau ends later), and up to 3,650 at 0 dB, against
-4,000.
+The run ends about ``L/8 + 32`` samples after the end of the strongest path's
+preamble, so a strong second path 31 samples late adds about 580 cycles.
+Fine timing then takes about 720 cycles per block at ``N`` = 1024 and 410 at
+512, and the results six more. Over the unit tests' 114 bursts with a start
+(listed below, all seeds and builds) the decision came 1,600 to 3,940 cycles
+after the preamble's last sample, against 4,000. The longest are the 0 dB
+bursts at ``N`` = 1024, whose weak plateau gets two blocks (up to 3,940 on one
+antenna, 3,750 on four). The two-path bursts at 20 dB took at most 3,450.
 
-Synthesis for the slow ASAP7 corner (RVT cells, buffers as RAM macros) gives
-about 47,000 cells, 8,400 of them flops, and meets 1,739 ps by the estimate
-of the synthesis tool. The lane accumulators and per-candidate sums of the
-fine timing are about 2,700 of those flops.
+Synthesis for the slow ASAP7 corner (RVT cells, buffers as RAM macros, two
+antennas) gives about 76,000 cells, 13,700 of them flops. The fine timing's
+lanes (96 per antenna, two 18-bit sums each) are about 7,000 of those flops.
+The synthesis estimate misses 1,739 ps by 120 ps on the path from the
+``DETECT`` threshold input into the detection's threshold multiplier, which
+counts 30 % of the period for the input; the design before this change
+misses on the same path by the same amount. Within the fine timing the
+longest path is the 16 x 16 square of a lane.
 
 Limits
 ------
@@ -301,11 +309,15 @@ Limits
   0.005 of the interface specification. The tests allow 0.005 or four
   standard deviations, whichever is larger.
 * At 0 dB on one antenna the falling edge moves by tens of samples, and in
-  about one burst of 40 the true start falls outside the 128 candidates, so
+  about one burst of 40 the true start falls outside the 192 candidates, so
   the burst is MISSED or mistimed.
-* On a two-path channel whose first path is more than 3 dB below the second,
-  the start is placed on the second path, and every FFT window then holds the
-  path delay minus ``BACKOFF`` samples of the first path's next symbol.
+* A first path more than 13 dB below the strongest is not taken, and one
+  that leads the strongest by more than about 40 samples can fall outside
+  the candidates. The start is then placed on a later path, and every FFT
+  window holds the lead minus ``BACKOFF`` samples of the first path's next
+  symbol.
+* At 0 dB the noise floor of the metric stands about 17 dB below the peak at
+  ``N`` = 512 on one antenna, 4 dB beyond the 13 dB rule.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the run and is then rejected as MISSED. A later preamble in the same
   window is not searched for.
@@ -314,16 +326,40 @@ Verification
 ------------
 
 ``dv/sync`` builds preamble waveforms from the interface specification in
-NumPy (both sizes, CFO, noise, a two-path channel) with the expected start, CFO,
-scale, power and noise, and drives them at 575/30.72 cycles per sample while
-playing ``ssn_ctl`` and the feeders. One stream covers a preamble at the
-window's first sample (+0.45 subcarrier, two antennas), one at its last
-sample (-0.45 subcarrier, one antenna), MISSED with a preamble just after the
-window, COEF_MISSING, an aborted descriptor, LATE, the two-path channel on the
-odd antenna with cyclic prefix 1/4, two paths 15 samples apart with the later
-one 0.9 dB stronger (the first path's start is expected), 0 dB per antenna
-with ``DETECT.THRESHOLD`` at 0x3000, a kill during a search, and a reset during a search followed by a
-descriptor and a sample in the first cycle after it. It runs on the builds
-with one, two and four antennas. The bound checker ``ssn_sync_chk`` asserts the
-handshakes, single bind and schedule pulses, one schedule pulse per decision
-and that a burst without data carries no start.
+NumPy (both sizes, CFO, noise, two-path channels) with the expected start,
+CFO, scale, power and noise, and drives them at 575/30.72 cycles per sample
+while playing ``ssn_ctl`` and the feeders. The start expected on a two-path
+channel is the first path's, taken from the generator. The unit tests run on
+the builds with one, two and four antennas, in both simulators.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Bursts
+   * - ``sync_1ant``, ``sync_2ant``, ``sync_4ant``
+     - A preamble at the window's first sample (+0.45 subcarrier, all
+       antennas) and at its last sample (-0.45 subcarrier, one antenna),
+       MISSED with a preamble just after the window, COEF_MISSING, an aborted
+       descriptor, LATE, two paths 5 samples apart on the odd antenna with
+       prefix 1/4, two paths 15 samples apart with the later one 0.9 dB
+       stronger, 0 dB per antenna with ``DETECT.THRESHOLD`` at 0x3000, a kill
+       during a search, and a reset during a search followed by a descriptor
+       and a sample in the first cycle after it
+   * - ``sync_mp_1ant``, ``sync_mp_2ant``, ``sync_mp_4ant``
+     - Paths at 0 and 31 samples at 20 dB, the first 10 dB weaker, the second
+       10 dB weaker, and both equal, at ``N`` = 512 and 1024 and prefixes 1/16
+       and 1/4 (12 bursts)
+
+Every burst with a start checks the start within the bound of the interface
+specification (±2 samples), CFO, scale, power, noise, the schedule's last
+sample and the decision time of 4,000 cycles. The bound checker
+``ssn_sync_chk`` asserts the handshakes, single bind and schedule pulses, one
+schedule pulse per decision and that a burst without data carries no start.
+
+``dv/sync/fine_study.py`` is the floating-point study of the fine timing rule
+(the reference's sidelobes, and the timing error on one- and two-path channels
+with fractional delays, both sizes, prefixes 1/16 and 1/4, one to four
+antennas, 0 to 20 dB). It is not part of the unit tests and takes a few
+minutes. It exits non-zero when a sidelobe beyond one sample stands less than
+24.9 dB below the peak or a timing error above 0 dB leaves ±2 samples.

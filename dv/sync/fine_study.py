@@ -10,8 +10,8 @@ import gen_sync as gen
 
 # Rule of the Interface specification, section Burst timing and detection
 LANES = 96
-NARROW_FIRST = -64
-WIDE_FIRST = -112
+STRONG_FIRST = -64
+WEAK_FIRST = -48
 MARGIN = 13.0
 STEP = 0.7
 BOUND = 2
@@ -81,8 +81,8 @@ def coarse(rx, nfft, threshold):
 def fine(rx, nfft, anchor, strong):
     """Earliest candidate within MARGIN dB of the largest that is not below its later neighbour."""
     lag = nfft // 2
-    count = LANES if strong else 2 * LANES
-    first = anchor + (NARROW_FIRST if strong else WIDE_FIRST)
+    count = LANES
+    first = anchor + (STRONG_FIRST if strong else WEAK_FIRST)
     window = first + lag
     spectrum = np.conj(np.fft.fft(reference(nfft)))
     metric = np.zeros(count)

@@ -202,10 +202,8 @@ module ssn_sync
   // Fine timing
   logic fine_start;
   logic fine_done;
-  logic [FINE_OFFSET_W-1:0] fine_best;
-  logic [FINE_BLOCK_W-1:0] fine_last_block;
+  logic [FINE_LANE_W-1:0] fine_best;
   logic [TIME_W-1:0] fine_lead;
-  logic fine_wide;
   logic [TIME_W-1:0] fine_base_q;
   logic [TIME_W-1:0] fine_base;
   logic [BUF_ADDR_W-1:0] fine_window;
@@ -214,14 +212,9 @@ module ssn_sync
   logic [5:0] power_top;
   logic [6:0] rms_log;
 
-  assign fine_start = (state_q == S_SEARCH) && detect_done && detect_found && !killed;
-  // The plateau end of a weak preamble is least certain, so it gets two blocks
-  // of candidates. A later strong path pulls the coarse start late, so the
-  // candidates reach further before it than after it.
-  assign fine_wide = !peak_strong;
-  assign fine_last_block = fine_wide ? FINE_BLOCK_W'(1) : FINE_BLOCK_W'(0);
-  assign fine_lead = fine_wide ? TIME_W'(FINE_WIDE_LEAD) : TIME_W'(FINE_NARROW_LEAD);
-  assign fine_base = detect_coarse - fine_lead;
+  assign fine_start  = (state_q == S_SEARCH) && detect_done && detect_found && !killed;
+  assign fine_lead   = peak_strong ? TIME_W'(FINE_STRONG_LEAD) : TIME_W'(FINE_WEAK_LEAD);
+  assign fine_base   = detect_coarse - fine_lead;
   assign fine_window = fine_base[BUF_ADDR_W-1:0] + BUF_ADDR_W'(nfft_points(burst_q.desc.nfft) / 2);
   always_comb begin
     power_top = '0;
@@ -232,7 +225,7 @@ module ssn_sync
   assign rms_log = (7'(power_top) + 7'd1 - 7'(log2_lag)) >> 1;
   assign fine_shift = (rms_log > 7'(FINE_SCALE_LOG)) ? 6'(rms_log - 7'(FINE_SCALE_LOG)) : '0;
 
-  // The first sample is scaled after the 64-cycle reference fill, so the shift is registered
+  // Sample scale, held while the fine timing reads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fine_shift_q <= '0;
@@ -252,7 +245,6 @@ module ssn_sync
       .nfft_i(burst_q.desc.nfft),
       .mask_i(burst_q.desc.ant),
       .shift_i(fine_shift_q),
-      .last_block_i(fine_last_block),
       .rd_req_o(fine_req),
       .rd_addr_o(fine_addr),
       .rd_gnt_i(fine_gnt),

@@ -1,4 +1,4 @@
-// Fine timing: correlation of 96 or 192 candidate useful starts with a
+// Fine timing: correlation of 96 candidate useful starts with a
 // five-level reference of one preamble half. All candidates are measured on
 // the same N/2 samples, which stream out of every antenna's buffer at once;
 // lane i of antenna a correlates them with the reference rotated by i, fed
@@ -15,13 +15,12 @@ module ssn_sync_fine
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     start_i,
-    input logic                     cancel_i,
-    input logic  [  BUF_ADDR_W-1:0] window_i,
-    input nfft_e                    nfft_i,
-    input logic  [    NANT_MAX-1:0] mask_i,
-    input logic  [             5:0] shift_i,
-    input logic  [FINE_BLOCK_W-1:0] last_block_i,
+    input logic                   start_i,
+    input logic                   cancel_i,
+    input logic  [BUF_ADDR_W-1:0] window_i,
+    input nfft_e                  nfft_i,
+    input logic  [  NANT_MAX-1:0] mask_i,
+    input logic  [           5:0] shift_i,
 
     output logic                     rd_req_o,
     output logic    [BUF_ADDR_W-1:0] rd_addr_o,
@@ -29,8 +28,8 @@ module ssn_sync_fine
     input  logic                     rd_valid_i,
     input  ssn_iq_t [      NANT-1:0] rd_data_i,
 
-    output logic                     done_o,
-    output logic [FINE_OFFSET_W-1:0] best_o
+    output logic                   done_o,
+    output logic [FINE_LANE_W-1:0] best_o
 );
 
   localparam int unsigned INDEX_W = LOG2_LAG_MAX;
@@ -59,7 +58,6 @@ module ssn_sync_fine
   } signed_sample_t;
 
   state_e state_q;
-  logic [FINE_BLOCK_W-1:0] block_q;
   logic [BUF_ADDR_W-1:0] window_q;
   logic [COUNT_W-1:0] req_q;
   logic [COUNT_W-1:0] update_q;
@@ -71,41 +69,26 @@ module ssn_sync_fine
   assign lag = (nfft_i == NFFT_1024) ? COUNT_W'(NFFT_MAX / 2) : COUNT_W'(NFFT_MAX / 4);
   assign index_mask = INDEX_W'(lag - 1'b1);
 
-  // Lane i of block b starts at reference entry -(96b + i) mod N/2. The
-  // register is loaded whole at the start of a block, from one of four
-  // constant patterns, and then fed from the table one entry per sample.
+  // Lane i starts at reference entry -i mod N/2. The register is loaded
+  // whole at the start, from a constant pattern per size, and then fed from
+  // the table one entry per sample.
   localparam int unsigned PATTERN_W = FINE_LANES * FINE_REF_W;
 
   function automatic logic [PATTERN_W-1:0] fill_pattern(
-      logic [FINE_REF_W*NFFT_MAX/2-1:0] table_bits, int unsigned half_len, int unsigned block);
+      logic [FINE_REF_W*NFFT_MAX/2-1:0] table_bits, int unsigned half_len);
     logic [PATTERN_W-1:0] pattern;
     int unsigned entry;
     for (int i = 0; i < FINE_LANES; i++) begin
-      entry = (2 * half_len - block * FINE_LANES - i) % half_len;
+      entry = (half_len - i) % half_len;
       pattern[FINE_REF_W*i+:FINE_REF_W] = table_bits[FINE_REF_W*entry+:FINE_REF_W];
     end
     return pattern;
   endfunction
 
-  localparam logic [PATTERN_W-1:0] FILL_1024_0 = fill_pattern(PRE_1024, NFFT_MAX / 2, 0);
-  localparam logic [PATTERN_W-1:0] FILL_1024_1 = fill_pattern(PRE_1024, NFFT_MAX / 2, 1);
-  localparam logic [PATTERN_W-1:0] FILL_512_0 = fill_pattern(
-      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4, 0
+  localparam logic [PATTERN_W-1:0] FILL_1024 = fill_pattern(PRE_1024, NFFT_MAX / 2);
+  localparam logic [PATTERN_W-1:0] FILL_512 = fill_pattern(
+      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4
   );
-  localparam logic [PATTERN_W-1:0] FILL_512_1 = fill_pattern(
-      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4, 1
-  );
-
-  function automatic logic [PATTERN_W-1:0] fill_for(nfft_e nfft, logic [FINE_BLOCK_W-1:0] block);
-    if (nfft == NFFT_1024) return block[0] ? FILL_1024_1 : FILL_1024_0;
-    return block[0] ? FILL_512_1 : FILL_512_0;
-  endfunction
-
-  // Table entry that follows a loaded block: 1 - 96b mod N/2
-  function automatic logic [INDEX_W-1:0] next_entry(logic [FINE_BLOCK_W-1:0] block,
-                                                    logic [INDEX_W-1:0] mask);
-    return (INDEX_W'(1) - INDEX_W'(block) * INDEX_W'(FINE_LANES)) & mask;
-  endfunction
 
   // Reference table
   level_t rom_level;
@@ -172,11 +155,10 @@ module ssn_sync_fine
   // Reference shift register, lane i reads entry i
   level_t [FINE_LANES-1:0] ref_q;
   logic ref_load;
-  logic [FINE_BLOCK_W-1:0] ref_block;
 
   always_ff @(posedge clk_i) begin
     if (ref_load) begin
-      ref_q <= fill_for(nfft_i, ref_block);
+      ref_q <= (nfft_i == NFFT_1024) ? FILL_1024 : FILL_512;
     end else if (s2_valid_q) begin
       ref_q <= {ref_q[FINE_LANES-2:0], rom_level};
     end
@@ -241,7 +223,7 @@ module ssn_sync_fine
   logic [FINE_LANE_W-1:0] e_lane_q;
   logic [FINE_METRIC_W-1:0] e_metric_q;
   logic pick_valid_q;
-  logic [FINE_OFFSET_W-1:0] pick_index_q;
+  logic [FINE_LANE_W-1:0] pick_index_q;
   logic [FINE_METRIC_W-1:0] pick_metric_q;
   logic [SCALED_W-1:0] pick_scaled_q;
   logic [FINE_METRIC_W-1:0] e_sum;
@@ -308,8 +290,7 @@ module ssn_sync_fine
       e_metric_q <= e_sum;
     end
     if (e_valid_q) begin
-      pick_index_q  <= block_q[0] ? FINE_OFFSET_W'(FINE_LANES) + FINE_OFFSET_W'(e_lane_q) :
-          FINE_OFFSET_W'(e_lane_q);
+      pick_index_q  <= e_lane_q;
       pick_metric_q <= e_metric_q;
       pick_scaled_q <= (SCALED_W'(e_metric_q) << 4) + (SCALED_W'(e_metric_q) << 2);
     end
@@ -331,18 +312,13 @@ module ssn_sync_fine
       !pick_valid_q;
 
   // Control
-  logic next_block;
-
-  assign rd_req_o   = (state_q == X_READ) && (req_q != lag);
-  assign rd_addr_o  = window_q + BUF_ADDR_W'(req_q);
-  assign next_block = (state_q == X_SQUARE) && !lane_shift && drained && (block_q != '0);
-  assign ref_load   = !cancel_i && (((state_q == X_IDLE) && start_i) || next_block);
-  assign ref_block  = (state_q == X_IDLE) ? last_block_i : block_q - 1'b1;
+  assign rd_req_o = (state_q == X_READ) && (req_q != lag);
+  assign rd_addr_o = window_q + BUF_ADDR_W'(req_q);
+  assign ref_load = (state_q == X_IDLE) && start_i && !cancel_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= X_IDLE;
-      block_q <= '0;
       window_q <= '0;
       req_q <= '0;
       update_q <= '0;
@@ -355,7 +331,7 @@ module ssn_sync_fine
     end else begin
       done_o <= 1'b0;
       if (ref_load) begin
-        rom_index_q <= next_entry(ref_block, index_mask);
+        rom_index_q <= INDEX_W'(1);
       end else if (s2_valid_q) begin
         rom_index_q <= (rom_index_q + 1'b1) & index_mask;
       end
@@ -375,7 +351,6 @@ module ssn_sync_fine
           X_IDLE: begin
             if (start_i) begin
               state_q <= X_READ;
-              block_q <= last_block_i;
               window_q <= window_i;
               req_q <= '0;
               update_q <= '0;
@@ -399,11 +374,6 @@ module ssn_sync_fine
           default: begin
             if (lane_shift) begin
               square_q <= square_q + 1'b1;
-            end else if (next_block) begin
-              block_q  <= block_q - 1'b1;
-              state_q  <= X_READ;
-              req_q    <= '0;
-              update_q <= '0;
             end else if (drained) begin
               state_q <= X_IDLE;
               done_o  <= 1'b1;

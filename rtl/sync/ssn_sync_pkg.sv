@@ -23,12 +23,10 @@ package ssn_sync_pkg;
   localparam int unsigned NORM_W = 18;
   localparam int unsigned SQ_W = 2 * NORM_W;
 
-  // Fine timing: 96 candidates per block and antenna, one or two blocks, a
+  // Fine timing: 96 candidates, a lane per candidate and antenna, and a
   // five-level reference of one preamble half (N/2 entries of two 3-bit levels)
   localparam int unsigned FINE_LANES = 96;
   localparam int unsigned FINE_LANE_W = 7;
-  localparam int unsigned FINE_BLOCK_W = 1;
-  localparam int unsigned FINE_OFFSET_W = 8;
   localparam int unsigned FINE_LEVEL_W = 3;
   localparam int unsigned FINE_REF_W = 2 * FINE_LEVEL_W;
 
@@ -43,10 +41,11 @@ package ssn_sync_pkg;
   localparam int unsigned FINE_METRIC_W = FINE_POWER_W + ANT_W;
   localparam int unsigned FINE_SCALE_LOG = 4;
 
-  // Candidates start this far before the coarse start: 96 of them for a
-  // strong plateau, 192 otherwise
-  localparam int unsigned FINE_NARROW_LEAD = 64;
-  localparam int unsigned FINE_WIDE_LEAD = 112;
+  // Candidates start this far before the coarse start. A later strong path
+  // pulls the coarse start of a strong plateau late, and a weak plateau's end
+  // moves either way.
+  localparam int unsigned FINE_STRONG_LEAD = 64;
+  localparam int unsigned FINE_WEAK_LEAD = 48;
 
   // Angle in 2^-24 turns
   localparam int unsigned ANGLE_W = 24;
