@@ -310,7 +310,7 @@ candidate is measured on the same samples, the ``N/2`` from ``w = c1 + N/2``:
 
 .. math::
 
-   M(c) = \sum_a \Big| \sum_{m=0}^{N/2-1} r_a(w+m)\, q^*\big((w + m - c) \bmod N/2\big) \Big|^2
+   M(c) = \sum_a \Big| \sum_{m=0}^{N/2-1} r_a(w+m)\, q^*\big((w + m - c) \,\mathrm{mod}\, N/2\big) \Big|^2
 
 The whole preamble symbol, prefix included, is periodic with period ``N/2``,
 and those samples lie inside it for every candidate, so ``M`` is the cyclic

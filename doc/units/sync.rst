@@ -281,21 +281,37 @@ Decision time
 
 The run ends about ``L/8 + 32`` samples after the end of the strongest path's
 preamble, so a strong second path 31 samples late adds about 580 cycles.
-Fine timing then takes about 720 cycles per block at ``N`` = 1024 and 410 at
-512, and the results six more. Over the unit tests' 114 bursts with a start
-(listed below, all seeds and builds) the decision came 1,600 to 3,940 cycles
-after the preamble's last sample, against 4,000. The longest are the 0 dB
-bursts at ``N`` = 1024, whose weak plateau gets two blocks (up to 3,940 on one
-antenna, 3,750 on four). The two-path bursts at 20 dB took at most 3,450.
+Fine timing then takes about 720 cycles at ``N`` = 1024 and 410 at 512, and
+the results six more. The table gives the longest time from the preamble's
+last sample to the decision in the unit tests, against 4,000 cycles.
 
-Synthesis for the slow ASAP7 corner (RVT cells, buffers as RAM macros, two
-antennas) gives about 76,000 cells, 13,700 of them flops. The fine timing's
-lanes (96 per antenna, two 18-bit sums each) are about 7,000 of those flops.
-The synthesis estimate misses 1,739 ps by 120 ps on the path from the
-``DETECT`` threshold input into the detection's threshold multiplier, which
-counts 30 % of the period for the input; the design before this change
-misses on the same path by the same amount. Within the fine timing the
-longest path is the 16 x 16 square of a lane.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - One-path streams (0 dB bursts the longest)
+     - Two-path streams
+   * - One antenna
+     - 3,178 (seeds 1, 2), 3,384 (seeds 3 to 12)
+     - 3,309 (seeds 1, 2), 3,459 (seeds 3 to 6)
+   * - Two antennas
+     - 2,919 (seeds 1 to 3)
+     - 3,443 (seeds 1, 2), 3,424 (seeds 3 to 6)
+   * - Four antennas
+     - 3,027 (seeds 1, 2), 3,045 (seeds 3 to 8)
+     - 3,364 (seeds 1, 2)
+
+The seeds beyond the listed tests were run once in one simulator.
+
+Synthesis of the unit alone at the slow ASAP7 corner (RVT cells, buffers as
+RAM macros, two antennas) gives 82,600 cells and 13,800 flops, against
+48,900 and 8,500 before the fine timing took the whole half. The fine timing
+alone is 53,500 cells, most of them the 192 lanes (96 per antenna, two
+18-bit sums each, about 6,900 flops). The synthesis estimate misses
+1,739 ps by 168 ps on the path from the ``DETECT`` threshold input into the
+detection's threshold multiplier, which it times with 30 % of the period
+spent outside the unit. The unit before this change misses on the same path
+by 144 ps. No path of the fine timing is among the 200 worst.
 
 Limits
 ------
@@ -304,20 +320,21 @@ Limits
   threshold (``T`` = 0.5) detects from about 3.8 dB. Detection at 0 dB needs
   ``DETECT.THRESHOLD`` at or below 0x3000.
 * The CFO estimate uses the two halves of the preamble, with a standard
-  deviation of about ``sqrt((1/s + 1/(2s^2)) / (π^2·L·A))`` subcarriers for ``A`` antennas. At
+  deviation of about ``sqrt((1/s + 1/(2s^2)) / (π^2·L·A))`` subcarriers for
+  ``A`` antennas. At
   ``N`` = 512, one antenna and 10 dB that is 0.006 subcarrier, above the
   0.005 of the interface specification. The tests allow 0.005 or four
   standard deviations, whichever is larger.
-* At 0 dB on one antenna the falling edge moves by tens of samples, and in
-  about one burst of 40 the true start falls outside the 192 candidates, so
-  the burst is MISSED or mistimed.
+* At 0 dB on one antenna the falling edge moves by tens of samples, and the
+  metric's noise floor stands only about 17 dB below the peak at ``N`` = 512,
+  4 dB beyond the 13 dB rule. In the study 3 of 120 such bursts were placed
+  19 to 98 samples early.
 * A first path more than 13 dB below the strongest is not taken, and one
   that leads the strongest by more than about 40 samples can fall outside
-  the candidates. The start is then placed on a later path, and every FFT
+  the candidates. On a weak plateau the candidates reach only 48 samples
+  before ``c0``. The start is then placed on a later path, and every FFT
   window holds the lead minus ``BACKOFF`` samples of the first path's next
   symbol.
-* At 0 dB the noise floor of the metric stands about 17 dB below the peak at
-  ``N`` = 512 on one antenna, 4 dB beyond the 13 dB rule.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the run and is then rejected as MISSED. A later preamble in the same
   window is not searched for.
@@ -360,6 +377,8 @@ schedule pulse per decision and that a burst without data carries no start.
 ``dv/sync/fine_study.py`` is the floating-point study of the fine timing rule
 (the reference's sidelobes, and the timing error on one- and two-path channels
 with fractional delays, both sizes, prefixes 1/16 and 1/4, one to four
-antennas, 0 to 20 dB). It is not part of the unit tests and takes a few
-minutes. It exits non-zero when a sidelobe beyond one sample stands less than
+antennas, 0 to 20 dB, 30 bursts each). It is not part of the unit tests and
+takes about five minutes. In its last run every burst above 0 dB stayed
+within 0 to +1 sample, and none of 60 bursts on the two-path Rayleigh
+channel of 0 and -3 dB at 28 dB was placed on the second path. It exits non-zero when a sidelobe beyond one sample stands less than
 24.9 dB below the peak or a timing error above 0 dB leaves ±2 samples.
