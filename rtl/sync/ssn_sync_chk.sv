@@ -21,11 +21,21 @@ module ssn_sync_chk
 );
 
   // Handshakes
+  // The controller may mark an offered descriptor aborted, so that one flag
+  // may rise while it waits; every other field holds
+  ssn_burst_t ctl_burst_fixed;
+  always_comb begin
+    ctl_burst_fixed = ctl_sync_burst_i;
+    ctl_burst_fixed.flags.aborted = 1'b0;
+  end
+
   a_ctl_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctl_sync_valid_i && !ctl_sync_ready_o |=> ctl_sync_valid_i && $stable(
-      ctl_sync_burst_i
-  ));
+      ctl_burst_fixed
+  ) && ($past(
+      ctl_sync_burst_i.flags.aborted
+  ) -> ctl_sync_burst_i.flags.aborted));
   a_out_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sync_ingress_valid_o && !sync_ingress_ready_i |=>
