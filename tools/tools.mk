@@ -11,3 +11,9 @@ ELAB_MACROS = $(foreach m,$(MACRO_MODELS),--ours $(m)) --empty-blackboxes
 
 # Commands that the checks call
 TOOL_COMMANDS := poppy gatesyn
+
+# Synthesis at the slow corner: make synth
+SYNTH_THREADS ?= 3
+SYNTH_CMD = gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
+  $(SYNTH_DIR) $(SYNTH_THREADS) "$(SYNTH_UNITS)" $(SYNTH_PARAMS)
+SYNTH_TABLE = $(PYTHON) tools/synth_table.py $(SYNTH_DIR) $(SYNTH_UNITS)
