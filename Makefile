@@ -24,7 +24,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean check-tools
+.PHONY: all lint lint-verilator lint-slang test elab mutants synth clean check-tools
 
 all: lint test elab
 
@@ -56,6 +56,19 @@ test:
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants
+
+# Full-size synthesis of the default build, one netlist module per unit
+SYNTH_DIR := $(abspath $(BUILD))/synth
+SYNTH_SDC := syn/ssn_top.sdc
+SYNTH_PARAMS := $(PARAMS_default)
+SYNTH_UNITS := ssn_ctl ssn_ingress ssn_sync ssn_fft ssn_pilot ssn_chest ssn_eq ssn_demap ssn_deint \
+  ssn_ldpc ssn_out
+
+synth:
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(SYNTH_TABLE)
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done

@@ -1,0 +1,39 @@
+# Susono-OFDM timing constraints, one 575 MHz clock (times in ps)
+
+set clock_period 1739
+set clock_port [get_ports clk_i]
+set reset_port [get_ports rst_ni]
+
+create_clock -name clk -period $clock_period $clock_port
+
+# We keep 50 ps for the clock tree's skew and the wires that layout adds
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port budgets, as shares of the period
+set input_delay_max [expr {0.30 * $clock_period}]
+set input_delay_min [expr {0.05 * $clock_period}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min [expr {0.00 * $clock_period}]
+
+set data_inputs [list]
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {$name ne "clk_i"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# Timing exception: the reset reaches every register unbuffered until layout
+# builds its tree, so before placement we time data pins only. Recovery and
+# removal at the registers must be timed again after clock tree synthesis,
+# without this line.
+set_false_path -from $reset_port
