@@ -26,7 +26,6 @@ module ssn_eq_lane
   localparam int unsigned OFS_W = IDX_W - 2;
   localparam int unsigned QUARTER = 1 << OFS_W;
   localparam int unsigned PROD_W = 2 * IQ_W;
-  localparam int unsigned MRC_W = IQ_W + YR_W;
   localparam int unsigned SQ_W = 2 * IQ_W;
   localparam int unsigned RSQ_W = 2 * IQ_W;
   localparam int unsigned WIDE_W = NUM_W + DEN_W - 1;
@@ -137,11 +136,34 @@ module ssn_eq_lane
     end
   end
 
-  // Stage 4: conj(H) Y, |H|^2 terms and the pilot residual Y - H X
-  logic signed [MRC_W-1:0] mrc_ii_s4[NANT];
-  logic signed [MRC_W-1:0] mrc_qq_s4[NANT];
-  logic signed [MRC_W-1:0] mrc_iq_s4[NANT];
-  logic signed [MRC_W-1:0] mrc_qi_s4[NANT];
+  // Stage 4: conj(H) Y, |H|^2 terms and the pilot residual Y - H X. Each
+  // product of conj(H) Y is kept as two partial products, on the upper and
+  // lower bits of Y, because a whole 16 x 17 product and its enable missed
+  // the clock. Stage 5 adds the halves into its sums.
+  localparam int unsigned YR_LO_W = YR_W / 2;
+  localparam int unsigned YR_HI_W = YR_W - YR_LO_W;
+  localparam int unsigned PART_W = IQ_W + YR_HI_W + 1;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] hi;
+    logic signed [PART_W-1:0] lo;
+  } mrc_part_t;
+
+  function automatic mrc_part_t mrc_parts(logic signed [IQ_W-1:0] h, logic signed [YR_W-1:0] y);
+    mrc_part_t parts;
+    parts.hi = PART_W'(h * $signed(y[YR_W-1:YR_LO_W]));
+    parts.lo = PART_W'(h * $signed({1'b0, y[YR_LO_W-1:0]}));
+    return parts;
+  endfunction
+
+  function automatic logic signed [NUM_W-1:0] mrc_join(mrc_part_t parts);
+    return (NUM_W'(parts.hi) <<< YR_LO_W) + NUM_W'(parts.lo);
+  endfunction
+
+  mrc_part_t mrc_ii_s4[NANT];
+  mrc_part_t mrc_qq_s4[NANT];
+  mrc_part_t mrc_iq_s4[NANT];
+  mrc_part_t mrc_qi_s4[NANT];
   logic [SQ_W-1:0] h_ii_s4[NANT];
   logic [SQ_W-1:0] h_qq_s4[NANT];
   logic signed [RES_W-1:0] res_i[NANT];
@@ -172,10 +194,10 @@ module ssn_eq_lane
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
       for (int a = 0; a < NANT; a++) begin
-        mrc_ii_s4[a] <= h_s3[a].i * yr_i_s3[a];
-        mrc_qq_s4[a] <= h_s3[a].q * yr_q_s3[a];
-        mrc_iq_s4[a] <= h_s3[a].i * yr_q_s3[a];
-        mrc_qi_s4[a] <= h_s3[a].q * yr_i_s3[a];
+        mrc_ii_s4[a] <= mrc_parts(h_s3[a].i, yr_i_s3[a]);
+        mrc_qq_s4[a] <= mrc_parts(h_s3[a].q, yr_q_s3[a]);
+        mrc_iq_s4[a] <= mrc_parts(h_s3[a].i, yr_q_s3[a]);
+        mrc_qi_s4[a] <= mrc_parts(h_s3[a].q, yr_i_s3[a]);
         h_ii_s4[a]   <= SQ_W'(h_s3[a].i * h_s3[a].i);
         h_qq_s4[a]   <= SQ_W'(h_s3[a].q * h_s3[a].q);
         res_i_s4[a]  <= clip(res_i[a]);
@@ -194,8 +216,8 @@ module ssn_eq_lane
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int a = 0; a < NANT; a++) begin
-        num_i_s5[a] <= NUM_W'(mrc_ii_s4[a]) + NUM_W'(mrc_qq_s4[a]);
-        num_q_s5[a] <= NUM_W'(mrc_iq_s4[a]) - NUM_W'(mrc_qi_s4[a]);
+        num_i_s5[a] <= mrc_join(mrc_ii_s4[a]) + mrc_join(mrc_qq_s4[a]);
+        num_q_s5[a] <= mrc_join(mrc_iq_s4[a]) - mrc_join(mrc_qi_s4[a]);
         den_s5[a] <= DEN_W'(h_ii_s4[a]) + DEN_W'(h_qq_s4[a]);
         res_ii_s5[a] <= RSQ_W'(res_i_s4[a] * res_i_s4[a]);
         res_qq_s5[a] <= RSQ_W'(res_q_s4[a] * res_q_s4[a]);
