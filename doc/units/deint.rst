@@ -43,15 +43,19 @@ of 48 x ``LLR_W`` bits. Stored column ``t`` of a group is pool column
 ``k·Z`` to ``(k+1)·Z - 1``. A flag per column and chunk records whether the
 chunk has been written since its column was claimed. The oldest pending chunk
 is picked into an issue register, and the pool engine takes one chunk per
-cycle from there through three stages (address and flag, read data and side
-part registered, write):
+cycle from there through four stages (address and flag, read data and side
+part registered, merge and add, write):
 
-* If the flag is clear, the chunk is written in the third stage, with zeros in
-  the lanes outside its range. The bank is busy for that cycle only.
+* If the flag is clear, the chunk is written in the fourth stage, with zeros
+  in the lanes outside its range. The bank is busy for that cycle only.
 * If the flag is set, the old chunk is read in the first stage, and the new
-  lanes are added with saturation to ``±(2^(LLR_W-1) - 1)`` and written in the
-  third. A read-modify-write waits while an earlier chunk for the same bank is
-  still in the second or third stage, so it always reads the latest value.
+  lanes are added with saturation to ``±(2^(LLR_W-1) - 1)`` in the third and
+  written in the fourth. A read-modify-write waits while an earlier chunk for
+  the same bank is still in the second, third or fourth stage, so it always
+  reads the latest value.
+
+The merged word is registered before the write because synthesis found the
+add and the fan-out to every bank's data pins too slow for one cycle.
 
 The second case only occurs in a wrapped stream. Because saturating addition
 is not associative, the engine takes pending chunks oldest first. The order
@@ -62,8 +66,8 @@ the specification below states.
 
 The decoder's read port shares the banks. When ``ldpc_deint_rd_valid_i`` is
 seen, the engine stops taking chunks in the next cycle, and reads are granted
-(``ldpc_deint_rd_ready_o`` high) once the engine's second and third stages are
-empty, one column per cycle for as long as the decoder keeps asking. Read data appears
+(``ldpc_deint_rd_ready_o`` high) once the engine's second to fourth stages
+are empty, one column per cycle for as long as the decoder keeps asking. Read data appears
 two cycles after the accepting cycle, with chunks whose flag is clear read as
 zero.
 
@@ -74,8 +78,9 @@ With ``G = LANES/Z`` and ``ncw = q·G + r``, the first group holds ``r``
 codewords when ``r > 0`` and every other group ``G``. A group claims its
 stored columns at the ring head when its first symbol arrives, which clears
 their written flags. When fewer columns are free, the demapper is held until
-``ssn_ldpc`` frees enough. Up to two groups can be open, one receiving symbols
-and one finishing its writes. The DATA beat of a group leaves, in order, once
+``ssn_ldpc`` frees enough. Freed columns are counted one cycle after
+``ldpc_deint_free_valid_i``, which the decoder forms late in its cycle. Up to
+two groups can be open, one receiving symbols and one finishing its writes. The DATA beat of a group leaves, in order, once
 its last symbol has arrived and none of its chunks is pending. From then on
 the columns belong to ``ssn_ldpc`` until it frees them at the ring tail.
 

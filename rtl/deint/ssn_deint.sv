@@ -158,6 +158,8 @@ module ssn_deint
   logic           [POOL_COL_W-1:0] head_q;
   logic           [POOL_COL_W-1:0] tail_q;
   logic           [    FREE_W-1:0] free_q;
+  logic                            free_valid_q;
+  logic           [       COL_W-1:0] free_cols_q;
 
   // Output queue
   logic                            out_push;
@@ -521,7 +523,22 @@ module ssn_deint
 
   assign setup_load = (state_q == ST_ROWS) && (row_q == ROW_W'(ROWS - 1));
 
-  // Pool ring
+  // Pool ring. Freed columns are registered on entry and counted one cycle
+  // later, because the decoder forms the free strobe late in its cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+    end else begin
+      free_valid_q <= ldpc_deint_free_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ldpc_deint_free_valid_i) begin
+      free_cols_q <= ldpc_deint_free_cols_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -531,11 +548,11 @@ module ssn_deint
       if (claim) begin
         head_q <= ring_add(head_q, stored_q);
       end
-      if (ldpc_deint_free_valid_i) begin
-        tail_q <= ring_add(tail_q, ldpc_deint_free_cols_i);
+      if (free_valid_q) begin
+        tail_q <= ring_add(tail_q, free_cols_q);
       end
       free_q <= free_q - (claim ? FREE_W'(stored_q) : '0) +
-          (ldpc_deint_free_valid_i ? FREE_W'(ldpc_deint_free_cols_i) : '0);
+          (free_valid_q ? FREE_W'(free_cols_q) : '0);
     end
   end
 

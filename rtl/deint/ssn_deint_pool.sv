@@ -2,6 +2,8 @@
 // written flag per column and chunk, the side store and the decoder's read
 // port. A chunk op takes the bank for one cycle (plain write) or two
 // (read, then saturating add and write); the decoder's reads take every bank.
+// The merged word is registered in a fourth stage before it is written, so
+// the add and the wide fan-out to the banks' data pins take separate cycles.
 module ssn_deint_pool
   import ssn_pkg::*;
   import ssn_deint_pkg::*;
@@ -74,6 +76,13 @@ module ssn_deint_pool
   logic [     WORD_W-1:0] s3_side_q;
   logic [     WORD_W-1:0] s2_old_word;
 
+  // Fourth stage: the word that is written
+  logic                   s4_valid_q;
+  logic [ POOL_COL_W-1:0] s4_col_q;
+  logic [     BANK_W-1:0] s4_bank_q;
+  logic                   s4_tag_q;
+  logic [     WORD_W-1:0] s4_wdata_q;
+
   logic                   yield_q;
   logic                   unused_op_order;
   logic                   rd_grant;
@@ -108,11 +117,11 @@ module ssn_deint_pool
     end
   end
 
-  // A read-modify-write waits while the second stage writes its bank; every
-  // op waits while the decoder asks for a column
+  // A read-modify-write waits while a later stage holds a write to its bank;
+  // every op waits while the decoder asks for a column
   assign op_ready_o = !yield_q && !(s1_rmw && ((s2_valid_q && (s2_bank_q == s1_bank)) ||
-      (s3_valid_q && (s3_bank_q == s1_bank))));
-  assign rd_ready_o = yield_q && !s2_valid_q && !s3_valid_q;
+      (s3_valid_q && (s3_bank_q == s1_bank)) || (s4_valid_q && (s4_bank_q == s1_bank))));
+  assign rd_ready_o = yield_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
   assign rd_grant = rd_valid_i && rd_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,11 +129,13 @@ module ssn_deint_pool
       yield_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
       rd1_valid_q <= 1'b0;
     end else begin
       yield_q <= rd_valid_i;
       s2_valid_q <= op_valid_i && op_ready_o;
       s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
       rd1_valid_q <= rd_grant;
     end
   end
@@ -151,6 +162,12 @@ module ssn_deint_pool
       s3_tag_q   <= s2_tag_q;
       s3_old_q   <= s2_old_word;
       s3_side_q  <= side_rdata;
+    end
+    if (s3_valid_q) begin
+      s4_col_q   <= s3_col_q;
+      s4_bank_q  <= s3_bank_q;
+      s4_tag_q   <= s3_tag_q;
+      s4_wdata_q <= bank_wdata;
     end
     if (rd_grant) begin
       for (int c = 0; c < POOL_COLS; c++) begin
@@ -234,11 +251,11 @@ module ssn_deint_pool
     logic                  bank_write;
     logic                  bank_read;
 
-    assign bank_write = s3_valid_q && (s3_bank_q == BANK_W'(b));
+    assign bank_write = s4_valid_q && (s4_bank_q == BANK_W'(b));
     assign bank_read = op_valid_i && op_ready_o && s1_rmw && (s1_bank == BANK_W'(b));
     assign bank_en = rd_grant || bank_write || bank_read;
     assign bank_we = !rd_grant && bank_write;
-    assign bank_addr = rd_grant ? rd_col_i : (bank_write ? s3_col_q : s1_col);
+    assign bank_addr = rd_grant ? rd_col_i : (bank_write ? s4_col_q : s1_col);
 
     ssn_ram_1p #(
         .WIDTH(WORD_W),
@@ -248,7 +265,7 @@ module ssn_deint_pool
         .en_i   (bank_en),
         .we_i   (bank_we),
         .addr_i (bank_addr),
-        .wdata_i(bank_wdata),
+        .wdata_i(s4_wdata_q),
         .rdata_o(bank_rdata[b])
     );
   end
@@ -284,9 +301,11 @@ module ssn_deint_pool
     end
   end
 
-  assign busy_o[0] = (s2_valid_q && !s2_tag_q) || (s3_valid_q && !s3_tag_q);
-  assign busy_o[1] = (s2_valid_q && s2_tag_q) || (s3_valid_q && s3_tag_q);
-  assign write_valid_o = s3_valid_q;
-  assign write_col_o = s3_col_q;
+  assign busy_o[0] = (s2_valid_q && !s2_tag_q) || (s3_valid_q && !s3_tag_q) ||
+      (s4_valid_q && !s4_tag_q);
+  assign busy_o[1] = (s2_valid_q && s2_tag_q) || (s3_valid_q && s3_tag_q) ||
+      (s4_valid_q && s4_tag_q);
+  assign write_valid_o = s4_valid_q;
+  assign write_col_o = s4_col_q;
 
 endmodule

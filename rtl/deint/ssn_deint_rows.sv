@@ -66,6 +66,11 @@ module ssn_deint_rows
   logic           [SIDE_ENTRIES-1:0] side_valid_q;
   logic           [     STAMP_W-1:0] stamp_q;
 
+  // Age of each pending chunk, always stamp_q minus its op's stamp. It is
+  // counted here so that the selection starts from registers.
+  logic           [     STAMP_W-1:0] main_age_q      [       ROWS];
+  logic           [     STAMP_W-1:0] start_age_q     [       ROWS];
+
   // Per-row events
   ssn_deint_pos_t                    pos_b           [       ROWS];
   logic                              flush_a         [       ROWS];
@@ -241,20 +246,40 @@ module ssn_deint_rows
     end
   end
 
+  // Ages: zero at the load, then one more for every stamp step
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS; r++) begin
+      logic load_main;
+      logic load_start;
+      load_main = (do_a_i && flush_a[r] && !is_start_a[r]) || (do_b_i && flush_b[r] && !is_start_b[r]);
+      load_start = (do_a_i && flush_a[r] && is_start_a[r]) || (do_b_i && flush_b[r] && is_start_b[r]);
+      if (load_main) begin
+        main_age_q[r] <= STAMP_W'(do_a_i);
+      end else if (do_a_i) begin
+        main_age_q[r] <= main_age_q[r] + 1'b1;
+      end
+      if (load_start) begin
+        start_age_q[r] <= STAMP_W'(do_a_i);
+      end else if (do_a_i) begin
+        start_age_q[r] <= start_age_q[r] + 1'b1;
+      end
+    end
+  end
+
   // Candidates for the pool, oldest first; ties go to the first symbol of
   // the cycle, then to the chunk that ends higher, then to the lower row
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]);
       cand_rank[r] = {
-        ~(stamp_q - main_op_q[r].stamp),
+        ~main_age_q[r],
         main_op_q[r].second,
         LANE_LAST - main_op_q[r].hi,
         CAND_W'(r)
       };
       cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i;
       cand_rank[ROWS+r] = {
-        ~(stamp_q - start_op_q[r].stamp),
+        ~start_age_q[r],
         start_op_q[r].second,
         LANE_LAST - start_op_q[r].hi,
         CAND_W'(ROWS + r)
