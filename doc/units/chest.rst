@@ -85,7 +85,7 @@ starts as soon as the SYM beat of ``n`` itself is in (see below). At its start t
 for each of the four chains, the newest pilot symbol ``m0 <= u(n)``, the count
 ``v`` and the time vector ``t = 4·(d+3) + v - 1`` with ``d = m0 - n``.
 
-One issue stage then drives a single pipeline of 13 stages. In each cycle it
+One issue stage then drives a single pipeline of 14 stages. In each cycle it
 issues at most one grid point to the time filter and at most one carrier pair
 to the frequency filter:
 
@@ -101,9 +101,12 @@ to the frequency filter:
   lower.
 * Both coefficient copies are read two stages before the multiply, at the
   vectors ``f(2p)`` and ``f(2p+1)``, so the pass never waits for coefficients.
+* Each frequency-filter product takes two stages, partial products on the
+  upper and lower byte of the tap and then their sum, because synthesis found
+  the whole 18 x 16 product too slow for one cycle.
 
 A pass takes 1 set-up cycle, 11 fill cycles and ``Nu/2`` pair cycles, plus the
-13-stage latency once. At 840 carriers the last beat of a pass leaves 445
+14-stage latency once. At 840 carriers the last beat of a pass leaves 446
 cycles after the SYM beat that started it. The whole pipeline, RAM read
 enables included, holds while ``ssn_pipe`` at the output is full, so
 back-pressure from the equalizer loses nothing.

@@ -28,7 +28,7 @@ module ssn_chest
     input  logic       [      SEQ_N-1:0]      ctl_kill_i
 );
 
-  localparam int unsigned STAGES = 13;
+  localparam int unsigned STAGES = 14;
   localparam int unsigned TIME_ADDR_W = $clog2(COEF_TIME_VECTORS);
   localparam int unsigned FREQ_ADDR_W = $clog2(COEF_FREQ_VECTORS);
   localparam int unsigned PHASE_SLOTS = 8;
@@ -417,7 +417,7 @@ module ssn_chest
   end
 
   // Antennas
-  ssn_iq_t h_s13[NANT][2];
+  ssn_iq_t h_s14[NANT][2];
 
   for (genvar a = 0; a < NANT; a++) begin : g_ant
     ssn_chest_ant u_ant (
@@ -435,7 +435,7 @@ module ssn_chest
         .s6_shift_i  (token_q[6].grid),
         .s7_delta_i  (token_q[7].delta),
         .s7_taps_i   (freq_taps_s7),
-        .h_o         (h_s13[a])
+        .h_o         (h_s14[a])
     );
   end
 
@@ -479,7 +479,7 @@ module ssn_chest
     for (int a = 0; a < NANT; a++) begin
       for (int c = 0; c < 2; c++) begin
         out_h[(2*a+c)*$bits(ssn_iq_t)+:$bits(ssn_iq_t)] = (last_token.pair && burst_q.desc.ant[a]) ?
-            h_s13[a][c] : '0;
+            h_s14[a][c] : '0;
       end
     end
   end

@@ -107,16 +107,35 @@ module ssn_chest_ant
   end
 
   // Frequency filter: carrier 1 of the pair starts at window index 11,
-  // carrier 0 one further back when its window starts one grid point lower
-  logic signed [FPROD_W-1:0] fprod_s8[2][COEF_FREQ_TAPS][4];
-  logic signed [FPROD_W:0] fre_s9[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W:0] fim_s9[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W+1:0] fre_s10[2][6];
-  logic signed [FPROD_W+1:0] fim_s10[2][6];
-  logic signed [FPROD_W+2:0] fre_s11[2][3];
-  logic signed [FPROD_W+2:0] fim_s11[2][3];
-  logic signed [FSUM_W-1:0] fre_s12[2];
-  logic signed [FSUM_W-1:0] fim_s12[2];
+  // carrier 0 one further back when its window starts one grid point lower.
+  // Each product is formed in two stages, as partial products on the upper
+  // and lower byte of the tap and then their sum, because the whole 18 x 16
+  // product after the window's fan-out missed the clock.
+  localparam int unsigned TAP_LO_W = IQ_W / 2;
+  localparam int unsigned PART_W = HT_W + TAP_LO_W + 1;
+
+  typedef struct packed {
+    logic signed [PART_W-1:0] hi;
+    logic signed [PART_W-1:0] lo;
+  } fpart_t;
+
+  function automatic fpart_t tap_parts(ht_t value, logic signed [IQ_W-1:0] tap);
+    fpart_t parts;
+    parts.hi = PART_W'(value * $signed(tap[IQ_W-1:TAP_LO_W]));
+    parts.lo = PART_W'(value * $signed({1'b0, tap[TAP_LO_W-1:0]}));
+    return parts;
+  endfunction
+
+  fpart_t fpart_s8[2][COEF_FREQ_TAPS][4];
+  logic signed [FPROD_W-1:0] fprod_s9[2][COEF_FREQ_TAPS][4];
+  logic signed [FPROD_W:0] fre_s10[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W:0] fim_s10[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W+1:0] fre_s11[2][6];
+  logic signed [FPROD_W+1:0] fim_s11[2][6];
+  logic signed [FPROD_W+2:0] fre_s12[2][3];
+  logic signed [FPROD_W+2:0] fim_s12[2][3];
+  logic signed [FSUM_W-1:0] fre_s13[2];
+  logic signed [FSUM_W-1:0] fim_s13[2];
   ht_iq_t tap_input[2][COEF_FREQ_TAPS];
 
   always_comb begin
@@ -138,27 +157,31 @@ module ssn_chest_ant
     if (en_i) begin
       for (int c = 0; c < 2; c++) begin
         for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
-          fprod_s8[c][i][0] <= tap_input[c][i].i * s7_taps_i[c][i].i;
-          fprod_s8[c][i][1] <= tap_input[c][i].q * s7_taps_i[c][i].q;
-          fprod_s8[c][i][2] <= tap_input[c][i].i * s7_taps_i[c][i].q;
-          fprod_s8[c][i][3] <= tap_input[c][i].q * s7_taps_i[c][i].i;
-          fre_s9[c][i] <= (FPROD_W + 1)'(fprod_s8[c][i][0]) - (FPROD_W + 1)'(fprod_s8[c][i][1]);
-          fim_s9[c][i] <= (FPROD_W + 1)'(fprod_s8[c][i][2]) + (FPROD_W + 1)'(fprod_s8[c][i][3]);
+          fpart_s8[c][i][0] <= tap_parts(tap_input[c][i].i, s7_taps_i[c][i].i);
+          fpart_s8[c][i][1] <= tap_parts(tap_input[c][i].q, s7_taps_i[c][i].q);
+          fpart_s8[c][i][2] <= tap_parts(tap_input[c][i].i, s7_taps_i[c][i].q);
+          fpart_s8[c][i][3] <= tap_parts(tap_input[c][i].q, s7_taps_i[c][i].i);
+          for (int k = 0; k < 4; k++) begin
+            fprod_s9[c][i][k] <= (FPROD_W'(fpart_s8[c][i][k].hi) <<< TAP_LO_W)
+                + FPROD_W'(fpart_s8[c][i][k].lo);
+          end
+          fre_s10[c][i] <= (FPROD_W + 1)'(fprod_s9[c][i][0]) - (FPROD_W + 1)'(fprod_s9[c][i][1]);
+          fim_s10[c][i] <= (FPROD_W + 1)'(fprod_s9[c][i][2]) + (FPROD_W + 1)'(fprod_s9[c][i][3]);
         end
         for (int n = 0; n < 6; n++) begin
-          fre_s10[c][n] <= (FPROD_W + 2)'(fre_s9[c][2*n]) + (FPROD_W + 2)'(fre_s9[c][2*n+1]);
-          fim_s10[c][n] <= (FPROD_W + 2)'(fim_s9[c][2*n]) + (FPROD_W + 2)'(fim_s9[c][2*n+1]);
+          fre_s11[c][n] <= (FPROD_W + 2)'(fre_s10[c][2*n]) + (FPROD_W + 2)'(fre_s10[c][2*n+1]);
+          fim_s11[c][n] <= (FPROD_W + 2)'(fim_s10[c][2*n]) + (FPROD_W + 2)'(fim_s10[c][2*n+1]);
         end
         for (int n = 0; n < 3; n++) begin
-          fre_s11[c][n] <= (FPROD_W + 3)'(fre_s10[c][2*n]) + (FPROD_W + 3)'(fre_s10[c][2*n+1]);
-          fim_s11[c][n] <= (FPROD_W + 3)'(fim_s10[c][2*n]) + (FPROD_W + 3)'(fim_s10[c][2*n+1]);
+          fre_s12[c][n] <= (FPROD_W + 3)'(fre_s11[c][2*n]) + (FPROD_W + 3)'(fre_s11[c][2*n+1]);
+          fim_s12[c][n] <= (FPROD_W + 3)'(fim_s11[c][2*n]) + (FPROD_W + 3)'(fim_s11[c][2*n+1]);
         end
-        fre_s12[c] <= FSUM_W'(fre_s11[c][0]) + FSUM_W'(fre_s11[c][1]) + FSUM_W'(fre_s11[c][2])
+        fre_s13[c] <= FSUM_W'(fre_s12[c][0]) + FSUM_W'(fre_s12[c][1]) + FSUM_W'(fre_s12[c][2])
                     + FSUM_W'(2 ** (COEF_FRAC - 1));
-        fim_s12[c] <= FSUM_W'(fim_s11[c][0]) + FSUM_W'(fim_s11[c][1]) + FSUM_W'(fim_s11[c][2])
+        fim_s13[c] <= FSUM_W'(fim_s12[c][0]) + FSUM_W'(fim_s12[c][1]) + FSUM_W'(fim_s12[c][2])
                     + FSUM_W'(2 ** (COEF_FRAC - 1));
-        h_o[c].i <= sat_out(fre_s12[c]);
-        h_o[c].q <= sat_out(fim_s12[c]);
+        h_o[c].i <= sat_out(fre_s13[c]);
+        h_o[c].q <= sat_out(fim_s13[c]);
       end
     end
   end
