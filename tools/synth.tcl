@@ -1,9 +1,9 @@
 # gatesyn script of make synth
-# Words: top, file list, constraints, output folder, threads, kept units,
-# then NAME=VALUE parameter overrides
+# Words: top, file list, constraints, output folder, threads, effort, kept
+# units, then NAME=VALUE parameter overrides
 
-lassign $argv top file_list sdc_file out_dir threads units
-set parameters [lrange $argv 6 end]
+lassign $argv top file_list sdc_file out_dir threads effort units
+set parameters [lrange $argv 7 end]
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -54,7 +54,7 @@ set_reset_inputs rst_ni
 set_thread_count $threads
 
 read_sdc $sdc_file
-synthesize -effort medium
+synthesize -effort $effort
 
 file mkdir $out_dir
 report_results > $out_dir/results.txt
