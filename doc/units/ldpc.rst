@@ -48,8 +48,53 @@ Ports
      - in
      - Kill bit per sequence number
 
-Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7). The APP
-width is ``LLR_W + 2`` bits and a check magnitude ``LLR_W - 1`` bits.
+Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7).
+
+Arithmetic
+----------
+
+Every value is an integer in units of the channel LLR's LSB, and nothing is
+rounded inside the decoder. With ``T = 2^(LLR_W-1) - 1`` the channel LLRs lie
+in ``±T``. The widths are chosen so that one check message can outweigh any
+single channel LLR. A parity column of degree one (columns 14 to 51) sees a
+single check, so its decision can only be corrected when ``|R|`` exceeds
+``T``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Width
+     - Range
+   * - Channel LLR ``L``
+     - ``LLR_W``
+     - ``±T``
+   * - APP ``A`` and ``Q``
+     - ``LLR_W + 3``
+     - ``±(2^(LLR_W+2) - 1)``, that is ``±(8T + 7)``
+   * - Check magnitude ``min1``, ``min2``
+     - ``LLR_W`` (unsigned)
+     - 0 to ``2^LLR_W - 1``, that is ``2T + 1``
+   * - Check message ``R``
+     - sign and ``LLR_W`` bits
+     - ``±(2^LLR_W - 2)``, that is ``±2T``
+
+For each edge of a layer:
+
+#. ``Q = sat(A - R_old)``, saturated to the APP range.
+#. The magnitude ``min(|Q|, 2^LLR_W - 1)`` enters the search for ``min1``,
+   ``min2`` and the position of ``min1``. ``S`` is the product of the signs of
+   ``Q``, with the sign of 0 taken as positive.
+#. ``R_new = S·sign(Q)·max(m - 1, 0)``, with ``m = min2`` on the edge of
+   ``min1`` and ``min1`` on the others. The offset is one LSB.
+#. ``A = sat(Q + R_new)``, saturated to the APP range.
+
+``R_old`` is zero in the first iteration. At ``LLR_W = 6`` a message reaches
+62 against a channel LLR of at most 31, so a wrong bit at full confidence on a
+degree-one column flips once the other edges of its check row reach 33. The
+APP range is four times the largest check magnitude, so the sum of a channel
+LLR and a few strong messages fits before it saturates. Because ``|R_old|``
+stays below the APP limit, a saturated ``A`` never changes the sign of ``Q``.
 
 Group flow
 ----------
@@ -104,7 +149,7 @@ last edge. ``k`` is the edge's position in its layer.
      - ``Q = sat(A - R_old)``
    * - RD4
      - ``t + 4``
-     - ``min(|Q|, 2^(LLR_W-1) - 1)`` into the running min1, min2, index and
+     - ``min(|Q|, 2^LLR_W - 1)`` into the running min1, min2, index and
        sign product; ``Q`` and ``A`` into the Q memory
    * - RD5
      - ``t_last + 5``
@@ -140,19 +185,24 @@ Memories
      - Organisation (``LANES`` = 384, ``LLR_W`` = 6)
      - Ports
    * - APP
-     - 52 x 3,072 bits, one column per word
+     - 52 x 3,456 bits (9 bits a lane), one column per word
      - 1R1W
    * - Check
-     - 42 layers, four banks of 96 lanes x 25 bits (min1, min2, position of
+     - 42 layers, four banks of 96 lanes x 27 bits (min1, min2, position of
        min1, sign product, ten edge signs)
      - 1R1W each
    * - Q
-     - 32 x 6,165 bits: ``Q`` and ``A`` of every lane and the edge's column,
+     - 32 x 6,933 bits: ``Q`` and ``A`` of every lane and the edge's column,
        shift, position and flags
      - 1R1W
    * - Hard decisions
      - 32 x 384 bits, two buffers of 16 rows
      - 1R1W
+
+In general an APP word holds ``LANES·(LLR_W + 3)`` bits, a check bank word
+``96·(2·LLR_W + 15)`` bits and a Q word ``2·LANES·(LLR_W + 3) + 21`` bits. At
+384 lanes and ``LLR_W = 6`` the APP, check and Q memories hold 179,712,
+435,456 and 221,856 bits.
 
 The check word of a layer is read at its first edge and written five cycles
 after its last. The write side takes ``min1``, ``min2``, the index and the
