@@ -39,8 +39,8 @@ def py3gpp_encode(info, z, kb):
 
 def reference_decode(app_in, z, layers, iters, llr_w):
     """Literal scalar reading of the decoder rules, for small cases."""
-    top = 2 ** (llr_w - 1) - 1
-    amax = 2 ** (llr_w + 1) - 1
+    top = 2 ** llr_w - 1
+    amax = 2 ** (llr_w + 2) - 1
     sat = lambda x: max(-amax, min(amax, x))  # noqa: E731
     a = [int(x) for x in np.asarray(app_in).reshape(-1)]
     bg = ldpc.base_graph(z)
@@ -199,16 +199,22 @@ def main():
         single = ldpc.decode_fixed(apps[f], z, kb, 42, 10, llr_w)
         expect(np.array_equal(single[0], hard[f]) and single[1] == count[f],
                f"batch equals single frame {f}")
-    # a wrong parity bit of a degree-1 column at full confidence cannot be
-    # outvoted (check messages reach at most 2^(LLR_W-1) - 2), so it never converges
+    # a wrong bit of a degree-1 parity column at full confidence is outvoted
+    # by its one check, as in the floating-point decoder
     info = infos[0]
     cw = ldpc.encode(info, z, kb)
-    app = np.where(cw.reshape(52, z) == 0, 31, -31)
-    app[:2] = 0
-    app[47, 5] = -app[47, 5]
-    hard, count1, conv1 = ldpc.decode_fixed(app, z, kb, 42, 7, llr_w)
-    expect(not conv1 and count1 == 7 and np.array_equal(hard[:kb * z], info),
-           "degree-1 parity error at full confidence never converges")
+    for llr_w in (5, 6, 7):
+        top = 2 ** (llr_w - 1) - 1
+        for col in (14, 47, 51):
+            app = np.where(cw.reshape(52, z) == 0, top, -top)
+            app[:2] = 0
+            app[col, 5] = -app[col, 5]
+            hard, count1, conv1 = ldpc.decode_fixed(app, z, kb, 42, 7, llr_w)
+            fl_hard, _, fl_conv = ldpc.decode_float(app.astype(float), z, kb, 42, 7, 1.0)
+            expect(conv1 and np.array_equal(hard, cw) and fl_conv and np.array_equal(fl_hard, cw),
+                   f"degree-1 parity error at full confidence, w={llr_w} col={col}: "
+                   f"{count1} {conv1}")
+    llr_w = 6
 
     fl_hard, fl_count, fl_conv = ldpc.decode_float(apps[:-1].astype(float), z, kb, 42, 10)
     expect(fl_conv.all() and all(np.array_equal(fl_hard[f, :kb * z], infos[f])

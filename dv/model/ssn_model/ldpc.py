@@ -268,12 +268,12 @@ def decode_fixed(app_in, z, kb, layers, iters, llr_w):
     over frames for a batch).
     """
     del kb
-    top = 2 ** (llr_w - 1) - 1
-    amax = 2 ** (llr_w + 1) - 1
+    mag_top = 2 ** llr_w - 1
+    amax = 2 ** (llr_w + 2) - 1
     app = np.asarray(app_in, dtype=np.int64)
 
     def update(q):
-        return _min_sum(q, np.minimum(np.abs(q), top), 1, 0)
+        return _min_sum(q, np.minimum(np.abs(q), mag_top), 1, 0)
 
     return _decode(app, z, layers, iters, update, amax)
 
