@@ -822,13 +822,13 @@ combined LLR of its buffer position, 0 for columns 0 and 1, ``+(2^(LLR_W-1) -
 The decoder runs the layers 0 to ``Lr - 1`` with
 ``Lr = min(42, max(4, ceil(p/Z)))`` and ``p = min(E, Ncb) - (kb - 2)·Z`` (all 42
 when the stream wraps). One iteration processes these layers in increasing
-order. Layered offset min-sum is used with APP values ``A`` of ``LLR_W + 2`` bits
+order. Layered offset min-sum is used with APP values ``A`` of ``LLR_W + 3`` bits
 and check messages ``R`` that start at 0. For each edge of layer ``l``, in the
 order of an iteration:
 
-#. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(LLR_W+1) - 1)``.
+#. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(LLR_W+2) - 1)``.
 #. Over the layer's edges of one check row, ``min1`` and ``min2`` are the
-   smallest and second-smallest of ``min(|Q|, 2^(LLR_W-1) - 1)``, and ``S`` is the
+   smallest and second-smallest of ``min(|Q|, 2^LLR_W - 1)``, and ``S`` is the
    product of the signs of ``Q`` (the sign of 0 is +).
 #. ``R_new = S·sign(Q)·max(m - 1, 0)``, where ``m`` is ``min2`` on the edge that
    gave ``min1`` and ``min1`` on the others.
