@@ -45,6 +45,15 @@ class Codeword:
         stream = ldpc.rate_match(cw, z, kb, e)
         if mode == "random":
             llr = rng.integers(-top, top + 1, e)
+        elif mode == "flip":
+            # every LLR right at full confidence but one bit of a degree-one
+            # parity column, which only its single check can correct
+            llr = np.where(stream == 0, top, -top)
+            layers = ldpc.layers_run(z, kb, e)
+            col = int(rng.integers(14, ldpc.SYS_COLS + layers))
+            pos = (kb - 2 + col - ldpc.SYS_COLS) * z + int(rng.integers(0, z))
+            assert pos < e
+            llr[pos] = -llr[pos]
         else:
             sigma2 = 10 ** (-snr / 10)
             y = (1 - 2 * stream.astype(float)) + rng.normal(0, np.sqrt(sigma2), e)
@@ -52,6 +61,9 @@ class Codeword:
         self.app = ldpc.rate_recover(llr, z, kb, e, llr_w)
         layers = ldpc.layers_run(z, kb, e)
         hard, count, conv = ldpc.decode_fixed(self.app, z, kb, layers, iters, llr_w)
+        if mode == "flip":
+            run = (ldpc.SYS_COLS + layers) * z
+            assert conv and np.array_equal(hard[:run], cw[:run]), "model left the flipped bit"
         self.info = hard[:kb * z].reshape(kb, z)
         self.count = count
         self.conv = conv
@@ -161,6 +173,10 @@ def main():
         w.burst(384, 10, 16170 - 16170 % 8, 8, 1)
         w.burst(384, 6, 18432, 5, 1, modes=["random"])
         w.burst(96, 6, 800, 6, 3)
+
+    # One wrong parity bit at full confidence per codeword, at 42 layers and fewer
+    w.burst(96, 10, 9240, 6, group96, modes=["flip"] * group96)
+    w.burst(96, 8, 3000, 6, 1, modes=["flip"])
 
     # Kill before the groups, during a decode, during the output
     w.burst(96, 8, 3000, 10, group96 + 1, kill=KILL_HEADER)

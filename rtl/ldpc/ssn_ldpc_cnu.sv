@@ -4,8 +4,8 @@
 // the sign of Q on every edge of the layer.
 module ssn_ldpc_cnu #(
     parameter  int unsigned LLR_W   = 6,
-    localparam int unsigned APP_W   = LLR_W + 2,
-    localparam int unsigned MAG_W   = LLR_W - 1,
+    localparam int unsigned APP_W   = LLR_W + 3,
+    localparam int unsigned MAG_W   = LLR_W,
     localparam int unsigned POS_W   = 4,
     localparam int unsigned DEGREE  = 10,
     localparam int unsigned CHECK_W = DEGREE + 1 + POS_W + 2 * MAG_W

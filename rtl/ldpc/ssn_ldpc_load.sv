@@ -7,7 +7,7 @@ module ssn_ldpc_load
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned LLR_W = 6,
-    localparam int unsigned APP_W = LLR_W + 2,
+    localparam int unsigned APP_W = LLR_W + 3,
     localparam int unsigned APP_ADDR_W = $clog2(BG_COLS)
 ) (
     input logic clk_i,
