@@ -311,6 +311,23 @@ are frozen from the start. Issue stops when every slice is frozen, after the
 last layer of iteration ``iters``, or on a kill, and the group ends when the
 pipeline has drained.
 
+Empty groups
+------------
+
+The deinterleaver closes a burst's open groups with ``group_cw = 0`` when
+the burst is killed or when its trailer arrives before the last codeword is
+complete. The descriptor checks already refuse a burst whose symbols cannot
+hold ``ncw`` codewords, so an early trailer without a kill means that the
+stream was cut short upstream. We treat an empty group exactly like a killed
+one, whether or not the kill bit is set. It is not loaded or decoded, its
+``stored_cols`` are freed with one pulse in the cycle the DATA beat is
+taken, and it makes no output job, so no payload packet is sent for it.
+Codewords of earlier groups of the burst are sent as usual. The trailer
+follows them in order, and its ``iters_max`` covers only the codewords that
+were sent (0 when there were none). The payload of such a burst therefore
+holds fewer than ``ncw`` packets, and the last one sent does not have
+``last_cw`` set.
+
 Kill and reset
 --------------
 
@@ -348,13 +365,17 @@ cycles or more at 42 layers.
      - ``LANES`` = 96
      - Every layer count 4 to 42 at Z = 96 (including a stream ending at
        ``Ncb`` and wrapped streams), a codeword that never converges (16
-       iterations) followed at once by bursts at Z = 48 (groups of two), kill
-       before the groups, during a decode and during the output, reset in
-       mid-decode followed by a header in the first cycle after it
+       iterations) followed at once by bursts at Z = 48 (groups of two),
+       codewords with one wrong degree-one parity bit at full confidence,
+       streams that end early (one or two empty groups after zero or one
+       group with codewords), kill before the groups, during a decode and
+       during the output, reset in mid-decode followed by a header in the
+       first cycle after it
    * - ``ldpc_l384``
      - ``LANES`` = 384
      - The same at Z = 96 in groups of one to four codewords, partial first
-       groups, Z = 48 in groups of up to eight, Z = 192 and Z = 384
+       groups, Z = 48 in groups of up to eight, Z = 192 and Z = 384, and two
+       timed bursts (below)
    * - ``ldpc_llr5``, ``ldpc_llr7``
      - ``LANES`` = 96
      - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs
@@ -365,6 +386,30 @@ cycles or more at 42 layers.
 
 Iteration caps of 1 and 2 are among the bursts. The 192-lane build is not in
 the list. It passed the same testbench once when the unit was written.
+
+The timed bursts of ``ldpc_l384`` hold four codewords of 18,432 bits at
+Z = 384 with random LLRs and an iteration cap of 10, so every iteration runs,
+once with ``kb`` = 10 (40 layers) and once with ``kb`` = 8 (42 layers). They
+start when the decoder is empty, and the pool and the output never stall.
+The testbench prints the cycles from the first pool column of the first group
+arriving to the burst's last hard decision leaving the decoder, and the
+decode cycles of each group. Both simulators give the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Decode of one group
+     - First column in to last decision out
+   * - ``kb`` = 10, 40 layers
+     - 3,466
+     - 14,128
+   * - ``kb`` = 8, 42 layers
+     - 3,537
+     - 14,578
+
+The cycles per iteration at 42 layers are 353 at ``LLR_W`` = 5, 6 and 7, as
+measured by ``ldpc_llr5``, ``ldpc_l96`` and ``ldpc_llr7``.
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the

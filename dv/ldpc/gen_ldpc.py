@@ -17,7 +17,7 @@ from ssn_model import ldpc  # noqa: E402
 import gen_ssn_ldpc_table as table  # noqa: E402
 
 Z_CODE = {48: 0, 96: 1, 192: 2, 384: 3}
-KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE = range(5)
+KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE, TIMED = range(6)
 
 
 def e_for_layers(z, kb, layers, rng, wrapped=False):
@@ -84,7 +84,10 @@ class Writer:
         self.seq = 0
         self.summary = []
 
-    def burst(self, z, kb, e, iters, ncw, kill=KILL_NONE, kill_arg=0, modes=None, snr=None):
+    def burst(self, z, kb, e, iters, ncw, kill=KILL_NONE, kill_arg=0, modes=None, snr=None,
+              sent_groups=None, empty_groups=0):
+        """One burst. With sent_groups, only that many groups carry codewords and
+        empty_groups empty ones (group_cw = 0) follow, as when the stream ends early."""
         seq = self.seq
         self.seq = (self.seq + 7) % 256
         group = self.lanes // z
@@ -99,6 +102,9 @@ class Writer:
             words.append(Codeword(z, kb, e, iters, self.llr_w, self.rng, mode, s))
         q, r = divmod(ncw, group)
         sizes = ([r] if r else []) + [group] * q
+        if sent_groups is not None:
+            assert sent_groups + empty_groups <= len(sizes) and empty_groups > 0
+            sizes = sizes[:sent_groups] + [0] * empty_groups
         base = 0
         cols = ldpc.buffer_columns(kb)[:stored]
         for gi, size in enumerate(sizes):
@@ -111,11 +117,15 @@ class Writer:
                 self.stim.append(" ".join(str(int(v)) for v in pool[t]))
             base += size
         self.stim.append("T")
+        self.expect.append(f"H {seq}")
+        words = words[:base]
         for i, w in enumerate(words):
             self.expect.append(f"W {seq} {i} {w.count} {int(w.conv)}")
             for c in range(kb):
                 value = int("".join(str(int(b)) for b in w.info[c][::-1]), 2)
                 self.expect.append(f"{value:x}")
+        if kill == TIMED:
+            assert all(w.count == iters and not w.conv for w in words)
         self.summary.append((z, kb, e, layers, ncw, [w.count for w in words],
                              [int(w.conv) for w in words], kill))
 
@@ -174,9 +184,19 @@ def main():
         w.burst(384, 6, 18432, 5, 1, modes=["random"])
         w.burst(96, 6, 800, 6, 3)
 
+        # Four largest codewords that run every iteration, timed with the
+        # ports at full rate, at 40 and at 42 layers
+        w.burst(384, 10, 18432, 10, 4, kill=TIMED, modes=["random"] * 4)
+        w.burst(384, 8, 18432, 10, 4, kill=TIMED, modes=["random"] * 4)
+
     # One wrong parity bit at full confidence per codeword, at 42 layers and fewer
     w.burst(96, 10, 9240, 6, group96, modes=["flip"] * group96)
     w.burst(96, 8, 3000, 6, 1, modes=["flip"])
+
+    # Streams that end early: empty groups after some or none with codewords
+    w.burst(96, 9, 2000, 6, 3 * group96, sent_groups=1, empty_groups=2)
+    w.burst(96, 6, 1200, 6, group96 + 1, sent_groups=0, empty_groups=1)
+    w.burst(48, 8, 1600, 6, lanes // 48 + 1, sent_groups=1, empty_groups=1)
 
     # Kill before the groups, during a decode, during the output
     w.burst(96, 8, 3000, 10, group96 + 1, kill=KILL_HEADER)

@@ -10,6 +10,7 @@ module tb_ldpc #(
   localparam int KILL_DECODE = 2;
   localparam int KILL_OUTPUT = 3;
   localparam int RESET_DECODE = 4;
+  localparam int TIMED = 5;
   localparam int KILL_SLACK = 3;
   localparam int CYCLE_BUDGET = 400;
 
@@ -120,6 +121,12 @@ module tb_ldpc #(
   int iterations_seen = 0;
   int trl_seen = 0;
   bit driver_done = 0;
+  int timed_burst = -1;
+  int timed_groups = 0;
+  int timed_done = 0;
+  longint timed_start = -1;
+  longint timed_core_start;
+  bit ports_full_rate = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -226,13 +233,15 @@ module tb_ldpc #(
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "E") break;
-      code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
-      if (cw == 0) begin
+      if (tag == "H") begin
+        code = $fscanf(fd, "%d", seq);
         if (index >= 0) expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, '0});
         index++;
         it_max = 0;
         expected.push_back('{BEAT_HDR, index, 0, 0, 0, 0, 0, 0, '0});
+        continue;
       end
+      code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
       if (count > it_max) it_max = count;
       for (int c = 0; c < bursts[index].kb; c++) begin
         item_s it;
@@ -277,9 +286,17 @@ module tb_ldpc #(
       burst_s b;
       ssn_group_t beat;
       b = bursts[bi];
-      if (b.kill == RESET_DECODE) begin
+      if (b.kill == RESET_DECODE || b.kill == TIMED) begin
         wait (expected.size() == 0 || expected[0].burst == bi);
         @(negedge clk);
+      end
+      if (b.kill == TIMED) begin
+        timed_burst = bi;
+        timed_start = -1;
+        timed_groups = 0;
+        ports_full_rate = 1;
+        rd_ready_pct = 100;
+        out_ready_pct = 100;
       end
       beat = '0;
       beat.kind = BEAT_HDR;
@@ -382,7 +399,7 @@ module tb_ldpc #(
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $fatal(1, "watchdog");
     end
-    if (cycle % 2000 == 0) begin
+    if (cycle % 2000 == 0 && !ports_full_rate) begin
       out_ready_pct = ($urandom % 3 == 0) ? 100 : 20 + $urandom % 70;
       rd_ready_pct  = 40 + $urandom % 61;
     end
@@ -453,6 +470,32 @@ module tb_ldpc #(
             trl_seen++;
           end
         end
+      end
+    end
+  end
+
+  // Timed burst: first pool column of its first group arriving to its last
+  // hard decision leaving
+  always @(negedge clk) begin
+    if (rst_n && timed_burst >= 0) begin
+      if (dut.u_load.ret2_valid_q && timed_start < 0) timed_start = cycle;
+      if (dut.u_core.start_i) timed_core_start = cycle;
+      if (dut.u_core.done_o && dut.group_q.burst.seq == SEQ_W'(bursts[timed_burst].seq)) begin
+        timed_groups++;
+        $display("timed burst %0d group %0d: decode %0d cycles, %0d iterations", timed_burst,
+                 timed_groups, cycle - timed_core_start, dut.u_core.iter_q - 1);
+      end
+      if (out_valid && out_ready && out_beat.kind == BEAT_DATA && out_beat.last_cw &&
+          out_beat.last_col && out_beat.burst.seq == SEQ_W'(bursts[timed_burst].seq)) begin
+        $display("TIMED burst %0d: z=%0d kb=%0d ncw=%0d cap %0d: %0d cycles in to out", timed_burst,
+                 lift_size(lift_e'(bursts[timed_burst].z_code)), bursts[timed_burst].kb,
+                 bursts[timed_burst].ncw, bursts[timed_burst].iters, cycle - timed_start);
+        check(timed_start >= 0, "timed burst: no column arrival seen");
+        check(timed_groups == bursts[timed_burst].groups, $sformatf(
+              "timed burst: %0d group decodes seen", timed_groups));
+        timed_done++;
+        timed_burst = -1;
+        ports_full_rate = 0;
       end
     end
   end
@@ -530,6 +573,12 @@ module tb_ldpc #(
     end
     check(seen_layers == 39, $sformatf("only %0d layer counts decoded", seen_layers));
     check(worst_cycles[42] > 0, "no 42-layer iteration measured");
+    begin
+      int timed_bursts = 0;
+      foreach (bursts[i]) if (bursts[i].kill == TIMED) timed_bursts++;
+      check(timed_done == timed_bursts, $sformatf(
+            "%0d of %0d timed bursts measured", timed_done, timed_bursts));
+    end
     $display("%0d iterations timed, %0d trailers", iterations_seen, trl_seen);
     if (errors == 0) begin
       $display("TEST PASSED: %0d checks", checks);

@@ -97,8 +97,10 @@ module ssn_ldpc
   assign accept_group = accept && (deint_ldpc_beat_i.kind == BEAT_DATA);
   assign group_killed = ctl_kill_i[group_q.burst.seq];
 
+  // An empty group (the stream ended before the burst's last codeword) is
+  // dropped like a killed one, so it is freed at once and sends nothing
   assign load_start = accept_group;
-  assign load_drop = ctl_kill_i[deint_ldpc_beat_i.burst.seq];
+  assign load_drop = ctl_kill_i[deint_ldpc_beat_i.burst.seq] || (deint_ldpc_beat_i.group_cw == '0);
   assign core_start = (state_q == ST_LOAD) && load_done;
 
   always_comb begin

@@ -87,7 +87,8 @@ module ssn_ldpc_chk
   // freed before the next group is taken
   assign group_accept = deint_ldpc_valid_i && deint_ldpc_ready_o &&
       (deint_ldpc_beat_i.kind == BEAT_DATA);
-  assign group_drop = group_accept && ctl_kill_i[deint_ldpc_beat_i.burst.seq];
+  assign group_drop = group_accept && (ctl_kill_i[deint_ldpc_beat_i.burst.seq] ||
+      (deint_ldpc_beat_i.group_cw == '0));
   assign read_accept = ldpc_deint_rd_valid_o && ldpc_deint_rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
