@@ -287,12 +287,15 @@ Timing
 
 Every stage of the table above holds one operation: the rotator's two halves,
 the subtraction, the magnitude and minimum search, and the addition with its
-saturation each have their own register. Synthesis for the slow corner meets
-the 1,739 ps period at 96 lanes (about 92,000 cells, 18,700 of them flops) and
-at 384 lanes (about 318,000 cells, 53,800 flops), by the synthesis estimate of
-wires and clock tree. The longest path runs from the Q memory's read data
-through the APP update of stage WR1. Per-lane arithmetic is about 57 % of the
-gates and the two rotators about 20 %.
+saturation each have their own register. Synthesis for the slow corner (RVT
+cells, the register-file macros by their timing models) meets the 1,739 ps
+period at 96 lanes, by the synthesis estimate of wires and clock tree. At
+``LLR_W = 6`` that takes about 101,500 cells, 20,000 of them flops, and at
+``LLR_W = 7`` about 111,400 cells. A build for speed would leave about 500 ps
+of the period unused at either width. The longest path runs from the Q
+memory's read data through the APP update of stage WR1. Per-lane arithmetic
+is about half of the gates and the two rotators about a fifth. The 384-lane
+build has not been synthesized with the present widths.
 
 Convergence
 -----------
