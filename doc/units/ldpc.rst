@@ -48,8 +48,53 @@ Ports
      - in
      - Kill bit per sequence number
 
-Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7). The APP
-width is ``LLR_W + 2`` bits and a check magnitude ``LLR_W - 1`` bits.
+Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7).
+
+Arithmetic
+----------
+
+Every value is an integer in units of the channel LLR's LSB, and nothing is
+rounded inside the decoder. With ``T = 2^(LLR_W-1) - 1`` the channel LLRs lie
+in ``±T``. The widths are chosen so that one check message can outweigh any
+single channel LLR. A parity column of degree one (columns 14 to 51) sees a
+single check, so its decision can only be corrected when ``|R|`` exceeds
+``T``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Width
+     - Range
+   * - Channel LLR ``L``
+     - ``LLR_W``
+     - ``±T``
+   * - APP ``A`` and ``Q``
+     - ``LLR_W + 3``
+     - ``±(2^(LLR_W+2) - 1)``, that is ``±(8T + 7)``
+   * - Check magnitude ``min1``, ``min2``
+     - ``LLR_W`` (unsigned)
+     - 0 to ``2^LLR_W - 1``, that is ``2T + 1``
+   * - Check message ``R``
+     - sign and ``LLR_W`` bits
+     - ``±(2^LLR_W - 2)``, that is ``±2T``
+
+For each edge of a layer:
+
+#. ``Q = sat(A - R_old)``, saturated to the APP range.
+#. The magnitude ``min(|Q|, 2^LLR_W - 1)`` enters the search for ``min1``,
+   ``min2`` and the position of ``min1``. ``S`` is the product of the signs of
+   ``Q``, with the sign of 0 taken as positive.
+#. ``R_new = S·sign(Q)·max(m - 1, 0)``, with ``m = min2`` on the edge of
+   ``min1`` and ``min1`` on the others. The offset is one LSB.
+#. ``A = sat(Q + R_new)``, saturated to the APP range.
+
+``R_old`` is zero in the first iteration. At ``LLR_W = 6`` a message reaches
+62 against a channel LLR of at most 31, so a wrong bit at full confidence on a
+degree-one column flips once the other edges of its check row reach 33. The
+APP range is four times the largest check magnitude, so the sum of a channel
+LLR and a few strong messages fits before it saturates. Because ``|R_old|``
+stays below the APP limit, a saturated ``A`` never changes the sign of ``Q``.
 
 Group flow
 ----------
@@ -104,7 +149,7 @@ last edge. ``k`` is the edge's position in its layer.
      - ``Q = sat(A - R_old)``
    * - RD4
      - ``t + 4``
-     - ``min(|Q|, 2^(LLR_W-1) - 1)`` into the running min1, min2, index and
+     - ``min(|Q|, 2^LLR_W - 1)`` into the running min1, min2, index and
        sign product; ``Q`` and ``A`` into the Q memory
    * - RD5
      - ``t_last + 5``
@@ -140,19 +185,24 @@ Memories
      - Organisation (``LANES`` = 384, ``LLR_W`` = 6)
      - Ports
    * - APP
-     - 52 x 3,072 bits, one column per word
+     - 52 x 3,456 bits (9 bits a lane), one column per word
      - 1R1W
    * - Check
-     - 42 layers, four banks of 96 lanes x 25 bits (min1, min2, position of
+     - 42 layers, four banks of 96 lanes x 27 bits (min1, min2, position of
        min1, sign product, ten edge signs)
      - 1R1W each
    * - Q
-     - 32 x 6,165 bits: ``Q`` and ``A`` of every lane and the edge's column,
+     - 32 x 6,933 bits: ``Q`` and ``A`` of every lane and the edge's column,
        shift, position and flags
      - 1R1W
    * - Hard decisions
      - 32 x 384 bits, two buffers of 16 rows
      - 1R1W
+
+In general an APP word holds ``LANES·(LLR_W + 3)`` bits, a check bank word
+``96·(2·LLR_W + 15)`` bits and a Q word ``2·LANES·(LLR_W + 3) + 21`` bits. At
+384 lanes and ``LLR_W = 6`` the APP, check and Q memories hold 179,712,
+435,456 and 221,856 bits.
 
 The check word of a layer is read at its first edge and written five cycles
 after its last. The write side takes ``min1``, ``min2``, the index and the
@@ -237,12 +287,15 @@ Timing
 
 Every stage of the table above holds one operation: the rotator's two halves,
 the subtraction, the magnitude and minimum search, and the addition with its
-saturation each have their own register. Synthesis for the slow corner meets
-the 1,739 ps period at 96 lanes (about 92,000 cells, 18,700 of them flops) and
-at 384 lanes (about 318,000 cells, 53,800 flops), by the synthesis estimate of
-wires and clock tree. The longest path runs from the Q memory's read data
-through the APP update of stage WR1. Per-lane arithmetic is about 57 % of the
-gates and the two rotators about 20 %.
+saturation each have their own register. Synthesis for the slow corner (RVT
+cells, the register-file macros by their timing models) meets the 1,739 ps
+period at 96 lanes, by the synthesis estimate of wires and clock tree. At
+``LLR_W = 6`` that takes about 101,500 cells, 20,000 of them flops, and at
+``LLR_W = 7`` about 111,400 cells. A build for speed would leave about 500 ps
+of the period unused at either width. The longest path runs from the Q
+memory's read data through the APP update of stage WR1. Per-lane arithmetic
+is about half of the gates and the two rotators about a fifth. The 384-lane
+build has not been synthesized with the present widths.
 
 Convergence
 -----------
@@ -260,6 +313,23 @@ that were issued before the decision. Slices past the group's last codeword
 are frozen from the start. Issue stops when every slice is frozen, after the
 last layer of iteration ``iters``, or on a kill, and the group ends when the
 pipeline has drained.
+
+Empty groups
+------------
+
+The deinterleaver closes a burst's open groups with ``group_cw = 0`` when
+the burst is killed or when its trailer arrives before the last codeword is
+complete. The descriptor checks already refuse a burst whose symbols cannot
+hold ``ncw`` codewords, so an early trailer without a kill means that the
+stream was cut short upstream. We treat an empty group exactly like a killed
+one, whether or not the kill bit is set. It is not loaded or decoded, its
+``stored_cols`` are freed with one pulse in the cycle the DATA beat is
+taken, and it makes no output job, so no payload packet is sent for it.
+Codewords of earlier groups of the burst are sent as usual. The trailer
+follows them in order, and its ``iters_max`` covers only the codewords that
+were sent (0 when there were none). The payload of such a burst therefore
+holds fewer than ``ncw`` packets, and the last one sent does not have
+``last_cw`` set.
 
 Kill and reset
 --------------
@@ -298,13 +368,17 @@ cycles or more at 42 layers.
      - ``LANES`` = 96
      - Every layer count 4 to 42 at Z = 96 (including a stream ending at
        ``Ncb`` and wrapped streams), a codeword that never converges (16
-       iterations) followed at once by bursts at Z = 48 (groups of two), kill
-       before the groups, during a decode and during the output, reset in
-       mid-decode followed by a header in the first cycle after it
+       iterations) followed at once by bursts at Z = 48 (groups of two),
+       codewords with one wrong degree-one parity bit at full confidence,
+       streams that end early (one or two empty groups after zero or one
+       group with codewords), kill before the groups, during a decode and
+       during the output, reset in mid-decode followed by a header in the
+       first cycle after it
    * - ``ldpc_l384``
      - ``LANES`` = 384
      - The same at Z = 96 in groups of one to four codewords, partial first
-       groups, Z = 48 in groups of up to eight, Z = 192 and Z = 384
+       groups, Z = 48 in groups of up to eight, Z = 192 and Z = 384, and two
+       timed bursts (below)
    * - ``ldpc_llr5``, ``ldpc_llr7``
      - ``LANES`` = 96
      - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs
@@ -315,6 +389,30 @@ cycles or more at 42 layers.
 
 Iteration caps of 1 and 2 are among the bursts. The 192-lane build is not in
 the list. It passed the same testbench once when the unit was written.
+
+The timed bursts of ``ldpc_l384`` hold four codewords of 18,432 bits at
+Z = 384 with random LLRs and an iteration cap of 10, so every iteration runs,
+once with ``kb`` = 10 (40 layers) and once with ``kb`` = 8 (42 layers). They
+start when the decoder is empty, and the pool and the output never stall.
+The testbench prints the cycles from the first pool column of the first group
+arriving to the burst's last hard decision leaving the decoder, and the
+decode cycles of each group. Both simulators give the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Burst
+     - Decode of one group
+     - First column in to last decision out
+   * - ``kb`` = 10, 40 layers
+     - 3,466
+     - 14,128
+   * - ``kb`` = 8, 42 layers
+     - 3,537
+     - 14,578
+
+The cycles per iteration at 42 layers are 353 at ``LLR_W`` = 5, 6 and 7, as
+measured by ``ldpc_llr5``, ``ldpc_l96`` and ``ldpc_llr7``.
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
