@@ -204,11 +204,12 @@ def make_copy(row, build):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        # The line may have moved with later edits: take it where it now is
+        # The line may have moved with later edits: take it where it now is,
+        # and of several copies the one nearest its drawn position
         found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
+        if not found:
             return None
-        index = found[0]
+        index = min(found, key=lambda i: abs(i - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     return copy
