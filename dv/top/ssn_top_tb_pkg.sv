@@ -626,7 +626,7 @@ package ssn_top_tb_pkg;
       return pending.size() == 0 && packets.size() == 0;
     endfunction
 
-    function void packet(obs_packet p);
+    virtual function void packet(obs_packet p);
       exp_packet e;
       exp_burst eb;
       bit [39:0] want;
@@ -662,7 +662,7 @@ package ssn_top_tb_pkg;
       end
     endfunction
 
-    function void completion(bit [31:0] w[6]);
+    virtual function void completion(bit [31:0] w[6]);
       exp_burst eb;
       int seq = w[0][7:0];
       int status = w[0][11:8];

@@ -1,0 +1,1084 @@
+// Aborts, timeouts, coefficients, credit, interrupts, drops and resets at the top level
+package ssn_top_ctl_pkg;
+  import ssn_pkg::*;
+  import ssn_top_tb_pkg::*;
+
+  // Written by the bound probes; cycles count clock edges from time zero
+  longint top_cycle = 0;
+  longint port_sample_cycle[$];
+  longint llr_cycle[int];
+  int llr_sym[int];
+  longint beat_cycle[int];
+  longint last_beat_cycle[int];
+  longint write_cycle = 0;
+  bit [12:0] write_addr = '0;
+  longint read_cycle = 0;
+  longint bind_cycle[$];
+  int bind_set[$];
+  bit bind_ok[$];
+  int bind_bank[$];
+  longint take_cycle[int];
+  longint trailer_cycle[int];
+  longint kill_cycle[int];
+  int overrun_pulses = 0;
+
+  localparam int FLAG_MISSED = 1;
+  localparam int FLAG_LATE = 2;
+  localparam int FLAG_COEF = 4;
+  localparam int FLAG_ABORTED = 8;
+  localparam int FLAG_TIMEOUT = 16;
+  localparam int FLAG_DROP = 32;
+
+  // t_done of a killed burst: from its last sample, or at most the cycles
+  // since the abort when the block never learnt the last sample
+  typedef enum int {
+    T_LAST  = 0,
+    T_SINCE = 1
+  } t_rule_e;
+
+  function automatic void clear_probes();
+    llr_cycle.delete();
+    llr_sym.delete();
+    beat_cycle.delete();
+    last_beat_cycle.delete();
+    take_cycle.delete();
+    trailer_cycle.delete();
+    kill_cycle.delete();
+  endfunction
+
+  // What a burst that does not complete OK must return
+  class ctl_expect;
+    int      status;
+    int      flags;
+    bit      drop = 0;
+    t_rule_e t_rule = T_LAST;
+    longint  abort_cycle = 0;
+    int      full = 0;
+    int      full_crc = 0;
+    bit      cut = 0;
+    bit      cut_crc = 0;
+  endclass
+
+  class ctl_scoreboard extends top_scoreboard;
+    ctl_expect special[int];
+    int cut_packets = 0;
+
+    function ctl_expect expect_status(exp_burst eb, int status, int flags);
+      ctl_expect x = new();
+      x.status = status;
+      x.flags = flags;
+      special[eb.model_seq] = x;
+      return x;
+    endfunction
+
+    function void forget_packets(int model_seq);
+      exp_packet kept[$];
+      foreach (packets[i]) if (packets[i].model_seq != model_seq) kept.push_back(packets[i]);
+      packets = kept;
+    endfunction
+
+    function int dut_seq_of(int model_seq);
+      exp_burst eb = find_model(model_seq);
+      return eb == null ? -1 : eb.dut_seq;
+    endfunction
+
+    virtual function void packet(obs_packet p);
+      exp_packet e;
+      ctl_expect x;
+      bit [39:0] want;
+      if (packets.size() == 0 || !special.exists(packets[0].model_seq)) begin
+        super.packet(p);
+        return;
+      end
+      e = packets[0];
+      x = special[e.model_seq];
+
+      // A dropped burst delivers every packet, with payload that may be wrong
+      if (x.drop || !p.tuser[39]) begin
+        if (x.drop) e.check_data = 1'b0;
+        super.packet(p);
+        x.full++;
+        if (p.tuser[37]) x.full_crc++;
+        return;
+      end
+
+      // Cut packet: a prefix of the expected one, ending with tlast
+      packets_seen++;
+      cut_packets++;
+      void'(packets.pop_front());
+      x.cut = 1'b1;
+      x.cut_crc = p.tuser[37];
+      want = e.tuser;
+      want[7:0] = 8'(dut_seq_of(e.model_seq));
+      want[39] = 1'b1;
+      check(p.tuser == want, $sformatf(
+            "cut packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
+            e.cw, p.tuser, want));
+      check(p.data.size() >= 1 && p.data.size() <= e.data.size(), $sformatf(
+            "cut packet of burst %0d codeword %0d: %0d beats of %0d", e.model_seq, e.cw,
+            p.data.size(), e.data.size()));
+      check(p.last[$], "cut packet does not end with tlast");
+      for (int i = 0; i + 1 < p.data.size() && i < e.data.size(); i++)
+        check(p.keep[i] == e.keep[i] && !p.last[i] && p.data[i] == e.data[i], $sformatf(
+              "cut packet of burst %0d codeword %0d beat %0d: data %032h, expected %032h",
+              e.model_seq, e.cw, i, p.data[i], e.data[i]));
+      $display("[%0t] cut packet of burst %0d codeword %0d after %0d beats", $time, e.model_seq, e.cw,
+               p.data.size());
+      forget_packets(e.model_seq);
+    endfunction
+
+    virtual function void completion(bit [31:0] w[6]);
+      exp_burst eb;
+      ctl_expect x;
+      int seq = w[0][7:0];
+      int status = w[0][11:8];
+      int flags = w[0][17:12];
+      int iters_max = w[1][20:16];
+      int crc_pass = w[2][11:0];
+      int cw_done = w[2][23:12];
+      longint t_done = w[4];
+
+      // Every packet leaves before the record is written
+      if (trailer_cycle.exists(seq) && last_beat_cycle.exists(seq))
+        check(last_beat_cycle[seq] < trailer_cycle[seq], $sformatf(
+              "seq %0d: record written in cycle %0d, last payload beat in cycle %0d", seq,
+              trailer_cycle[seq], last_beat_cycle[seq]));
+      if (pending.size() == 0 || !special.exists(pending[0].model_seq)) begin
+        super.completion(w);
+        return;
+      end
+      eb = pending.pop_front();
+      x = special[eb.model_seq];
+      eb.done = 1'b1;
+      completions++;
+      since_reset++;
+      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d t_done %0d (burst %0d)",
+               $time, seq, status, flags, iters_max, crc_pass, cw_done, t_done, eb.model_seq);
+      check(w[0][31], "completion without CPL0.VALID");
+      check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
+                                        eb.dut_seq, eb.model_seq));
+      check(status == x.status, $sformatf("burst %0d status %0d, expected %0d", eb.model_seq, status,
+                                          x.status));
+      check(flags == x.flags, $sformatf("burst %0d flags 0x%02h, expected 0x%02h", eb.model_seq,
+                                        flags, x.flags));
+      check(w[1][15:0] == eb.desc.slot, $sformatf("burst %0d slot %0d, expected %0d", eb.model_seq,
+                                                  w[1][15:0], eb.desc.slot));
+      check(iters_max <= int'(eb.desc.iters), $sformatf("burst %0d iters_max %0d above the cap",
+                                                        eb.model_seq, iters_max));
+      if (x.drop) begin
+        check(cw_done == int'(eb.desc.ncw) && x.full == int'(eb.desc.ncw), $sformatf(
+              "dropped burst %0d: cw_done %0d, %0d packets seen, expected %0d", eb.model_seq,
+              cw_done, x.full, eb.desc.ncw));
+        check(crc_pass == x.full_crc, $sformatf(
+              "dropped burst %0d: crc_pass %0d, %0d packets with crc_ok", eb.model_seq, crc_pass,
+              x.full_crc));
+      end else begin
+        // Whether a cut packet counts as delivered is left open by the specification
+        check(cw_done == x.full || (x.cut && cw_done == x.full + 1), $sformatf(
+              "killed burst %0d: cw_done %0d, %0d whole packets and %0d cut", eb.model_seq, cw_done,
+              x.full, x.cut));
+        check(crc_pass == x.full_crc || (x.cut && crc_pass == x.full_crc + int'(x.cut_crc)),
+              $sformatf("killed burst %0d: crc_pass %0d, %0d whole packets with crc_ok",
+                        eb.model_seq, crc_pass, x.full_crc));
+        forget_packets(eb.model_seq);
+      end
+      if (cw_done > 0) check(iters_max >= 1, "iters_max 0 with codewords delivered");
+
+      // t_done against the record's cycle as seen by the probe
+      if (!trailer_cycle.exists(seq)) begin
+        fail($sformatf("burst %0d: the probe saw no trailer for seq %0d", eb.model_seq, seq));
+      end else if (x.t_rule == T_SINCE) begin
+        check(t_done <= trailer_cycle[seq] - x.abort_cycle + 40, $sformatf(
+              "burst %0d t_done %0d, record written %0d cycles after the abort", eb.model_seq, t_done,
+              trailer_cycle[seq] - x.abort_cycle));
+      end else if (eb.last_sample >= 0) begin
+        longint since;
+        if (eb.last_sample < port_sample_cycle.size())
+          since = trailer_cycle[seq] - port_sample_cycle[eb.last_sample];
+        else since = -1000000;
+        if (since < -longint'(T_DONE_TIMING))
+          check(t_done == 0, $sformatf("burst %0d killed before its last sample: t_done %0d",
+                                       eb.model_seq, t_done));
+        else if (since <= longint'(T_DONE_TIMING))
+          check(t_done <= 2 * longint'(T_DONE_TIMING), $sformatf(
+                "burst %0d t_done %0d, record %0d cycles after the last sample", eb.model_seq,
+                t_done, since));
+        else
+          check(t_done >= since - longint'(T_DONE_TIMING) - 2 &&
+                    t_done <= since + longint'(T_DONE_TIMING), $sformatf(
+                "burst %0d t_done %0d, record %0d cycles after the last sample", eb.model_seq,
+                t_done, since));
+      end
+    endfunction
+  endclass
+
+  // Sample driver that tells whether its next edge carries a beat
+  class ctl_sample_driver extends sample_driver;
+    int acc = 0;
+
+    function new(virtual ssn_top_tb_if vif, int ant, top_plan plan);
+      super.new(vif, ant, plan);
+    endfunction
+
+    function bit beat_next();
+      return acc + int'(SAMPLE_STEP) >= int'(SAMPLE_WRAP);
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        acc += SAMPLE_STEP;
+        if (acc >= SAMPLE_WRAP) begin
+          acc -= SAMPLE_WRAP;
+          vif.ant_tvalid[ant] <= 1'b1;
+          vif.ant_tdata[ant] <= index < words.size() ? words[index] : 32'd0;
+          vif.ant_tuser[ant] <= mark_at.exists(index);
+          index++;
+        end else begin
+          vif.ant_tvalid[ant] <= 1'b0;
+          vif.ant_tuser[ant] <= 1'b0;
+          vif.ant_tdata[ant] <= $urandom;
+        end
+      end
+    endtask
+  endclass
+
+  // Payload monitor with a hold on tready and configurable long stalls
+  class ctl_payload_monitor extends payload_monitor;
+    bit hold = 0;
+    int hold_seq = -1;
+    bit ready_once = 0;
+    longint held_cycle = 0;
+    int stall_per_mille = 1;
+    int stall_max = 400;
+
+    function new(virtual ssn_top_tb_if vif, top_scoreboard sb);
+      super.new(vif, sb);
+    endfunction
+
+    task run();
+      vif.m_tready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (!vif.rst_n) begin
+          current = null;
+        end else if (vif.m_tvalid && vif.m_tready) begin
+          if (current == null) begin
+            current = new();
+            current.tuser = vif.m_tuser;
+          end
+          // A cut packet raises aborted on its last beat only
+          if (vif.m_tlast && vif.m_tuser[39] && !current.tuser[39] &&
+              vif.m_tuser[38:0] == current.tuser[38:0])
+            current.tuser = vif.m_tuser;
+          check(vif.m_tuser == current.tuser,
+                $sformatf("tuser changed inside a packet: 0x%010h after 0x%010h", vif.m_tuser,
+                          current.tuser));
+          if (!vif.m_tlast)
+            check(vif.m_tkeep == '1, $sformatf("tkeep 0x%04h on a beat before tlast", vif.m_tkeep));
+          else
+            check(vif.m_tkeep != '0 && ((vif.m_tkeep & (vif.m_tkeep + 16'd1)) == '0),
+                  $sformatf("last beat tkeep 0x%04h is not contiguous from lane 0", vif.m_tkeep));
+          current.keep.push_back(vif.m_tkeep);
+          current.last.push_back(vif.m_tlast);
+          current.data.push_back(vif.m_tdata);
+
+          // Hold after the first beat of the chosen burst's packet
+          if (hold_seq >= 0 && int'(vif.m_tuser[7:0]) == hold_seq && current.data.size() == 1 &&
+              !vif.m_tlast) begin
+            hold = 1'b1;
+            hold_seq = -1;
+            held_cycle = top_cycle;
+          end
+          if (vif.m_tlast) begin
+            sb.packet(current);
+            current = null;
+          end
+        end
+
+        if (ready_once) begin
+          ready_once = 1'b0;
+          vif.m_tready <= 1'b1;
+        end else if (hold) begin
+          vif.m_tready <= 1'b0;
+        end else if (stall > 0) begin
+          stall--;
+          vif.m_tready <= 1'b0;
+        end else if ($urandom_range(0, 999) < stall_per_mille) begin
+          stall = $urandom_range(20, stall_max);
+          vif.m_tready <= 1'b0;
+        end else begin
+          vif.m_tready <= ($urandom_range(0, 99) < ready_percent);
+        end
+      end
+    endtask
+  endclass
+
+  class ctl_env extends top_env;
+    ctl_scoreboard csb;
+    ctl_payload_monitor cpmon;
+    ctl_sample_driver cdrivers[];
+    string case_name = "";
+    int extra_seq = 100;
+
+    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
+      super.new(vif, nant, llr_w, lanes, depth);
+    endfunction
+
+    function void configure_from_args();
+      super.configure_from_args();
+      csb = new();
+      sb = csb;
+      cpmon = new(vif, csb);
+      pmon = cpmon;
+      void'($value$plusargs("ready_percent=%d", cpmon.ready_percent));
+      smon = new(vif, axil, csb);
+      cdrivers = new[nant];
+      foreach (cdrivers[a]) begin
+        cdrivers[a] = new(vif, a, plan);
+        drivers[a] = cdrivers[a];
+      end
+      if (!$value$plusargs("case=%s", case_name)) $fatal(1, "no +case given");
+    endfunction
+
+    // Helpers
+
+    // Until the probe has seen sample set index on the ports
+    task wait_index(longint index);
+      while (port_sample_cycle.size() <= index) @(posedge vif.clk);
+    endtask
+
+    task wait_cycles(int cycles);
+      repeat (cycles) @(posedge vif.clk);
+    endtask
+
+    function longint port_cycle(longint index);
+      return index < port_sample_cycle.size() ? port_sample_cycle[index] : -1;
+    endfunction
+
+    function exp_burst copy_burst(exp_burst from, int slot);
+      exp_burst eb = new();
+      eb.model_seq = extra_seq++;
+      eb.desc = new(nant, lanes);
+      begin
+        bit [31:0] w[4];
+        from.desc.to_words(w);
+        eb.desc.from_words(w[0], w[1], w[2], w[3]);
+      end
+      eb.desc.slot = 16'(slot);
+      eb.channel = CH_NONE;
+      eb.snr_tol = -1;
+      eb.cfo_tol = -1;
+      return eb;
+    endfunction
+
+    task abort(int seq, int result);
+      axil.write_ok(REG_ABORT, 32'(seq));
+      axil.read_check(REG_ABORT_RESULT, (32'(seq) << 8) | 32'(result), 32'h0000_FF03,
+                      $sformatf("after the abort of seq %0d", seq));
+    endtask
+
+    task read_value(bit [12:0] addr, output bit [31:0] value);
+      axil.read_ok(addr, value);
+    endtask
+
+    task check_counter(bit [12:0] addr, int expected, string name);
+      axil.read_check(addr, 32'(expected), '1, name);
+    endtask
+
+    task check_irq_pin(bit expected, string what);
+      repeat (2) @(posedge vif.clk);
+      check(vif.irq == expected, $sformatf("irq_o %0d, expected %0d %s", vif.irq, expected, what));
+    endtask
+
+    task start_traffic();
+      fork
+        cpmon.run();
+        smon.run();
+      join_none
+      foreach (cdrivers[a]) begin
+        automatic int ant = a;
+        fork
+          cdrivers[ant].run();
+        join_none
+      end
+    endtask
+
+    task finish(int overrun_low = 0, int overrun_high = 0);
+      bit [31:0] value;
+      while (!sb.finished()) @(posedge vif.clk);
+      repeat (3000) @(posedge vif.clk);
+      smon.busy.get();
+      axil.read_ok(REG_CNT_OVERRUN, value);
+      check(int'(value) >= overrun_low && int'(value) <= overrun_high, $sformatf(
+            "CNT_OVERRUN %0d, expected %0d to %0d", value, overrun_low, overrun_high));
+      axil.read_check(REG_CNT_COMPLETED, 32'(sb.since_reset), '1, "completions since reset");
+      axil.read_check(REG_QUEUE, 32'd0, 32'h003F_3F3F, "queues empty at the end");
+      axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
+      axil.read_ok(REG_ERROR, value);
+      check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
+      foreach (all[i]) if (!all[i].dropped) check(all[i].done, $sformatf(
+            "burst %0d never completed", all[i].model_seq));
+
+      // A pop of the empty queue
+      axil.write_expect(REG_CPL_POP, 32'd0, RESP_SLVERR, "pop of an empty queue");
+      axil.read_check(REG_ERROR, 32'(1) << ERR_POP_EMPTY, 32'h0FF, "after a pop of an empty queue");
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      smon.busy.put();
+      $display("control: %0d cut packets, %0d overrun pulses inside", csb.cut_packets,
+               overrun_pulses);
+      report();
+    endtask
+
+    task start_up();
+      vif.m_tready <= 1'b0;
+      vif.ant_tvalid <= '0;
+      vif.ant_tuser <= '0;
+      vif.ant_tdata <= '0;
+      configure_from_args();
+      fork
+        watchdog();
+      join_none
+      axil.idle();
+      repeat (10) @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      first_access(plan.first_slot);
+      ctl_configure();
+    endtask
+
+    // The base configuration; the coefficient case loads only the first set
+    task ctl_configure();
+      axil.read_check(REG_ID, SSN_ID);
+      axil.write_ok(REG_SLOT_LEN, 32'(plan.slot_len));
+      axil.write_ok(REG_DETECT, 32'(plan.detect));
+      axil.write_ok(REG_BACKOFF, 32'(plan.backoff));
+      axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      foreach (plan.coef_set[i]) begin
+        if (case_name == "coef_timeout" && i > 0) continue;
+        load_bank(plan.coef_bank[i], plan.coef_words[plan.coef_set[i]]);
+        axil.write_ok(REG_COEF_COMMIT, 32'(plan.coef_set[i]) | (32'(plan.coef_look[i]) << 8));
+        axil.read_check(REG_COEF_STATUS, 32'(1 | (plan.coef_set[i] << 2) | (plan.coef_look[i] << 6))
+                        << (8 * plan.coef_bank[i]), 32'hFD << (8 * plan.coef_bank[i]), "after the commit");
+      end
+    endtask
+
+    // Queue abort, aborts in flight at four stages, results 0 and 3, LATE and COEF_MISSING
+    task case_abort();
+      exp_burst b[$];
+      exp_burst queued;
+      exp_burst late;
+      exp_burst missing;
+      ctl_expect x;
+      int seq;
+
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 6) $fatal(1, "case abort needs 6 bursts, the plan has %0d", b.size());
+      queued = copy_burst(b[2], b[2].desc.slot);
+      late = copy_burst(b[5], int'(b[0].desc.slot) - 100);
+      missing = copy_burst(b[5], int'(b[5].desc.slot) - 2);
+      missing.desc.coef = 4'd9;
+
+      // The copy waits behind bursts 0 and 1, away from the head
+      post(b[0]);
+      post(b[1]);
+      post(queued);
+      x = csb.expect_status(queued, ST_ABORTED, FLAG_ABORTED);
+      x.t_rule = T_SINCE;
+      x.abort_cycle = top_cycle;
+      abort(queued.dut_seq, 1);
+      for (int i = 2; i < 5; i++) post(b[i]);
+      start_traffic();
+
+      // Preamble search: the window is open, the preamble not yet decided
+      wait_index(b[0].window_start + 4);
+      seq = b[0].dut_seq;
+      check(bind_cycle.size() == 1, "burst 0: its window has not opened");
+      x = csb.expect_status(b[0], ST_ABORTED, FLAG_ABORTED);
+      x.t_rule = T_SINCE;
+      x.abort_cycle = top_cycle;
+      abort(seq, 2);
+      $display("[%0t] abort in the preamble search of burst 0 at sample %0d", $time,
+               drivers[0].index);
+
+      // FFT and estimation: inside data symbol 1
+      wait_index(b[1].preamble + 2 * b[1].desc.sym_len() + b[1].desc.sym_len() / 2);
+      seq = b[1].dut_seq;
+      check(take_cycle.exists(seq), "burst 1 not taken before its data symbols");
+      void'(csb.expect_status(b[1], ST_ABORTED, FLAG_ABORTED));
+      abort(seq, 2);
+      $display("[%0t] abort in data symbol 1 of burst 1", $time);
+
+      // Decoding: the last LLRs are in, no payload beat yet
+      seq = b[2].dut_seq;
+      while (!(llr_cycle.exists(seq) && llr_sym[seq] == int'(b[2].desc.nsym) - 1))
+        @(posedge vif.clk);
+      wait_cycles(20);
+      check(!beat_cycle.exists(seq), "burst 2: a payload beat came before the abort in decoding");
+      void'(csb.expect_status(b[2], ST_ABORTED, FLAG_ABORTED));
+      abort(seq, 2);
+      $display("[%0t] abort of burst 2 %0d cycles after its last LLRs", $time,
+               top_cycle - llr_cycle[seq]);
+
+      // Descriptors behind burst 4: one late, one with a set never loaded, then burst 5
+      post(late);
+      void'(csb.expect_status(late, ST_LATE, FLAG_LATE));
+      post(missing);
+      void'(csb.expect_status(missing, ST_COEF_MISSING, FLAG_COEF));
+      post(b[5]);
+
+      // Mid-packet: ready drops after the first beat of codeword 0
+      seq = b[3].dut_seq;
+      cpmon.hold_seq = seq;
+      while (!cpmon.hold) @(posedge vif.clk);
+      void'(csb.expect_status(b[3], ST_ABORTED, FLAG_ABORTED));
+      abort(seq, 2);
+      wait_cycles(200);
+      cpmon.hold = 1'b0;
+      $display("[%0t] abort of burst 3 inside its first packet", $time);
+
+      // Result 3: the record is written and not yet popped
+      wait_index(b[4].last_sample);
+      smon.busy.get();
+      seq = b[4].dut_seq;
+      while (!trailer_cycle.exists(seq)) @(posedge vif.clk);
+      wait_cycles(4);
+      abort(seq, 3);
+      abort(200, 0);
+      smon.busy.put();
+
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_ABORTED, 5, "CNT_ABORTED");
+      check_counter(REG_CNT_LATE, 1, "CNT_LATE");
+      check_counter(REG_CNT_COEF_MISSING, 1, "CNT_COEF_MISSING");
+      check_counter(REG_CNT_MISSED, 0, "CNT_MISSED");
+      check_counter(REG_CNT_TIMEOUT, 0, "CNT_TIMEOUT");
+      check_counter(REG_CNT_DROP, 0, "CNT_DROP");
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'h1C, "no DROP, TIMEOUT or MISSED interrupt");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Abort of the head of the queue while it is offered to sync
+    task case_abort_head();
+      exp_burst b[$];
+      exp_burst head;
+      ctl_expect x;
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 2) $fatal(1, "case abort_head needs 2 bursts");
+      head = copy_burst(b[1], b[1].desc.slot);
+      post(b[0]);
+      post(head);
+      wait_cycles(20);
+      x = csb.expect_status(head, ST_ABORTED, FLAG_ABORTED);
+      x.t_rule = T_SINCE;
+      x.abort_cycle = top_cycle;
+      $display("[%0t] abort of the head descriptor, seq %0d taken %0d", $time, head.dut_seq,
+               take_cycle.exists(head.dut_seq));
+      abort(head.dut_seq, 1);
+      post(b[1]);
+      start_traffic();
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_ABORTED, 1, "CNT_ABORTED");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Words of one set with every tap negated
+    function void negated(int set, output bit [31:0] words[$]);
+      words.delete();
+      for (int i = 0; i < plan.coef_words[set].size(); i++) begin
+        bit [31:0] w = plan.coef_words[set][i];
+        words.push_back({16'(-w[31:16]), 16'(-w[15:0])});
+      end
+    endfunction
+
+    task load_bank(int bank, bit [31:0] words[$]);
+      axil.write_ok(REG_COEF_BANK, 32'(bank));
+      axil.no_delay = 1;
+      foreach (words[i]) axil.write_ok(REG_COEF_WINDOW + 13'(4 * i), words[i]);
+      axil.no_delay = 0;
+    endtask
+
+    // Write whose accepting cycle is given, on an idle write channel
+    task timed_write(bit [12:0] addr, bit [31:0] data, longint accept, output bit [1:0] resp);
+      axil.lock.get();
+      @(negedge vif.clk);
+      while (top_cycle < accept - 2) @(negedge vif.clk);
+      check(top_cycle == accept - 2, $sformatf("timed write at cycle %0d came too late for %0d",
+                                               top_cycle, accept));
+      vif.awvalid <= 1'b1;
+      vif.awaddr <= addr;
+      vif.wvalid <= 1'b1;
+      vif.wdata <= data;
+      vif.wstrb <= 4'hF;
+      vif.bready <= 1'b1;
+      do @(posedge vif.clk); while (!vif.awready);
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      do @(posedge vif.clk); while (!vif.bvalid);
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+      axil.lock.put();
+    endtask
+
+    // Coefficient load in flight, commit in the window-opening cycle, timeout
+    task case_coef_timeout();
+      exp_burst b[$];
+      bit [31:0] garbage[$];
+      bit [31:0] value;
+      bit [1:0] resp;
+      longint latency;
+      int shift;
+      longint accept;
+      int seq;
+      int set0;
+      int set5;
+      int timeout_cycles;
+
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 5 || plan.coef_set.size() != 2)
+        $fatal(1, "case coef_timeout needs 5 bursts and 2 sets");
+      set0 = plan.coef_set[0];
+      set5 = plan.coef_set[1];
+      check(int'(b[2].desc.coef) == set5 && int'(b[0].desc.coef) == set0,
+            "burst 2 must use the second set");
+
+      // Bank 1 holds set 0 negated, not committed
+      negated(set0, garbage);
+      load_bank(1, garbage);
+      axil.read_check(REG_COEF_STATUS, 32'(1 | (set0 << 2)), 32'hFFFF, "bank 0 only valid");
+      for (int i = 0; i < 3; i++) post(b[i]);
+      start_traffic();
+
+      // Burst 0 in flight holds bank 0
+      wait_index(b[0].preamble + b[0].desc.sym_len() + 10);
+      axil.read_check(REG_COEF_STATUS, 32'h3, 32'h0303, "burst 0 holds bank 0");
+      axil.write_ok(REG_COEF_BANK, 0);
+      axil.write_expect(REG_COEF_WINDOW + 13'd40, garbage[10], RESP_SLVERR, "window write, bound bank");
+      axil.write_expect(REG_COEF_COMMIT, 32'(set0), RESP_SLVERR, "commit into a bound bank");
+      axil.read_check(REG_ERROR, (32'(1) << ERR_COEF_BOUND) | (32'(1) << ERR_COEF_COMMIT), 32'h0FF,
+                      "after refused coefficient writes");
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.read_check(REG_COEF_STATUS, 32'(3 | (set0 << 2)), 32'hFF, "bank 0 unchanged");
+
+      // The negated set goes live in bank 1 under the same number
+      axil.write_ok(REG_COEF_BANK, 1);
+      axil.write_ok(REG_COEF_COMMIT, 32'(set0));
+      axil.read_check(REG_COEF_STATUS, 32'h0102 | (32'(set0) << 2) | (32'(set0) << 10), 32'hFFFF,
+                      "bank 1 valid, bank 0 bound but no longer valid");
+
+      // Reload bank 0 once burst 0 has released it
+      do begin
+        wait_cycles(200);
+        axil.read_ok(REG_COEF_STATUS, value);
+      end while (value[1]);
+      $display("[%0t] bank 0 released at sample %0d", $time, drivers[0].index);
+      load_bank(0, plan.coef_words[set0]);
+      axil.write_ok(REG_COEF_COMMIT, 32'(set0));
+      axil.read_check(REG_COEF_STATUS, 32'h0001, 32'h0101, "bank 0 valid again, bank 1 cleared");
+      shift = plan.first_mark > plan.slot_len ? plan.slot_len : 0;
+      check(drivers[0].index < b[1].window_start - shift - 20, $sformatf(
+            "bank 0 reloaded at sample %0d, after the window of burst 1 opened at %0d",
+            drivers[0].index, b[1].window_start - shift));
+
+      // Set 5 into bank 1 while burst 1 holds bank 0
+      wait_index(b[1].preamble + b[1].desc.sym_len());
+      load_bank(1, plan.coef_words[set5]);
+      axil.read_check(REG_COEF_STATUS, 32'h0003, 32'h0103, "set 5 not valid before its commit");
+      smon.busy.get();
+
+      // The model's first mark comes after SLOT_LEN samples, so the block starts
+      // the first slot itself and numbers the mark's slot one higher. Windows
+      // after it open one slot before the model's window_start.
+      check(bind_cycle.size() == 2, $sformatf("%0d window openings before burst 2", bind_cycle.size()));
+      latency = bind_cycle[1] - port_cycle(b[1].window_start - shift);
+      $display("window of burst 1 opened %0d cycles after its first sample", latency);
+      check(latency >= 0 && latency < 200, "window opening far from its first sample");
+
+      // Commit set 5 in the cycle in which the window of burst 2 opens
+      wait_index(b[2].window_start - shift + 1);
+      while (port_sample_cycle.size() <= b[2].window_start - shift) @(posedge vif.clk);
+      accept = port_cycle(b[2].window_start - shift) + latency;
+      timed_write(REG_COEF_COMMIT, 32'(set5) | (32'(plan.coef_look[1]) << 8), accept, resp);
+      smon.busy.put();
+      check(resp == RESP_OKAY, "commit at the window opening refused");
+      check(bind_cycle.size() == 3 && bind_cycle[2] == write_cycle, $sformatf(
+            "commit accepted in cycle %0d, window of burst 2 opened in cycle %0d", write_cycle,
+            bind_cycle.size() == 3 ? bind_cycle[2] : -1));
+      if (bind_cycle.size() == 3)
+        check(bind_ok[2] && bind_bank[2] == 1, $sformatf(
+              "window of burst 2 bound bank %0d ok %0d, expected bank 1", bind_bank[2], bind_ok[2]));
+      axil.read_check(REG_COEF_STATUS, 32'h0300 | (32'(set5) << 10), 32'hFF00,
+                      "burst 2 holds bank 1 with set 5");
+
+      // Timeout of burst 3 while the payload is held
+      while (!trailer_cycle.exists(b[2].dut_seq)) @(posedge vif.clk);
+      post(b[3]);
+      post(b[4]);
+      seq = b[3].dut_seq;
+      timeout_cycles = 3000;
+      axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
+      cpmon.hold = 1'b1;
+      void'(csb.expect_status(b[3], ST_TIMEOUT, FLAG_TIMEOUT));
+      wait_index(b[3].last_sample + 1);
+      while (!kill_cycle.exists(seq) && top_cycle < port_cycle(b[3].last_sample) + timeout_cycles + 5000)
+        @(posedge vif.clk);
+      if (!kill_cycle.exists(seq)) fail("burst 3 was never killed by its timeout");
+      else begin
+        longint after = kill_cycle[seq] - port_cycle(b[3].last_sample);
+        $display("[%0t] burst 3 killed %0d cycles after its last sample, TIMEOUT %0d", $time, after,
+                 timeout_cycles);
+        check(after >= timeout_cycles - longint'(T_DONE_TIMING) &&
+                  after <= timeout_cycles + longint'(T_DONE_TIMING) + 40, $sformatf(
+              "burst 3 killed %0d cycles after its last sample with TIMEOUT %0d", after,
+              timeout_cycles));
+      end
+      axil.write_ok(REG_TIMEOUT, 0);
+      wait_cycles(300);
+      cpmon.hold = 1'b0;
+
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT, 32'(1) << IRQ_TIMEOUT,
+                      "TIMEOUT interrupt status");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT);
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'(1) << IRQ_TIMEOUT, "TIMEOUT status cleared");
+      check_counter(REG_CNT_TIMEOUT, 1, "CNT_TIMEOUT");
+      check_counter(REG_CNT_ABORTED, 0, "CNT_ABORTED");
+      check_counter(REG_CNT_COEF_MISSING, 0, "CNT_COEF_MISSING");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Refused post with the expected error bits
+    task post_expect_refused(exp_burst eb, bit full, string what);
+      bit [31:0] w[4];
+      bit [31:0] queue_before;
+      bit [31:0] refused;
+      bit [1:0] resp;
+      axil.read_ok(REG_QUEUE, queue_before);
+      axil.read_ok(REG_CNT_REFUSED, refused);
+      eb.desc.to_words(w);
+      for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
+      axil.write(REG_DESC_POST, 32'd0, resp);
+      check(resp == RESP_SLVERR, $sformatf("post accepted %s", what));
+      axil.read_check(REG_ERROR, (32'(full) << ERR_FULL) | (32'(1) << ERR_CREDIT), 32'h0FF, what);
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.read_check(REG_QUEUE, queue_before, 32'hFF00_0000, {"LAST_SEQ ", what});
+      axil.read_check(REG_CNT_REFUSED, refused + 1, '1, {"CNT_REFUSED ", what});
+    endtask
+
+    task pop_one();
+      bit [31:0] w[6];
+      for (int i = 0; i < 6; i++) axil.read_ok(REG_CPL0 + 13'(4 * i), w[i]);
+      check(w[0][31], "pop_one found the completion queue empty");
+      axil.write_ok(REG_CPL_POP, 32'd0);
+      sb.completion(w);
+    endtask
+
+    function exp_burst filler(exp_burst from);
+      exp_burst eb = copy_burst(from, int'(from.desc.slot) - 300);
+      eb.status = ST_LATE;
+      eb.flags = FLAG_LATE;
+      return eb;
+    endfunction
+
+    // Full queue and credit at the build's depth, pops between posts, interrupt mask
+    task case_credit();
+      exp_burst b[$];
+      exp_burst spare;
+      bit [31:0] queue_word;
+      int fillers;
+      int rounds;
+      int late = 0;
+
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 2) $fatal(1, "case credit needs 2 bursts");
+      smon.busy.get();
+      axil.write_ok(REG_IRQ_ENABLE, 0);
+      axil.write_ok(REG_IRQ_STATUS, 32'h3F);
+
+      // Burst 0, late fillers, burst 1: DESC_DEPTH outstanding
+      post(b[0]);
+      fillers = depth - 2;
+      for (int i = 0; i < fillers; i++) begin
+        post(filler(b[0]));
+        late++;
+      end
+      post(b[1]);
+      axil.read_ok(REG_QUEUE, queue_word);
+      $display("queue after %0d posts: %0d queued, %0d outstanding", depth, queue_word[5:0],
+               queue_word[13:8]);
+      check(int'(queue_word[13:8]) == depth, "outstanding is not DESC_DEPTH");
+      spare = filler(b[1]);
+      post_expect_refused(spare, int'(queue_word[5:0]) == depth, "with DESC_DEPTH outstanding");
+
+      // Interrupt: ERROR set by the refusal, masked, then enabled and cleared
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR, 32'h1F, "after the refused post");
+      check_irq_pin(0, "with IRQ_ENABLE 0");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_ERROR);
+      check_irq_pin(1, "with ERROR enabled");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      check_irq_pin(0, "with ERROR masked");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      axil.write_ok(REG_IRQ_ENABLE, 0);
+
+      // Records pile up without pops; the credit still refuses
+      start_traffic();
+      do begin
+        wait_cycles(2000);
+        axil.read_ok(REG_QUEUE, queue_word);
+      end while (int'(queue_word[21:16]) < fillers + 1);
+      $display("[%0t] %0d completions waiting, %0d queued, %0d outstanding", $time,
+               queue_word[21:16], queue_word[5:0], queue_word[13:8]);
+      check(int'(queue_word[13:8]) == depth, "outstanding dropped without a pop");
+      check(int'(queue_word[5:0]) < depth, "queue still full with completions waiting");
+      post_expect_refused(spare, 0, "with the queue not full and DESC_DEPTH outstanding");
+
+      axil.read_check(REG_IRQ_STATUS, 32'h3, 32'h1F, "CPL and ERROR pending");
+      check_irq_pin(0, "everything masked");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      check_irq_pin(1, "CPL enabled");
+      axil.write_ok(REG_IRQ_ENABLE, 0);
+      check_irq_pin(0, "CPL masked again");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      check_irq_pin(1, "CPL enabled again");
+      axil.write_ok(REG_IRQ_STATUS, 32'h3F);
+      check_irq_pin(0, "CPL cleared");
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'h3F, "after the clear");
+
+      // The bound monitor takes a rising irq_o for a record write; these were ours
+      foreach (timing_by_seq[s]) timing_by_seq[s].record_seen = 1'b0;
+
+      // Pops interleaved with posts
+      rounds = fillers < 6 ? fillers : 6;
+      for (int i = 0; i < rounds; i++) begin
+        pop_one();
+        post(filler(b[1]));
+        late++;
+        post_expect_refused(spare, 0, $sformatf("after pop and post %0d", i));
+      end
+      axil.read_ok(REG_QUEUE, queue_word);
+      check(int'(queue_word[13:8]) == depth, "outstanding after the interleaved posts");
+
+      smon.busy.put();
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_LATE, late, "CNT_LATE");
+      check_counter(REG_CNT_REFUSED, 2 + rounds, "CNT_REFUSED");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Long random back-pressure without loss, then a hold that overruns the history
+    task case_drop();
+      exp_burst b[$];
+      ctl_expect x;
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 3) $fatal(1, "case drop needs 3 bursts");
+      foreach (b[i]) post(b[i]);
+      cpmon.stall_per_mille = 5;
+      cpmon.stall_max = 3000;
+      start_traffic();
+
+      // Burst 1 loses samples: ready stays low from its first beat until the
+      // history overruns, at the latest to the burst's last sample
+      while (!trailer_cycle.exists(b[0].dut_seq)) @(posedge vif.clk);
+      cpmon.stall_per_mille = 1;
+      cpmon.stall_max = 400;
+      x = csb.expect_status(b[1], ST_DROP, FLAG_DROP);
+      x.drop = 1'b1;
+      cpmon.hold_seq = b[1].dut_seq;
+      while (!cpmon.hold) @(posedge vif.clk);
+      $display("[%0t] payload held at sample %0d, burst 1 ends at %0d", $time, drivers[0].index,
+               b[1].last_sample);
+      while (overrun_pulses == 0 && drivers[0].index < b[1].last_sample) @(posedge vif.clk);
+      $display("[%0t] payload released at sample %0d, %0d overrun pulses", $time, drivers[0].index,
+               overrun_pulses);
+      check(drivers[0].index < b[1].last_sample, "no overrun while burst 1 was received");
+      wait_cycles(1000);
+      cpmon.hold = 1'b0;
+
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_DROP, 1, "CNT_DROP");
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_DROP, 32'(1) << IRQ_DROP, "DROP interrupt");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_DROP);
+      smon.busy.put();
+      finish(1, nant);
+    endtask
+
+    // Reset with an AXI4-Lite transfer open, released in a cycle that carries a sample
+    task reset_here(int axi_kind, string where);
+      longint release_cycle;
+      int slot_next;
+      int idx;
+      bit [31:0] count;
+      int expected;
+      bit [1:0] resp;
+      bit first_sample;
+
+      smon.busy.get();
+      axil.lock.get();
+      $display("[%0t] reset in %s at sample %0d, AXI4-Lite case %0d", $time, where,
+               drivers[0].index, axi_kind);
+
+      // Leave a transfer open
+      @(posedge vif.clk);
+      case (axi_kind)
+        0: begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= REG_IRQ_ENABLE;
+          vif.wvalid <= 1'b1;
+          vif.wdata <= 32'h3F;
+          vif.wstrb <= 4'hF;
+        end
+        1: begin
+          vif.awvalid <= 1'b1;
+          vif.awaddr <= REG_TIMEOUT;
+          vif.wvalid <= 1'b1;
+          vif.wdata <= 32'd77;
+          vif.wstrb <= 4'hF;
+          do @(posedge vif.clk); while (!vif.awready);
+          vif.awvalid <= 1'b0;
+          vif.wvalid <= 1'b0;
+        end
+        2: begin
+          vif.arvalid <= 1'b1;
+          vif.araddr <= REG_SAMPLE_COUNT;
+          do @(posedge vif.clk); while (!vif.arready);
+          vif.arvalid <= 1'b0;
+        end
+        default: begin
+          vif.arvalid <= 1'b1;
+          vif.araddr <= REG_ID;
+        end
+      endcase
+      @(posedge vif.clk);
+      vif.rst_n <= 1'b0;
+      axil.idle();
+      cpmon.hold = 1'b0;
+      cpmon.hold_seq = -1;
+      repeat ($urandom_range(3, 30)) @(posedge vif.clk);
+
+      // Release at the edge where the drivers present their next sample set
+      @(negedge vif.clk);
+      while (!cdrivers[0].beat_next()) @(negedge vif.clk);
+      cpmon.ready_once = 1'b1;
+      release_cycle = top_cycle + 1;
+      @(posedge vif.clk);
+      vif.rst_n <= 1'b1;
+      sb.reset_drop();
+      timing_by_seq.delete();
+      clear_probes();
+      bind_cycle.delete();
+      bind_set.delete();
+      bind_ok.delete();
+      bind_bank.delete();
+      next_seq = 0;
+
+      idx = 0;
+      while (idx < plan.mark_index.size() && plan.mark_index[idx] <= drivers[0].index + 2) idx++;
+      slot_next = idx < plan.mark_index.size() ? plan.mark_slot[idx] : 0;
+      fork
+        first_access(slot_next);
+        begin
+          @(posedge vif.clk);
+          check(vif.ant_tvalid[0] && (&vif.ant_tready), $sformatf(
+                "first cycle after reset: sample valid %0d ready 0x%0h", vif.ant_tvalid[0],
+                vif.ant_tready));
+          check(vif.m_tready && !vif.m_tvalid, "first cycle after reset: payload port not quiet");
+          check(!vif.bvalid && !vif.rvalid, "response left over from before the reset");
+        end
+      join
+      axil.lock.put();
+
+      // SAMPLE_COUNT read between two sample sets
+      axil.lock.get();
+      @(negedge vif.clk);
+      while (!cdrivers[0].beat_next()) @(negedge vif.clk);
+      repeat (8) @(negedge vif.clk);
+      axil.no_delay = 1;
+      axil.read_raw(REG_SAMPLE_COUNT, count, resp);
+      axil.no_delay = 0;
+      axil.lock.put();
+      expected = 0;
+      foreach (port_sample_cycle[i])
+        if (port_sample_cycle[i] > release_cycle && port_sample_cycle[i] <= read_cycle) expected++;
+      check(port_sample_cycle.size() > 0 && port_sample_cycle[0] >= 0, "no sample seen");
+      first_sample = 0;
+      foreach (port_sample_cycle[i]) if (port_sample_cycle[i] == release_cycle + 1) first_sample = 1;
+      check(first_sample, "the first cycle after reset carried no sample");
+      check(int'(count) == expected, $sformatf(
+            "SAMPLE_COUNT %0d read in cycle %0d, %0d sample sets on the ports since release in cycle %0d",
+            count, read_cycle, expected, release_cycle));
+
+      axil.read_check(REG_TIMEOUT, 32'd0, '1, "TIMEOUT after reset");
+      axil.read_check(REG_IRQ_ENABLE, 32'd0, '1, "IRQ_ENABLE after reset");
+      axil.read_check(REG_COEF_STATUS, 32'd0, '1, "COEF_STATUS after reset");
+      ctl_configure();
+      axil.read_check(REG_QUEUE, 32'd0, 32'h003F_3F3F, "after reset");
+      axil.read_check(REG_CNT_COMPLETED, 32'd0, '1, "after reset");
+      smon.busy.put();
+    endtask
+
+    // Resets in preamble search, FFT, decoding and mid-packet, each followed by a good burst
+    task case_reset();
+      exp_burst b[$];
+      int seq;
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 8) $fatal(1, "case reset needs 8 bursts");
+      post(b[0]);
+      start_traffic();
+
+      // Preamble search of burst 0
+      wait_index(b[0].window_start + 2);
+      reset_here(0, "the preamble search of burst 0");
+      post(b[1]);
+      post(b[2]);
+
+      // FFT of burst 2, after burst 1 completed
+      wait_index(b[2].preamble + 2 * b[2].desc.sym_len() + 100);
+      check(b[1].done, "burst 1 not complete before the next reset");
+      reset_here(1, "data symbol 1 of burst 2");
+      post(b[3]);
+      post(b[4]);
+
+      // Decoding of burst 4
+      seq = b[4].dut_seq;
+      while (!(llr_cycle.exists(seq) && llr_sym[seq] == int'(b[4].desc.nsym) - 1))
+        @(posedge vif.clk);
+      wait_cycles(20);
+      check(!beat_cycle.exists(seq), "burst 4: a payload beat came before the reset in decoding");
+      check(b[3].done, "burst 3 not complete before the next reset");
+      reset_here(2, "the decoding of burst 4");
+      post(b[5]);
+      post(b[6]);
+
+      // Inside the first packet of burst 6
+      cpmon.hold_seq = b[6].dut_seq;
+      while (!cpmon.hold) @(posedge vif.clk);
+      wait_cycles(20);
+      check(b[5].done, "burst 5 not complete before the next reset");
+      reset_here(3, "the first packet of burst 6");
+      post(b[7]);
+      finish();
+    endtask
+
+    task run();
+      start_up();
+      case (case_name)
+        "abort": case_abort();
+        "abort_head": case_abort_head();
+        "coef_timeout": case_coef_timeout();
+        "credit": case_credit();
+        "drop": case_drop();
+        "reset": case_reset();
+        default: $fatal(1, "unknown case %s", case_name);
+      endcase
+    endtask
+  endclass
+endpackage
