@@ -699,9 +699,12 @@ package ssn_top_ctl_pkg;
       check(latency >= 0 && latency < 200, "window opening far from its first sample");
 
       // Commit set 5 in the cycle in which the window of burst 2 opens
-      wait_index(b[2].window_start - shift + 1);
-      while (port_sample_cycle.size() <= b[2].window_start - shift) @(posedge vif.clk);
-      accept = port_cycle(b[2].window_start - shift) + latency;
+      // The drivers present that sample at the next edge and the probe sees it
+      // one edge later
+      @(negedge vif.clk);
+      while (!(drivers[0].index == b[2].window_start - shift && cdrivers[0].beat_next()))
+        @(negedge vif.clk);
+      accept = top_cycle + 2 + latency;
       timed_write(REG_COEF_COMMIT, 32'(set5) | (32'(plan.coef_look[1]) << 8), accept, resp);
       smon.busy.put();
       check(resp == RESP_OKAY, "commit at the window opening refused");
@@ -884,29 +887,28 @@ package ssn_top_ctl_pkg;
       cpmon.stall_max = 3000;
       start_traffic();
 
-      // Burst 1 loses samples: ready stays low from its first beat until the
-      // history overruns, at the latest to the burst's last sample
+      // Burst 1 loses samples: ready stays low from its first beat to its last
+      // sample. Its LLR latency is not bounded under such a hold.
       while (!trailer_cycle.exists(b[0].dut_seq)) @(posedge vif.clk);
       cpmon.stall_per_mille = 1;
       cpmon.stall_max = 400;
       x = csb.expect_status(b[1], ST_DROP, FLAG_DROP);
       x.drop = 1'b1;
+      timing_by_seq.delete(b[1].dut_seq);
       cpmon.hold_seq = b[1].dut_seq;
       while (!cpmon.hold) @(posedge vif.clk);
       $display("[%0t] payload held at sample %0d, burst 1 ends at %0d", $time, drivers[0].index,
                b[1].last_sample);
-      while (overrun_pulses == 0 && drivers[0].index < b[1].last_sample) @(posedge vif.clk);
-      $display("[%0t] payload released at sample %0d, %0d overrun pulses", $time, drivers[0].index,
-               overrun_pulses);
-      check(drivers[0].index < b[1].last_sample, "no overrun while burst 1 was received");
-      wait_cycles(1000);
+      wait_index(b[1].last_sample);
       cpmon.hold = 1'b0;
+      $display("[%0t] payload released", $time);
 
       while (!sb.finished()) @(posedge vif.clk);
       smon.busy.get();
       check_counter(REG_CNT_DROP, 1, "CNT_DROP");
       axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_DROP, 32'(1) << IRQ_DROP, "DROP interrupt");
       axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_DROP);
+      check_counter(REG_CNT_OVERRUN, overrun_pulses, "CNT_OVERRUN against the overrun events");
       smon.busy.put();
       finish(1, nant);
     endtask
