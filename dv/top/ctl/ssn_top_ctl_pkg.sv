@@ -378,10 +378,6 @@ package ssn_top_ctl_pkg;
                       $sformatf("after the abort of seq %0d", seq));
     endtask
 
-    task read_value(bit [12:0] addr, output bit [31:0] value);
-      axil.read_ok(addr, value);
-    endtask
-
     task check_counter(bit [12:0] addr, int expected, string name);
       axil.read_check(addr, 32'(expected), '1, name);
     endtask
