@@ -620,6 +620,32 @@ package ssn_top_ctl_pkg;
       axil.lock.put();
     endtask
 
+    // Hold the payload over a burst's end until TIMEOUT kills it, optionally abort it then
+    task timeout_kill(exp_burst eb, int timeout_cycles, bit abort_after, bit hold = 1);
+      int seq = eb.dut_seq;
+      axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
+      cpmon.hold = hold;
+      wait_index(eb.last_sample + 1);
+      while (!kill_cycle.exists(seq) &&
+             top_cycle < port_cycle(eb.last_sample) + timeout_cycles + 5000)
+        @(posedge vif.clk);
+      if (!kill_cycle.exists(seq)) begin
+        fail($sformatf("burst %0d was never killed by its timeout", eb.model_seq));
+      end else begin
+        longint after = kill_cycle[seq] - port_cycle(eb.last_sample);
+        $display("[%0t] burst %0d killed %0d cycles after its last sample, TIMEOUT %0d", $time,
+                 eb.model_seq, after, timeout_cycles);
+        check(after >= timeout_cycles - longint'(T_DONE_TIMING) &&
+                  after <= timeout_cycles + longint'(T_DONE_TIMING) + 40, $sformatf(
+              "burst %0d killed %0d cycles after its last sample with TIMEOUT %0d", eb.model_seq,
+              after, timeout_cycles));
+      end
+      if (abort_after) abort(seq, 2);
+      axil.write_ok(REG_TIMEOUT, 0);
+      wait_cycles(300);
+      cpmon.hold = 1'b0;
+    endtask
+
     // Coefficient load in flight, commit in the window-opening cycle, timeout
     task case_coef_timeout();
       exp_burst b[$];
@@ -629,14 +655,12 @@ package ssn_top_ctl_pkg;
       longint latency;
       int shift;
       longint accept;
-      int seq;
       int set0;
       int set5;
-      int timeout_cycles;
 
       foreach (descs.items[i]) b.push_back(descs.items[i]);
-      if (b.size() != 5 || plan.coef_set.size() != 2)
-        $fatal(1, "case coef_timeout needs 5 bursts and 2 sets");
+      if (b.size() != 6 || plan.coef_set.size() != 2)
+        $fatal(1, "case coef_timeout needs 6 bursts and 2 sets");
       set0 = plan.coef_set[0];
       set5 = plan.coef_set[1];
       check(int'(b[2].desc.coef) == set5 && int'(b[0].desc.coef) == set0,
@@ -717,27 +741,14 @@ package ssn_top_ctl_pkg;
       while (!trailer_cycle.exists(b[2].dut_seq)) @(posedge vif.clk);
       post(b[3]);
       post(b[4]);
-      seq = b[3].dut_seq;
-      timeout_cycles = 3000;
-      axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
-      cpmon.hold = 1'b1;
       void'(csb.expect_status(b[3], ST_TIMEOUT, FLAG_TIMEOUT));
-      wait_index(b[3].last_sample + 1);
-      while (!kill_cycle.exists(seq) && top_cycle < port_cycle(b[3].last_sample) + timeout_cycles + 5000)
-        @(posedge vif.clk);
-      if (!kill_cycle.exists(seq)) fail("burst 3 was never killed by its timeout");
-      else begin
-        longint after = kill_cycle[seq] - port_cycle(b[3].last_sample);
-        $display("[%0t] burst 3 killed %0d cycles after its last sample, TIMEOUT %0d", $time, after,
-                 timeout_cycles);
-        check(after >= timeout_cycles - longint'(T_DONE_TIMING) &&
-                  after <= timeout_cycles + longint'(T_DONE_TIMING) + 40, $sformatf(
-              "burst 3 killed %0d cycles after its last sample with TIMEOUT %0d", after,
-              timeout_cycles));
-      end
-      axil.write_ok(REG_TIMEOUT, 0);
-      wait_cycles(300);
-      cpmon.hold = 1'b0;
+      timeout_kill(b[3], 3000, 0);
+
+      // Burst 4 times out, then firmware aborts it as well
+      while (!trailer_cycle.exists(b[3].dut_seq)) @(posedge vif.clk);
+      post(b[5]);
+      void'(csb.expect_status(b[4], ST_ABORTED, FLAG_ABORTED | FLAG_TIMEOUT));
+      timeout_kill(b[4], 3000, 1);
 
       while (!sb.finished()) @(posedge vif.clk);
       smon.busy.get();
@@ -746,8 +757,30 @@ package ssn_top_ctl_pkg;
       axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_TIMEOUT);
       axil.read_check(REG_IRQ_STATUS, 32'd0, 32'(1) << IRQ_TIMEOUT, "TIMEOUT status cleared");
       check_counter(REG_CNT_TIMEOUT, 1, "CNT_TIMEOUT");
-      check_counter(REG_CNT_ABORTED, 0, "CNT_ABORTED");
+      check_counter(REG_CNT_ABORTED, 1, "CNT_ABORTED");
       check_counter(REG_CNT_COEF_MISSING, 0, "CNT_COEF_MISSING");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Timeouts that land in deinterleaving and decoding, without back-pressure
+    task case_timeout_decode();
+      exp_burst b[$];
+      int deadline[3] = '{1500, 2000, 2500};
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 4) $fatal(1, "case timeout_decode needs 4 bursts");
+      post(b[0]);
+      post(b[1]);
+      start_traffic();
+      for (int i = 0; i < 3; i++) begin
+        void'(csb.expect_status(b[i], ST_TIMEOUT, FLAG_TIMEOUT));
+        timeout_kill(b[i], deadline[i], 0, 0);
+        while (!trailer_cycle.exists(b[i].dut_seq)) @(posedge vif.clk);
+        if (i < 2) post(b[i + 2]);
+      end
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_TIMEOUT, 3, "CNT_TIMEOUT");
       smon.busy.put();
       finish();
     endtask
@@ -1072,6 +1105,7 @@ package ssn_top_ctl_pkg;
         "abort": case_abort();
         "abort_head": case_abort_head();
         "coef_timeout": case_coef_timeout();
+        "timeout_decode": case_timeout_decode();
         "credit": case_credit();
         "drop": case_drop();
         "reset": case_reset();
