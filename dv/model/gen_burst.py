@@ -15,10 +15,18 @@ from ssn_model import channel, regs, rx, tx, wiener  # noqa: E402
 QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
 QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
 QAM256 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10 coef=2"
+# rate 3840/5760, four codewords in four symbols
+QAM256_R23 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=4 qam=256 z=384 kb=10 ncw=4 e=5760 iters=10 coef=2"
+N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=2 e=2880 iters=10 coef=2"
 
 LEAD = 200
 RMS = 2048
-BACKOFF = 8
+BACKOFF = rx.BACKOFF
+EVM_SCALE = 1 << 20
+
+# Path powers of the two-path Rayleigh scenarios, first path then the one 31 samples later
+TWO_PATH = {"qpsk_rayleigh": None, "rayleigh_weak_first": (-10.0, 0.0),
+            "rayleigh_weak_second": (0.0, -10.0), "evm": (0.0, -3.0), "qam256_rayleigh": (0.0, -3.0)}
 
 
 def plan(name, rng):
@@ -34,9 +42,27 @@ def plan(name, rng):
         bursts = [(regs.parse_descriptor(QPSK), off, replace(awgn, snr_db=1.0))]
         # the reset threshold (0.5) needs about 5 dB, so this one runs at 0.125
         detect = 0x0010_2000
-    elif name == "qpsk_rayleigh":
-        bursts = [(regs.parse_descriptor(QPSK), off,
-                   channel.two_path(snr_db=30.0, doppler_hz=50.0, sfo_ppm=10.0, seed=awgn.seed))]
+    elif name in TWO_PATH:
+        # a profile other than the default is scaled to its powers over the burst
+        powers = TWO_PATH[name]
+        ch = channel.two_path(snr_db=30.0, doppler_hz=50.0, sfo_ppm=10.0, seed=awgn.seed)
+        if powers is not None:
+            ch = replace(ch, powers_db=powers, normalize=True)
+        if name in ("evm", "qam256_rayleigh"):
+            ch.extra = {"evm_tol": 0.5}
+        bursts = [(regs.parse_descriptor(QAM256_R23 if name == "qam256_rayleigh" else QPSK), off, ch)]
+    elif name == "doppler_sfo":
+        ch = channel.two_path(snr_db=25.0, doppler_hz=300.0, sfo_ppm=40.0, seed=awgn.seed,
+                              normalize=True)
+        bursts = [(regs.parse_descriptor(QPSK), off, ch)]
+    elif name == "n512":
+        bursts = [(regs.parse_descriptor(N512), off, awgn)]
+    elif name == "cp":
+        # prefixes 1/4 and 1/16 one after the other, each with its own coefficient set
+        slot_len = 128
+        text = QPSK.replace("slot=1190 ", "").replace(" coef=2", "")
+        bursts = listed([text.replace("cp=1/8", "cp=1/4"), text.replace("cp=1/8", "cp=1/16")],
+                        1, slot_len, 20.0, 1190, rng)
     elif name in ("b2b", "b2b_max"):
         desc = regs.parse_descriptor(QPSK if name == "b2b" else QAM256)
         slot_len = desc.nfft + desc.cp_len
@@ -69,6 +95,20 @@ def plan(name, rng):
     else:
         raise SystemExit(f"unknown scenario {name}")
     return bursts, slot_len, detect
+
+
+def timing_points(ch, gains, start, desc, margin_db=1.0):
+    """Burst starts that the timing rule may give: the earliest path within the rule's
+    margin of the strongest, or either of two paths whose ratio lies within margin_db
+    of that margin, each give or take two samples."""
+    delays, _ = ch.pdp()
+    middle = min(start + desc.nfft + desc.cp_len // 2, gains.shape[2] - 1)
+    power = (np.abs(gains[:, :, middle]) ** 2).sum(axis=0)
+    level = 10 * np.log10(power / power.max())
+    paths = [p for p in range(delays.size) if level[p] >= -rx.PATH_DB - margin_db]
+    if level[paths[0]] >= -rx.PATH_DB + margin_db:
+        paths = paths[:1]
+    return {start + int(delays[p]) + e for p in paths for e in range(-2, 3)}
 
 
 def listed(texts, guard, slot_len, snr, first_slot, rng):
@@ -190,7 +230,7 @@ def main():
     for d, _, ch in bursts:
         if d.coef in sets:
             continue
-        delays, power = ch.pdp()
+        delays, power = wiener.delay_window(d.cp_len, BACKOFF)
         lookahead = 0
         t_taps, f_taps = wiener.coefficients(delays, power, ch.doppler_hz, ch.snr_db, d.nfft,
                                              d.cp_len, lookahead, BACKOFF)
@@ -199,7 +239,7 @@ def main():
         sets[d.coef] = {"bank": len(sets) % 2, "lookahead": lookahead,
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
-    payload_lines, cpl_lines, summary_bursts = [], [], []
+    payload_lines, cpl_lines, summary_bursts, evm_lines = [], [], [], []
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
                  "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo}
@@ -239,8 +279,14 @@ def main():
             else:
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
-            if model.get("start") != start or (decoded == bool(ch.extra.get("undecodable"))):
+            if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
+                    decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
+            if "evm_db" in model:
+                evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
+                                 f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
+                ref = np.round(b.data_symbols * EVM_SCALE).astype(np.int64)
+                evm_lines += [f"{re} {im}" for re, im in zip(ref.real.tolist(), ref.imag.tolist())]
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         check = 0 if ch.extra.get("undecodable") else 1
@@ -249,13 +295,22 @@ def main():
             for tuser_value, keep, last, data in beats(payload, user):
                 payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
-        # the SNR bound from 0 to 30 dB, and a faded third of the band leaves estimation
-        # error in the pilot residual.
-        snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
+        # the SNR bound from 0 to 30 dB. The block reports the pilot-residual SNR of the
+        # specification, so we expect the floating-point receiver's figure on the same
+        # waveform. With coefficient sets for the whole delay window the residual misses
+        # part of the noise, and that bias against the true SNR is checked on the model.
+        # Without the model's figure, a faded third of the band leaves estimation error in
+        # the residual, so the true SNR is only checked on unfaded channels.
+        if "snr_db" in model:
+            snr_expected = model["snr_db"]
+            snr_tol = 16 if 0 <= ch.snr_db <= 30 else -1
+        else:
+            snr_expected = snr_true
+            snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
         cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
         crc_pass = d.ncw if check else 0
-        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
-                         f"{cfo_field} {cfo_tol}")
+        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
+                         f"{snr_tol} {cfo_field} {cfo_tol}")
         entry.update({"status": "OK", "last_sample": last_sample, "snr_true_db": round(snr_true, 2),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "undecodable": not check, "model": model})
@@ -265,6 +320,8 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    with open(os.path.join(opts.out, "evm.txt"), "w") as f:
+        f.write("\n".join(evm_lines) + ("\n" if evm_lines else ""))
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
                "slot_len": slot_len, "first_slot": first_slot, "first_mark": LEAD, "rms": opts.rms,
                "backoff": BACKOFF, "detect": detect,

@@ -24,6 +24,7 @@ class Channel:
     fade_third: int = 1
     fade_db: float = 30.0
     sinusoids: int = 16
+    normalize: bool = False
     seed: int = 0
     extra: dict = field(default_factory=dict)
 
@@ -32,9 +33,9 @@ class Channel:
         return np.asarray(self.delays, dtype=float), p / p.sum()
 
 
-def two_path(snr_db=30.0, doppler_hz=100.0, seed=0, **kw):
-    """Two-path Rayleigh channel with the second path 3 dB down at 1 us."""
-    return Channel(delays=(0, 31), powers_db=(0.0, -3.0), rayleigh=True,
+def two_path(snr_db=30.0, doppler_hz=100.0, seed=0, powers_db=(0.0, -3.0), **kw):
+    """Two-path Rayleigh channel, paths at 0 and 1 us, by default the second 3 dB down."""
+    return Channel(delays=(0, 31), powers_db=powers_db, rayleigh=True,
                    doppler_hz=doppler_hz, snr_db=snr_db, seed=seed, **kw)
 
 
@@ -62,6 +63,12 @@ def path_gains(ch, nant, length, rng):
         for p in range(delays.size):
             g = fading_process(length, ch.doppler_hz, ch.sinusoids, rng) if ch.rayleigh else 1.0
             gains[a, p] = np.sqrt(power[p]) * g
+
+    # With normalize each path keeps its fading but carries exactly its nominal power,
+    # averaged over antennas and time, so that the path ratio a test names is the one sent.
+    if ch.normalize and ch.rayleigh:
+        for p in range(delays.size):
+            gains[:, p] *= np.sqrt(power[p] / np.mean(np.abs(gains[:, p]) ** 2))
     return gains
 
 

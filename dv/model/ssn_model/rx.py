@@ -27,7 +27,13 @@ def autocorrelation(streams, nfft):
     return p, rr
 
 
-def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10):
+# Fine timing takes the earliest candidate within PATH_DB of the strongest one that is
+# not below its next later neighbour, and the FFT window starts BACKOFF samples early.
+PATH_DB = 10 * np.log10(2)
+BACKOFF = 8
+
+
+def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10, path_db=PATH_DB):
     """Preamble in the window, or None; streams in sample units, shape (antennas, samples)."""
     n, cp = desc.nfft, desc.cp_len
     p, rr = autocorrelation(streams, n)
@@ -57,17 +63,17 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10):
         values.append(float((np.abs(seg @ np.conj(ref)) ** 2).sum()))
     values = np.array(values)
 
-    # earliest path within 9 dB of the strongest, so that the cyclic prefix covers the rest
-    peak = int(np.argmax(values))
-    early = np.flatnonzero(values[:peak + 1] >= values[peak] / 8)
-    best = positions[int(early[0])]
+    # earliest path peak within path_db of the strongest
+    near = values >= values.max() * 10 ** (-path_db / 10)
+    near[:-1] &= values[:-1] >= values[1:]
+    best = positions[int(np.flatnonzero(near)[0])]
     if not first <= best <= window_start + desc.win - 1 + cp:
         return None
     return Detection(start=best - cp, cfo=cfo, coarse=coarse - cp,
                      metric=float(np.abs(p[coarse]) ** 2 / rr[coarse] ** 2))
 
 
-def fft_symbols(streams, desc, start, cfo, backoff=8):
+def fft_symbols(streams, desc, start, cfo, backoff=BACKOFF):
     """Used carriers of the preamble and every data symbol, shape (antennas, 1 + nsym, Nu)."""
     n, cp = desc.nfft, desc.cp_len
     back = min(backoff, cp)
@@ -249,12 +255,12 @@ def quantize_llr(stream, scale, llr_w):
 
 
 def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=None,
-            window_start=None, backoff=8, llr_w=6, llr_scale=2.0, offset=0.0,
-            threshold=0x8000, min_power=0x10):
+            window_start=None, backoff=BACKOFF, llr_w=6, llr_scale=2.0, offset=0.0,
+            threshold=0x8000, min_power=0x10, path_db=PATH_DB):
     """Whole burst: detection (unless start and cfo are given), estimation and both decoders."""
     det = None
     if start is None:
-        det = detect(streams, desc, window_start, threshold, min_power)
+        det = detect(streams, desc, window_start, threshold, min_power, path_db)
         if det is None:
             return {"detected": False}
         start, cfo = det.start, det.cfo

@@ -80,6 +80,18 @@ def freq_taps(k, nfft, delays, power, noise, unbiased=True):
     return w / np.dot(w, np.conj(r_hg)).real if unbiased else w
 
 
+def delay_window(cp_len, backoff):
+    """Flat power delay profile over the delays that the FFT window takes without
+    interference, from the timing point's -backoff to cp_len - backoff samples.
+
+    Firmware does not know the channel, only that fine timing puts the earliest
+    path at the timing point and that the prefix covers what comes later.
+    """
+    back = min(backoff, cp_len)
+    delays = np.arange(-back, cp_len - back + 1, dtype=float)
+    return delays, np.full(delays.size, 1.0 / delays.size)
+
+
 def coefficients(delays, powers, doppler_hz, snr_db, nfft=1024, cp_len=128, lookahead=0,
                  backoff=8, sample_rate=30.72e6, unbiased=True):
     """Float coefficient set: time taps (28, 4) and frequency taps (72, 12).
