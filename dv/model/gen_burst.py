@@ -57,12 +57,20 @@ def plan(name, rng):
         bursts = [(regs.parse_descriptor(QPSK), off, ch)]
     elif name == "n512":
         bursts = [(regs.parse_descriptor(N512), off, awgn)]
-    elif name == "cp":
+    elif name in ("cp", "formats"):
         # prefixes 1/4 and 1/16 one after the other, each with its own coefficient set
         slot_len = 128
         text = QPSK.replace("slot=1190 ", "").replace(" coef=2", "")
-        bursts = listed([text.replace("cp=1/8", "cp=1/4"), text.replace("cp=1/8", "cp=1/16")],
-                        1, slot_len, 20.0, 1190, rng)
+        first = N512 if name == "formats" else text
+        first = first.replace("slot=1190 ", "").replace(" coef=2", "").replace("cp=1/8", "cp=1/4")
+        bursts = listed([first, text.replace("cp=1/8", "cp=1/16")], 1, slot_len, 20.0, 1190, rng)
+    elif name == "corners":
+        # the corner cases one slot after another
+        slot_len = 8448
+        bursts = []
+        for n, part in enumerate(("window_end", "cfo_pos", "cfo_neg", "fade", "doppler_sfo")):
+            (d, o, ch), = plan(part, rng)[0]
+            bursts.append((replace(d, slot=d.slot + n), o, ch))
     elif name in ("b2b", "b2b_max"):
         desc = regs.parse_descriptor(QPSK if name == "b2b" else QAM256)
         slot_len = desc.nfft + desc.cp_len
@@ -242,7 +250,9 @@ def main():
     payload_lines, cpl_lines, summary_bursts, evm_lines = [], [], [], []
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
-                 "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo}
+                 "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo,
+                 "channel": ("rayleigh" if ch.rayleigh else "fade" if ch.fade_antenna >= 0
+                             else "cfo" if ch.cfo else "awgn")}
         if b is None:
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
             entry["status"] = "MISSED"
@@ -275,7 +285,8 @@ def main():
                                       in zip(out["float"], b.info)],
                          "fixed_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
                                       in zip(out["fixed"], b.info)],
-                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]]}
+                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]],
+                         "fixed_converged": [bool(v) for _, _, v in out["fixed"]]}
             else:
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
@@ -285,13 +296,16 @@ def main():
             if "evm_db" in model:
                 evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
                                  f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
-                ref = np.round(b.data_symbols * EVM_SCALE).astype(np.int64)
-                evm_lines += [f"{re} {im}" for re, im in zip(ref.real.tolist(), ref.imag.tolist())]
+                ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
+                ref_im = np.round(b.data_symbols.imag * EVM_SCALE).astype(np.int64).tolist()
+                evm_lines += [f"{re} {im}" for re, im in zip(ref_re, ref_im)]
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         check = 0 if ch.extra.get("undecodable") else 1
+        # the model's decoder tells whether a codeword meets the convergence rule
+        converged = model.get("fixed_converged", [True] * d.ncw)
         for c, payload in enumerate(b.payloads):
-            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check)
+            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check and converged[c])
             for tuser_value, keep, last, data in beats(payload, user):
                 payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and

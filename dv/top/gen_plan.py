@@ -25,7 +25,7 @@ def main():
         lines.append(f"coef {number} {entry['bank']} {entry['lookahead']}")
     for burst in summary["bursts"]:
         start = burst["preamble_start"]
-        kind = "none" if start is None else CHANNELS.get(summary["scenario"], "awgn")
+        kind = "none" if start is None else burst.get("channel", CHANNELS.get(summary["scenario"], "awgn"))
         last = burst.get("last_sample")
         lines.append(f"burst {burst['seq']} {kind} {burst['window_start']} "
                      f"{-1 if start is None else start} {-1 if last is None else last}")

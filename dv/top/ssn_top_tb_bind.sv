@@ -43,3 +43,10 @@ bind ssn_top ssn_top_tb_chk #(
     .m_axis_tuser_o     (m_axis_tuser_o),
     .irq_o              (irq_o)
 );
+
+bind ssn_top ssn_top_tb_evm u_tb_evm (
+    .clk_i         (clk_i),
+    .eq_demap_valid(eq_demap_valid),
+    .eq_demap_ready(eq_demap_ready),
+    .eq_demap_beat (eq_demap_beat)
+);

@@ -1,6 +1,7 @@
-// Top-level pins seen by the testbench classes
+// Top-level pins seen by the testbench classes. The antenna ports are always
+// NANT_MAX wide so that the classes' virtual interface type fits every build.
 interface ssn_top_tb_if #(
-    parameter int unsigned NANT = 2
+    parameter int unsigned NANT = ssn_pkg::NANT_MAX
 ) (
     input logic clk
 );

@@ -67,6 +67,10 @@ package ssn_top_tb_pkg;
   longint cpl_worst_bounded = -1;
   longint cpl_worst_all = -1;
 
+  // Bursts whose EVM the bound EVM monitor must compare with the model
+  int evm_expected = 0;
+  int evm_measured = 0;
+
   // Descriptor, randomized within the legal ranges of the specification
   class top_desc;
     rand bit [15:0] slot;
@@ -1121,6 +1125,8 @@ package ssn_top_tb_pkg;
       axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
       axil.read_ok(REG_ERROR, value);
       check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
+      check(evm_measured == evm_expected, $sformatf("EVM compared on %0d bursts, expected %0d",
+                                                    evm_measured, evm_expected));
       foreach (all[i])
         if (!all[i].dropped) begin
           check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));

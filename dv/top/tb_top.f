@@ -4,6 +4,7 @@
 ssn_top_tb_if.sv
 ssn_top_tb_pkg.sv
 ssn_top_tb_lat.sv
+ssn_top_tb_evm.sv
 ssn_top_tb_chk.sv
 ssn_top_tb_bind.sv
 tb_top.sv

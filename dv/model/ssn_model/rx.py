@@ -13,6 +13,7 @@ class Detection:
     cfo: float
     coarse: int
     metric: float
+    noise: float = 0.0
 
 
 def autocorrelation(streams, nfft):
@@ -51,6 +52,11 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10, path_d
     coarse = int(cand[np.argmax(np.abs(p[cand]))])
     cfo = -np.angle(p[coarse]) / (np.pi * n)
 
+    # noise per sample and antenna from the difference of the two halves
+    r = np.atleast_2d(streams)
+    energy = (np.abs(r[:, coarse:coarse + n]) ** 2).sum()
+    noise = max(float(energy - 2 * np.abs(p[coarse])), 0.0) / n / r.shape[0]
+
     # fine timing against the known preamble, derotated by the estimate
     ref = tx.ofdm_symbol(tx.preamble_carriers(n), n, cp)[cp:]
     r = np.atleast_2d(streams)
@@ -70,7 +76,7 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10, path_d
     if not first <= best <= window_start + desc.win - 1 + cp:
         return None
     return Detection(start=best - cp, cfo=cfo, coarse=coarse - cp,
-                     metric=float(np.abs(p[coarse]) ** 2 / rr[coarse] ** 2))
+                     metric=float(np.abs(p[coarse]) ** 2 / rr[coarse] ** 2), noise=noise)
 
 
 def fft_symbols(streams, desc, start, cfo, backoff=BACKOFF):
@@ -267,6 +273,10 @@ def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=No
     y = fft_symbols(streams, desc, start, cfo, backoff)
     res = estimate(y, desc, time_taps, freq_taps, lookahead)
     eq, wt = data_carriers(res, desc)
+
+    # the demapper scales by the preamble's noise, which it has before the first symbol
+    if det is not None and det.noise > 0:
+        wt = wt * res.noise / det.noise
     llr = demap(eq, wt, desc.qm)
     layers = ldpc.layers_run(desc.z, desc.kb, desc.e)
     out = {"detected": True, "start": start, "cfo": cfo, "result": res, "equalized": eq,
