@@ -168,15 +168,15 @@ def main():
         expect(det is not None and abs(det.cfo * 1024 - cfo) < 0.005 and det.start == lead,
                f"cfo {cfo} at 10 dB")
     # fine timing on two paths 31 samples apart: the first is taken within the margin
-    for first_db, margin, want in ((-2.0, rx.PATH_DB, 0), (-6.0, rx.PATH_DB, 31), (-10.0, 12.0, 0),
-                                   (0.0, rx.PATH_DB, 0)):
+    for first_db, margin, want in ((-2.0, 3.0, 0), (-6.0, 3.0, 31), (-10.0, rx.PATH_DB, 0),
+                                   (-16.0, rx.PATH_DB, 31), (0.0, rx.PATH_DB, 0)):
         ch = channel.Channel(delays=(0, 31), powers_db=(first_db, 0.0), snr_db=30.0, seed=5)
         y, _ = channel.apply(x, ch, 2, 1024)
         det = rx.detect(y * 2000, d, lead - 100, path_db=margin)
         expect(det is not None and det.start == lead + want,
                f"two paths, first {first_db} dB, margin {margin:.1f} dB: start {det and det.start - lead}")
     delays, power = wiener.delay_window(128, 8)
-    expect(delays[0] == -8 and delays[-1] == 120 and abs(power.sum() - 1) < 1e-12, "delay window")
+    expect(delays[0] == -2 and delays[-1] == 120 and abs(power.sum() - 1) < 1e-12, "delay window")
 
     y, _ = channel.apply(x, channel.Channel(snr_db=20.0, seed=3), 2, 1024)
     expect(rx.detect(y * 2000, d, lead - d.win + 1).start == lead, "preamble at the window's last sample")

@@ -10,7 +10,7 @@ from dataclasses import replace
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import channel, regs, rx, tx, wiener  # noqa: E402
+from ssn_model import channel, ldpc, regs, rx, tx, wiener  # noqa: E402
 
 QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
 QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
@@ -103,6 +103,20 @@ def plan(name, rng):
     else:
         raise SystemExit(f"unknown scenario {name}")
     return bursts, slot_len, detect
+
+
+def converged_known(out, desc, spread_db=1.5):
+    """Per codeword, whether the decoder's convergence stays the same with LLRs spread_db
+    smaller and larger. Where many LLRs saturate the rule can fail although every hard
+    decision is right, and the block's LLRs differ from the model's by their rounding."""
+    layers = ldpc.layers_run(desc.z, desc.kb, desc.e)
+    known = []
+    for c, (_, _, converged) in enumerate(out["fixed"]):
+        stream = rx.codeword_llrs(out["llr"], desc, c)
+        same = all(rx.decode_codeword(stream, desc, layers, 2.0 * 10 ** (sign * spread_db / 20))[2]
+                   == converged for sign in (-1, 1))
+        known.append(bool(same))
+    return known
 
 
 def timing_points(ch, gains, start, desc, margin_db=1.0):
@@ -286,7 +300,8 @@ def main():
                          "fixed_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
                                       in zip(out["fixed"], b.info)],
                          "fixed_iters": [int(c) for _, c, _ in out["fixed"]],
-                         "fixed_converged": [bool(v) for _, _, v in out["fixed"]]}
+                         "fixed_converged": [bool(v) for _, _, v in out["fixed"]],
+                         "converged_known": converged_known(out, d)}
             else:
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
@@ -302,12 +317,15 @@ def main():
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         check = 0 if ch.extra.get("undecodable") else 1
-        # the model's decoder tells whether a codeword meets the convergence rule
+        # The model's decoder tells whether a codeword meets the convergence rule. Where
+        # that depends on the exact LLRs (check 2) the testbench leaves the bit unchecked.
         converged = model.get("fixed_converged", [True] * d.ncw)
+        known = model.get("converged_known", [True] * d.ncw)
         for c, payload in enumerate(b.payloads):
             user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check and converged[c])
+            check_code = check if known[c] else 2 * check
             for tuser_value, keep, last, data in beats(payload, user):
-                payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
+                payload_lines.append(f"{seq} {c} {check_code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
         # the SNR bound from 0 to 30 dB. The block reports the pilot-residual SNR of the
         # specification, so we expect the floating-point receiver's figure on the same

@@ -198,6 +198,7 @@ package ssn_top_tb_pkg;
     int         model_seq;
     int         cw;
     bit         check_data;
+    bit         check_converged = 1'b1;
     bit [39:0]  tuser;
     bit [15:0]  keep[$];
     bit         last[$];
@@ -337,6 +338,7 @@ package ssn_top_tb_pkg;
           p.model_seq = seq;
           p.cw = cw;
           p.check_data = chk != 0;
+          p.check_converged = chk != 2;
           p.tuser = user;
           eb.packets.push_back(p);
         end
@@ -647,6 +649,7 @@ package ssn_top_tb_pkg;
       if (eb != null) want[7:0] = 8'(eb.dut_seq);
       mask = e.check_data ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
       mask[39] = 1'b1;
+      if (!e.check_converged) mask[38] = 1'b0;
       check((p.tuser & mask) == (want & mask),
             $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
                       e.cw, p.tuser, want));

@@ -30,7 +30,7 @@ def autocorrelation(streams, nfft):
 
 # Fine timing takes the earliest candidate within PATH_DB of the strongest one that is
 # not below its next later neighbour, and the FFT window starts BACKOFF samples early.
-PATH_DB = 10 * np.log10(2)
+PATH_DB = 10 * np.log10(20)
 BACKOFF = 8
 
 
@@ -260,6 +260,14 @@ def quantize_llr(stream, scale, llr_w):
     return np.clip(np.round(np.asarray(stream) * scale), -top, top).astype(np.int64)
 
 
+def decode_codeword(stream, desc, layers, llr_scale=2.0, llr_w=6):
+    """Fixed-point decoder result (hard decisions, iterations, converged) of one codeword."""
+    q = quantize_llr(stream, llr_scale, llr_w)
+    app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w,
+                              order=ldpc.arrival_order(desc.e, desc.qm))
+    return ldpc.decode_fixed(app_q, desc.z, desc.kb, layers, desc.iters, llr_w)
+
+
 def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=None,
             window_start=None, backoff=BACKOFF, llr_w=6, llr_scale=2.0, offset=0.0,
             threshold=0x8000, min_power=0x10, path_db=PATH_DB):
@@ -285,8 +293,5 @@ def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=No
         stream = codeword_llrs(llr, desc, c)
         app = recover_float(stream, desc.z, desc.kb, desc.e)
         out["float"].append(ldpc.decode_float(app, desc.z, desc.kb, layers, desc.iters, offset))
-        q = quantize_llr(stream, llr_scale, llr_w)
-        app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w,
-                                  order=ldpc.arrival_order(desc.e, desc.qm))
-        out["fixed"].append(ldpc.decode_fixed(app_q, desc.z, desc.kb, layers, desc.iters, llr_w))
+        out["fixed"].append(decode_codeword(stream, desc, layers, llr_scale, llr_w))
     return out

@@ -80,15 +80,16 @@ def freq_taps(k, nfft, delays, power, noise, unbiased=True):
     return w / np.dot(w, np.conj(r_hg)).real if unbiased else w
 
 
-def delay_window(cp_len, backoff):
-    """Flat power delay profile over the delays that the FFT window takes without
-    interference, from the timing point's -backoff to cp_len - backoff samples.
+def delay_window(cp_len, backoff, error=2):
+    """Flat power delay profile from -error to cp_len - backoff samples after the
+    timing point, the paths that the prefix holds with a timing error of up to
+    error samples either way.
 
     Firmware does not know the channel, only that fine timing puts the earliest
     path at the timing point and that the prefix covers what comes later.
     """
     back = min(backoff, cp_len)
-    delays = np.arange(-back, cp_len - back + 1, dtype=float)
+    delays = np.arange(-error, cp_len - back + 1, dtype=float)
     return delays, np.full(delays.size, 1.0 / delays.size)
 
 
