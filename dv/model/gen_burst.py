@@ -282,7 +282,8 @@ def main():
             sig.append(np.abs(h[:, tx.pilot_mask(d.nfft, n)]) ** 2)
         snr_true = 10 * np.log10(np.mean(np.concatenate([s.reshape(-1) for s in sig])) / info["sigma2"])
         cfo_field = regs.cfo_field(ch.cfo)
-        cfo_tol = int(np.ceil(0.005 / d.nfft * 2 ** 24))
+        # a fading path turns by up to the Doppler frequency, which adds to the offset seen
+        cfo_tol = int(np.ceil((0.005 / d.nfft + ch.doppler_hz / channel.SAMPLE_RATE) * 2 ** 24))
 
         # the model's own receiver confirms the burst is decodable
         model = {}
