@@ -10,15 +10,23 @@ from dataclasses import replace
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import channel, regs, rx, tx, wiener  # noqa: E402
+from ssn_model import channel, ldpc, regs, rx, tx, wiener  # noqa: E402
 
 QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
 QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
 QAM256 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10 coef=2"
+# rate 3840/5760, four codewords in four symbols
+QAM256_R23 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=4 qam=256 z=384 kb=10 ncw=4 e=5760 iters=10 coef=2"
+N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=2 e=2880 iters=10 coef=2"
 
 LEAD = 200
 RMS = 2048
-BACKOFF = 8
+BACKOFF = rx.BACKOFF
+EVM_SCALE = 1 << 20
+
+# Path powers of the two-path Rayleigh scenarios, first path then the one 31 samples later
+TWO_PATH = {"qpsk_rayleigh": None, "rayleigh_weak_first": (-10.0, 0.0),
+            "rayleigh_weak_second": (0.0, -10.0), "evm": (0.0, -3.0), "qam256_rayleigh": (0.0, -3.0)}
 
 
 def plan(name, rng):
@@ -34,9 +42,35 @@ def plan(name, rng):
         bursts = [(regs.parse_descriptor(QPSK), off, replace(awgn, snr_db=1.0))]
         # the reset threshold (0.5) needs about 5 dB, so this one runs at 0.125
         detect = 0x0010_2000
-    elif name == "qpsk_rayleigh":
-        bursts = [(regs.parse_descriptor(QPSK), off,
-                   channel.two_path(snr_db=30.0, doppler_hz=50.0, sfo_ppm=10.0, seed=awgn.seed))]
+    elif name in TWO_PATH:
+        # a profile other than the default is scaled to its powers over the burst
+        powers = TWO_PATH[name]
+        ch = channel.two_path(snr_db=30.0, doppler_hz=50.0, sfo_ppm=10.0, seed=awgn.seed)
+        if powers is not None:
+            ch = replace(ch, powers_db=powers, normalize=True)
+        if name in ("evm", "qam256_rayleigh"):
+            ch.extra = {"evm_tol": 0.5}
+        bursts = [(regs.parse_descriptor(QAM256_R23 if name == "qam256_rayleigh" else QPSK), off, ch)]
+    elif name == "doppler_sfo":
+        ch = channel.two_path(snr_db=25.0, doppler_hz=300.0, sfo_ppm=40.0, seed=awgn.seed,
+                              normalize=True)
+        bursts = [(regs.parse_descriptor(QPSK), off, ch)]
+    elif name == "n512":
+        bursts = [(regs.parse_descriptor(N512), off, awgn)]
+    elif name in ("cp", "formats"):
+        # prefixes 1/4 and 1/16 one after the other, each with its own coefficient set
+        slot_len = 128
+        text = QPSK.replace("slot=1190 ", "").replace(" coef=2", "")
+        first = N512 if name == "formats" else text
+        first = first.replace("slot=1190 ", "").replace(" coef=2", "").replace("cp=1/8", "cp=1/4")
+        bursts = listed([first, text.replace("cp=1/8", "cp=1/16")], 1, slot_len, 20.0, 1190, rng)
+    elif name == "corners":
+        # the corner cases one slot after another
+        slot_len = 8448
+        bursts = []
+        for n, part in enumerate(("window_end", "cfo_pos", "cfo_neg", "fade", "doppler_sfo")):
+            (d, o, ch), = plan(part, rng)[0]
+            bursts.append((replace(d, slot=d.slot + n), o, ch))
     elif name in ("b2b", "b2b_max"):
         desc = regs.parse_descriptor(QPSK if name == "b2b" else QAM256)
         slot_len = desc.nfft + desc.cp_len
@@ -69,6 +103,34 @@ def plan(name, rng):
     else:
         raise SystemExit(f"unknown scenario {name}")
     return bursts, slot_len, detect
+
+
+def converged_known(out, desc, spread_db=1.5):
+    """Per codeword, whether the decoder's convergence stays the same with LLRs spread_db
+    smaller and larger. Where many LLRs saturate the rule can fail although every hard
+    decision is right, and the block's LLRs differ from the model's by their rounding."""
+    layers = ldpc.layers_run(desc.z, desc.kb, desc.e)
+    known = []
+    for c, (_, _, converged) in enumerate(out["fixed"]):
+        stream = rx.codeword_llrs(out["llr"], desc, c)
+        same = all(rx.decode_codeword(stream, desc, layers, 2.0 * 10 ** (sign * spread_db / 20))[2]
+                   == converged for sign in (-1, 1))
+        known.append(bool(same))
+    return known
+
+
+def timing_points(ch, gains, start, desc, margin_db=1.0):
+    """Burst starts that the timing rule may give: the earliest path within the rule's
+    margin of the strongest, or either of two paths whose ratio lies within margin_db
+    of that margin, each give or take two samples."""
+    delays, _ = ch.pdp()
+    middle = min(start + desc.nfft + desc.cp_len // 2, gains.shape[2] - 1)
+    power = (np.abs(gains[:, :, middle]) ** 2).sum(axis=0)
+    level = 10 * np.log10(power / power.max())
+    paths = [p for p in range(delays.size) if level[p] >= -rx.PATH_DB - margin_db]
+    if level[paths[0]] >= -rx.PATH_DB + margin_db:
+        paths = paths[:1]
+    return {start + int(delays[p]) + e for p in paths for e in range(-2, 3)}
 
 
 def listed(texts, guard, slot_len, snr, first_slot, rng):
@@ -190,7 +252,7 @@ def main():
     for d, _, ch in bursts:
         if d.coef in sets:
             continue
-        delays, power = ch.pdp()
+        delays, power = wiener.delay_window(d.cp_len, BACKOFF)
         lookahead = 0
         t_taps, f_taps = wiener.coefficients(delays, power, ch.doppler_hz, ch.snr_db, d.nfft,
                                              d.cp_len, lookahead, BACKOFF)
@@ -199,10 +261,12 @@ def main():
         sets[d.coef] = {"bank": len(sets) % 2, "lookahead": lookahead,
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
-    payload_lines, cpl_lines, summary_bursts = [], [], []
+    payload_lines, cpl_lines, summary_bursts, evm_lines = [], [], [], []
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
-                 "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo}
+                 "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo,
+                 "channel": ("rayleigh" if ch.rayleigh else "fade" if ch.fade_antenna >= 0
+                             else "cfo" if ch.cfo else "awgn")}
         if b is None:
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
             entry["status"] = "MISSED"
@@ -218,7 +282,8 @@ def main():
             sig.append(np.abs(h[:, tx.pilot_mask(d.nfft, n)]) ** 2)
         snr_true = 10 * np.log10(np.mean(np.concatenate([s.reshape(-1) for s in sig])) / info["sigma2"])
         cfo_field = regs.cfo_field(ch.cfo)
-        cfo_tol = int(np.ceil(0.005 / d.nfft * 2 ** 24))
+        # a fading path turns by up to the Doppler frequency, which adds to the offset seen
+        cfo_tol = int(np.ceil((0.005 / d.nfft + ch.doppler_hz / channel.SAMPLE_RATE) * 2 ** 24))
 
         # the model's own receiver confirms the burst is decodable
         model = {}
@@ -235,27 +300,50 @@ def main():
                                       in zip(out["float"], b.info)],
                          "fixed_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
                                       in zip(out["fixed"], b.info)],
-                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]]}
+                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]],
+                         "fixed_converged": [bool(v) for _, _, v in out["fixed"]],
+                         "converged_known": converged_known(out, d)}
             else:
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
-            if model.get("start") != start or (decoded == bool(ch.extra.get("undecodable"))):
+            if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
+                    decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
+            if "evm_db" in model:
+                evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
+                                 f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
+                ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
+                ref_im = np.round(b.data_symbols.imag * EVM_SCALE).astype(np.int64).tolist()
+                evm_lines += [f"{re} {im}" for re, im in zip(ref_re, ref_im)]
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         check = 0 if ch.extra.get("undecodable") else 1
+        # The model's decoder tells whether a codeword meets the convergence rule. Where
+        # that depends on the exact LLRs (check 2) the testbench leaves the bit unchecked.
+        converged = model.get("fixed_converged", [True] * d.ncw)
+        known = model.get("converged_known", [True] * d.ncw)
         for c, payload in enumerate(b.payloads):
-            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check)
+            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check and converged[c])
+            check_code = check if known[c] else 2 * check
             for tuser_value, keep, last, data in beats(payload, user):
-                payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
+                payload_lines.append(f"{seq} {c} {check_code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
-        # the SNR bound from 0 to 30 dB, and a faded third of the band leaves estimation
-        # error in the pilot residual.
-        snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
+        # the SNR bound from 0 to 30 dB. The block reports the pilot-residual SNR of the
+        # specification, so we expect the floating-point receiver's figure on the same
+        # waveform. With coefficient sets for the whole delay window the residual misses
+        # part of the noise, and that bias against the true SNR is checked on the model.
+        # Without the model's figure, a faded third of the band leaves estimation error in
+        # the residual, so the true SNR is only checked on unfaded channels.
+        if "snr_db" in model:
+            snr_expected = model["snr_db"]
+            snr_tol = 16 if 0 <= ch.snr_db <= 30 else -1
+        else:
+            snr_expected = snr_true
+            snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
         cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
         crc_pass = d.ncw if check else 0
-        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
-                         f"{cfo_field} {cfo_tol}")
+        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
+                         f"{snr_tol} {cfo_field} {cfo_tol}")
         entry.update({"status": "OK", "last_sample": last_sample, "snr_true_db": round(snr_true, 2),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "undecodable": not check, "model": model})
@@ -265,6 +353,8 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    with open(os.path.join(opts.out, "evm.txt"), "w") as f:
+        f.write("\n".join(evm_lines) + ("\n" if evm_lines else ""))
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
                "slot_len": slot_len, "first_slot": first_slot, "first_mark": LEAD, "rms": opts.rms,
                "backoff": BACKOFF, "detect": detect,

@@ -67,6 +67,10 @@ package ssn_top_tb_pkg;
   longint cpl_worst_bounded = -1;
   longint cpl_worst_all = -1;
 
+  // Bursts whose EVM the bound EVM monitor must compare with the model
+  int evm_expected = 0;
+  int evm_measured = 0;
+
   // Descriptor, randomized within the legal ranges of the specification
   class top_desc;
     rand bit [15:0] slot;
@@ -194,6 +198,7 @@ package ssn_top_tb_pkg;
     int         model_seq;
     int         cw;
     bit         check_data;
+    bit         check_converged = 1'b1;
     bit [39:0]  tuser;
     bit [15:0]  keep[$];
     bit         last[$];
@@ -333,6 +338,7 @@ package ssn_top_tb_pkg;
           p.model_seq = seq;
           p.cw = cw;
           p.check_data = chk != 0;
+          p.check_converged = chk != 2;
           p.tuser = user;
           eb.packets.push_back(p);
         end
@@ -643,6 +649,7 @@ package ssn_top_tb_pkg;
       if (eb != null) want[7:0] = 8'(eb.dut_seq);
       mask = e.check_data ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
       mask[39] = 1'b1;
+      if (!e.check_converged) mask[38] = 1'b0;
       check((p.tuser & mask) == (want & mask),
             $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
                       e.cw, p.tuser, want));
@@ -1121,6 +1128,8 @@ package ssn_top_tb_pkg;
       axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
       axil.read_ok(REG_ERROR, value);
       check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
+      check(evm_measured == evm_expected, $sformatf("EVM compared on %0d bursts, expected %0d",
+                                                    evm_measured, evm_expected));
       foreach (all[i])
         if (!all[i].dropped) begin
           check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));

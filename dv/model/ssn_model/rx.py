@@ -13,6 +13,7 @@ class Detection:
     cfo: float
     coarse: int
     metric: float
+    noise: float = 0.0
 
 
 def autocorrelation(streams, nfft):
@@ -27,7 +28,13 @@ def autocorrelation(streams, nfft):
     return p, rr
 
 
-def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10):
+# Fine timing takes the earliest candidate within PATH_DB of the strongest one that is
+# not below its next later neighbour, and the FFT window starts BACKOFF samples early.
+PATH_DB = 10 * np.log10(20)
+BACKOFF = 8
+
+
+def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10, path_db=PATH_DB):
     """Preamble in the window, or None; streams in sample units, shape (antennas, samples)."""
     n, cp = desc.nfft, desc.cp_len
     p, rr = autocorrelation(streams, n)
@@ -45,6 +52,11 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10):
     coarse = int(cand[np.argmax(np.abs(p[cand]))])
     cfo = -np.angle(p[coarse]) / (np.pi * n)
 
+    # noise per sample and antenna from the difference of the two halves
+    r = np.atleast_2d(streams)
+    energy = (np.abs(r[:, coarse:coarse + n]) ** 2).sum()
+    noise = max(float(energy - 2 * np.abs(p[coarse])), 0.0) / n / r.shape[0]
+
     # fine timing against the known preamble, derotated by the estimate
     ref = tx.ofdm_symbol(tx.preamble_carriers(n), n, cp)[cp:]
     r = np.atleast_2d(streams)
@@ -57,17 +69,17 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10):
         values.append(float((np.abs(seg @ np.conj(ref)) ** 2).sum()))
     values = np.array(values)
 
-    # earliest path within 9 dB of the strongest, so that the cyclic prefix covers the rest
-    peak = int(np.argmax(values))
-    early = np.flatnonzero(values[:peak + 1] >= values[peak] / 8)
-    best = positions[int(early[0])]
+    # earliest path peak within path_db of the strongest
+    near = values >= values.max() * 10 ** (-path_db / 10)
+    near[:-1] &= values[:-1] >= values[1:]
+    best = positions[int(np.flatnonzero(near)[0])]
     if not first <= best <= window_start + desc.win - 1 + cp:
         return None
     return Detection(start=best - cp, cfo=cfo, coarse=coarse - cp,
-                     metric=float(np.abs(p[coarse]) ** 2 / rr[coarse] ** 2))
+                     metric=float(np.abs(p[coarse]) ** 2 / rr[coarse] ** 2), noise=noise)
 
 
-def fft_symbols(streams, desc, start, cfo, backoff=8):
+def fft_symbols(streams, desc, start, cfo, backoff=BACKOFF):
     """Used carriers of the preamble and every data symbol, shape (antennas, 1 + nsym, Nu)."""
     n, cp = desc.nfft, desc.cp_len
     back = min(backoff, cp)
@@ -248,19 +260,31 @@ def quantize_llr(stream, scale, llr_w):
     return np.clip(np.round(np.asarray(stream) * scale), -top, top).astype(np.int64)
 
 
+def decode_codeword(stream, desc, layers, llr_scale=2.0, llr_w=6):
+    """Fixed-point decoder result (hard decisions, iterations, converged) of one codeword."""
+    q = quantize_llr(stream, llr_scale, llr_w)
+    app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w,
+                              order=ldpc.arrival_order(desc.e, desc.qm))
+    return ldpc.decode_fixed(app_q, desc.z, desc.kb, layers, desc.iters, llr_w)
+
+
 def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=None,
-            window_start=None, backoff=8, llr_w=6, llr_scale=2.0, offset=0.0,
-            threshold=0x8000, min_power=0x10):
+            window_start=None, backoff=BACKOFF, llr_w=6, llr_scale=2.0, offset=0.0,
+            threshold=0x8000, min_power=0x10, path_db=PATH_DB):
     """Whole burst: detection (unless start and cfo are given), estimation and both decoders."""
     det = None
     if start is None:
-        det = detect(streams, desc, window_start, threshold, min_power)
+        det = detect(streams, desc, window_start, threshold, min_power, path_db)
         if det is None:
             return {"detected": False}
         start, cfo = det.start, det.cfo
     y = fft_symbols(streams, desc, start, cfo, backoff)
     res = estimate(y, desc, time_taps, freq_taps, lookahead)
     eq, wt = data_carriers(res, desc)
+
+    # the demapper scales by the preamble's noise, which it has before the first symbol
+    if det is not None and det.noise > 0:
+        wt = wt * res.noise / det.noise
     llr = demap(eq, wt, desc.qm)
     layers = ldpc.layers_run(desc.z, desc.kb, desc.e)
     out = {"detected": True, "start": start, "cfo": cfo, "result": res, "equalized": eq,
@@ -269,8 +293,5 @@ def receive(streams, desc, time_taps, freq_taps, lookahead=0, start=None, cfo=No
         stream = codeword_llrs(llr, desc, c)
         app = recover_float(stream, desc.z, desc.kb, desc.e)
         out["float"].append(ldpc.decode_float(app, desc.z, desc.kb, layers, desc.iters, offset))
-        q = quantize_llr(stream, llr_scale, llr_w)
-        app_q = ldpc.rate_recover(q, desc.z, desc.kb, desc.e, llr_w,
-                                  order=ldpc.arrival_order(desc.e, desc.qm))
-        out["fixed"].append(ldpc.decode_fixed(app_q, desc.z, desc.kb, layers, desc.iters, llr_w))
+        out["fixed"].append(decode_codeword(stream, desc, layers, llr_scale, llr_w))
     return out
