@@ -126,6 +126,13 @@ def main():
     parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
     parser.add_argument("--nant", type=int, default=2, choices=(1, 2, 4),
                         help="antenna ports of the build; descriptors without their own mask take all of them")
+    parser.add_argument("--burst-snr", action="append", default=[], metavar="SEQ:DB",
+                        help="SNR per carrier in dB of one burst, repeatable")
+    parser.add_argument("--corrupt", action="append", type=int, default=[], metavar="SEQ",
+                        help="send random bits in place of every codeword of a burst, so none converges")
+    parser.add_argument("--undecodable", action="append", type=int, default=[], metavar="SEQ",
+                        help="check only the framing of a burst's packets, for example at low SNR")
+    parser.add_argument("--llr-w", type=int, default=6, help="LLR width of the build, for the model receiver")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -137,6 +144,13 @@ def main():
         bursts = [(d, off, replace(ch, snr_db=opts.snr)) for d, off, ch in bursts]
     if opts.cfo is not None:
         bursts = [(d, off, replace(ch, cfo=opts.cfo / d.nfft)) for d, off, ch in bursts]
+    for item in opts.burst_snr:
+        seq, snr = item.split(":")
+        d, off, ch = bursts[int(seq)]
+        bursts[int(seq)] = (d, off, replace(ch, snr_db=float(snr)))
+    for seq in opts.undecodable + opts.corrupt:
+        d, off, ch = bursts[seq]
+        bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, undecodable=True)))
     nant = opts.nant
     every = (1 << nant) - 1
     bursts = [(d if d.ant != 0b11 or nant == 2 else replace(d, ant=every), off, ch) for d, off, ch in bursts]
@@ -159,6 +173,22 @@ def main():
         b = None
         if start is not None:
             b = tx.burst(d, seed=opts.seed * 1000 + index)
+            if index in opts.corrupt:
+                # Random bits at full power are no codeword, so the decoder runs to its cap
+                # while sync, pilots and the noise estimate see an ordinary burst.
+                garble = np.random.default_rng(opts.seed * 1000 + 500 + index)
+                data = b.data_symbols.copy()
+                count = d.ncw * (d.e // d.qm)
+                data[:count] = tx.qam_map(garble.integers(0, 2, count * d.qm), d.qm)
+                grid = b.grid.copy()
+                pos = 0
+                for n in range(d.nsym):
+                    mask = tx.pilot_mask(d.nfft, n)
+                    grid[n, ~mask] = data[pos:pos + (~mask).sum()]
+                    pos += (~mask).sum()
+                parts = [tx.ofdm_symbol(tx.preamble_carriers(d.nfft), d.nfft, d.cp_len)]
+                parts += [tx.ofdm_symbol(grid[n], d.nfft, d.cp_len) for n in range(d.nsym)]
+                b = replace(b, samples=np.concatenate(parts), grid=grid, data_symbols=data)
             x[start:start + b.samples.size] = b.samples
             sigma2[start:] = 10 ** (-ch.snr_db / 10)
         _, info = channel.apply(x, ch, nant, d.nfft)
@@ -199,12 +229,13 @@ def main():
         sets[d.coef] = {"bank": len(sets) % 2, "lookahead": lookahead,
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
-    payload_lines, cpl_lines, summary_bursts = [], [], []
+    payload_lines, cpl_lines, iters_lines, summary_bursts = [], [], [], []
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
                  "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo}
         if b is None:
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
+            iters_lines.append(f"{seq} 0")
             entry["status"] = "MISSED"
             summary_bursts.append(entry)
             continue
@@ -226,7 +257,7 @@ def main():
             t_taps, f_taps = wiener.from_words(sets[d.coef]["words"])
             out = rx.receive(received, d, t_taps, f_taps, sets[d.coef]["lookahead"],
                              window_start=window, backoff=BACKOFF,
-                             threshold=detect & 0xFFFF, min_power=detect >> 16)
+                             threshold=detect & 0xFFFF, min_power=detect >> 16, llr_w=opts.llr_w)
             if out["detected"]:
                 model = {"start": int(out["start"]), "cfo": regs.cfo_field(out["cfo"]),
                          "evm_db": round(float(rx.evm_db(out["equalized"], b.data_symbols)), 2),
@@ -235,19 +266,26 @@ def main():
                                       in zip(out["float"], b.info)],
                          "fixed_ok": [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i
                                       in zip(out["fixed"], b.info)],
-                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]]}
+                         "fixed_iters": [int(c) for _, c, _ in out["fixed"]],
+                         "fixed_converged": [bool(v) for _, _, v in out["fixed"]]}
             else:
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
             if model.get("start") != start or (decoded == bool(ch.extra.get("undecodable"))):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
+            if seq in opts.corrupt and any(model.get("fixed_converged", [True])):
+                raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         check = 0 if ch.extra.get("undecodable") else 1
+        # A corrupted codeword never converges and its CRC fails but for a 2^-16 chance,
+        # so its flags are checked (2) but not its data.
+        framing = 2 if seq in opts.corrupt else check
         for c, payload in enumerate(b.payloads):
             user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check)
             for tuser_value, keep, last, data in beats(payload, user):
-                payload_lines.append(f"{seq} {c} {check} {tuser_value:010x} {keep:04x} {last} {data:032x}")
+                payload_lines.append(f"{seq} {c} {framing} {tuser_value:010x} {keep:04x} {last} {data:032x}")
+        iters_lines.append(f"{seq} {d.iters if seq in opts.corrupt else -1}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
         # the SNR bound from 0 to 30 dB, and a faded third of the band leaves estimation
         # error in the pilot residual.
@@ -265,6 +303,9 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    # iters_max of each burst where the model knows it, -1 elsewhere
+    with open(os.path.join(opts.out, "iters.txt"), "w") as f:
+        f.write("\n".join(iters_lines) + "\n")
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
                "slot_len": slot_len, "first_slot": first_slot, "first_mark": LEAD, "rms": opts.rms,
                "backoff": BACKOFF, "detect": detect,

@@ -63,6 +63,10 @@ package ssn_top_tb_pkg;
   endclass
 
   burst_timing timing_by_seq[int];
+
+  // With +bound_every_burst the completion bound applies to every burst with
+  // an iteration cap of 10 or less, not only the largest format
+  bit cpl_bound_every = 0;
   int llr_worst_all = -1000000;
   longint cpl_worst_bounded = -1;
   longint cpl_worst_all = -1;
@@ -194,6 +198,7 @@ package ssn_top_tb_pkg;
     int         model_seq;
     int         cw;
     bit         check_data;
+    bit         check_flags;
     bit [39:0]  tuser;
     bit [15:0]  keep[$];
     bit         last[$];
@@ -224,6 +229,7 @@ package ssn_top_tb_pkg;
     int        snr_tol;
     int        cfo;
     int        cfo_tol;
+    int        iters_max = -1;
     exp_packet packets[$];
     bit        dropped = 0;
     bit        done = 0;
@@ -332,7 +338,8 @@ package ssn_top_tb_pkg;
           p = new();
           p.model_seq = seq;
           p.cw = cw;
-          p.check_data = chk != 0;
+          p.check_data = chk == 1;
+          p.check_flags = chk != 0;
           p.tuser = user;
           eb.packets.push_back(p);
         end
@@ -342,6 +349,14 @@ package ssn_top_tb_pkg;
         p.data.push_back(data);
       end
       $fclose(fd);
+
+      // Optional: iters_max where the model knows it, -1 elsewhere
+      fd = $fopen({dir, "/iters.txt"}, "r");
+      if (fd != 0) begin
+        foreach (bursts[i])
+          if ($fscanf(fd, "%d %d", a, bursts[i].iters_max) != 2) $fatal(1, "iters.txt too short");
+        $fclose(fd);
+      end
 
       foreach (coef_set[i]) begin
         bit [31:0] w;
@@ -595,6 +610,17 @@ package ssn_top_tb_pkg;
       check(!d.legal(), $sformatf("mutated descriptor still legal: %s", d.to_text()));
       return d;
     endfunction
+
+    // Legal but for a lifting size above the build's lanes
+    function top_desc z_above_lanes();
+      top_desc d = new(nant, lanes);
+      if (!d.randomize() with {int'(e) >= (int'(kb) + 2) * 384;})
+        fail("descriptor randomization failed");
+      check(d.legal(), $sformatf("descriptor not legal before z was raised: %s", d.to_text()));
+      d.z = 2'($urandom_range(d.z_code_max + 1, 3));
+      check(!d.legal(), $sformatf("z above lanes still legal: %s", d.to_text()));
+      return d;
+    endfunction
   endclass
 
   class top_scoreboard;
@@ -641,7 +667,7 @@ package ssn_top_tb_pkg;
       foreach (pending[i]) if (pending[i].model_seq == e.model_seq) eb = pending[i];
       want = e.tuser;
       if (eb != null) want[7:0] = 8'(eb.dut_seq);
-      mask = e.check_data ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
+      mask = e.check_flags ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
       mask[39] = 1'b1;
       check((p.tuser & mask) == (want & mask),
             $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
@@ -696,6 +722,9 @@ package ssn_top_tb_pkg;
                                                crc_pass, eb.crc_pass));
       check(cw_done == eb.cw_done, $sformatf("burst %0d cw_done %0d, expected %0d", eb.model_seq,
                                              cw_done, eb.cw_done));
+      if (eb.iters_max >= 0)
+        check(iters_max == eb.iters_max, $sformatf("burst %0d iters_max %0d, expected %0d",
+                                                   eb.model_seq, iters_max, eb.iters_max));
       if (eb.cw_done > 0)
         check(iters_max >= 1 && iters_max <= eb.desc.iters,
               $sformatf("burst %0d iters_max %0d outside 1 to %0d", eb.model_seq, iters_max,
@@ -904,6 +933,7 @@ package ssn_top_tb_pkg;
     int reset_burst = -1;
     int random_missed = 0;
     int random_refused = 0;
+    int refused_z = 0;
     int slot_len_override = 0;
     int timeout_cycles = 0;
     longint watchdog_cycles = 0;
@@ -923,9 +953,11 @@ package ssn_top_tb_pkg;
       void'($value$plusargs("reset_burst=%d", reset_burst));
       void'($value$plusargs("random_missed=%d", random_missed));
       void'($value$plusargs("random_refused=%d", random_refused));
+      void'($value$plusargs("refused_z=%d", refused_z));
       void'($value$plusargs("slot_len=%d", slot_len_override));
       void'($value$plusargs("timeout=%d", timeout_cycles));
       void'($value$plusargs("watchdog=%d", watchdog_cycles));
+      cpl_bound_every = $test$plusargs("bound_every_burst");
       plan = new(dir);
       plan.load(nant);
       if (slot_len_override > 0) plan.slot_len = slot_len_override;
@@ -1030,7 +1062,8 @@ package ssn_top_tb_pkg;
         t.sym_len = eb.desc.sym_len();
         t.nsym = eb.desc.nsym;
         t.last_sample = eb.last_sample;
-        t.cpl_bounded = eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10;
+        t.cpl_bounded = (eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10) ||
+            (cpl_bound_every && eb.desc.iters <= 10);
         timing_by_seq[eb.dut_seq] = t;
       end
       sb.posted(eb);
@@ -1038,13 +1071,13 @@ package ssn_top_tb_pkg;
     endtask
 
     // Descriptors that fail a static check take no sequence number
-    task post_refused(int count);
+    task post_refused(int count, bit z_only = 0);
       bit [31:0] queue_before;
       bit [31:0] refused_before;
       axil.read_ok(REG_QUEUE, queue_before);
       axil.read_ok(REG_CNT_REFUSED, refused_before);
       for (int n = 0; n < count; n++) begin
-        top_desc d = descs.illegal();
+        top_desc d = z_only ? descs.z_above_lanes() : descs.illegal();
         bit [31:0] w[4];
         bit [1:0] resp;
         d.to_words(w);
@@ -1161,6 +1194,7 @@ package ssn_top_tb_pkg;
       configure();
       $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
       if (random_refused > 0) post_refused(random_refused);
+      if (refused_z > 0) post_refused(refused_z, 1);
       foreach (descs.items[i]) post(descs.items[i]);
       $display("[%0t] %0d descriptors posted, samples start", $time, sb.pending.size());
 

@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Writes the model's files for one decoder-path stimulus of the top-level tests."""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+DV = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(DV, "model"))
+from ssn_model import regs  # noqa: E402
+
+COMMON = "win=256 nfft=1024 cp=1/8"
+
+# Each stimulus: descriptors in firmware notation, bursts sent as random bits
+# (never converge), guard symbols between bursts, SNR per carrier and the
+# build's lanes and LLR width
+STIMULI = {
+    # Z=48, groups of 8: 3+8+8 at the smallest E, then a short group of two
+    # at the largest E, which wraps the buffer almost eight times
+    "group_z48": {
+        "desc": ["nsym=4 qam=16 z=48 kb=6 ncw=19 e=384 iters=10",
+                 "nsym=6 qam=256 z=48 kb=9 ncw=2 e=18432 iters=10"],
+    },
+    # Z=96, groups of 4: 2+4x5 at the smallest E, then a short group of
+    # three with a wrapped stream
+    "group_z96": {
+        "desc": ["nsym=4 qam=256 z=96 kb=8 ncw=22 e=960 iters=10",
+                 "nsym=6 qam=16 z=96 kb=10 ncw=3 e=5200 iters=10"],
+    },
+    # Z=192, groups of 2: 1+2+2 at the smallest E, then 1+2 wrapped
+    "group_z192": {
+        "desc": ["nsym=4 qam=16 z=192 kb=9 ncw=5 e=2112 iters=10",
+                 "nsym=5 qam=256 z=192 kb=6 ncw=3 e=10240 iters=10"],
+    },
+    # The largest format with every iteration run
+    "worst_z384": {
+        "desc": ["nsym=12 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10"],
+        "corrupt": [0],
+    },
+    # 17 codewords at Z=48 in groups of 1, 8 and 8
+    "worst_z48_17": {
+        "desc": ["nsym=7 qam=256 z=48 kb=10 ncw=17 e=2400 iters=10"],
+        "corrupt": [0],
+    },
+    # The smallest codewords, 16 per symbol, every symbol full
+    "worst_small": {
+        "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=10"],
+        "corrupt": [0],
+    },
+    "worst_small_cap16": {
+        "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=16"],
+        "corrupt": [0],
+    },
+    # A codeword that never converges, then at once a burst at another
+    # lifting size, both ways round
+    "nonconv_switch": {
+        "desc": ["nsym=4 qam=256 z=384 kb=10 ncw=1 e=18432 iters=16",
+                 "nsym=4 qam=16 z=48 kb=6 ncw=11 e=384 iters=10",
+                 "nsym=4 qam=64 z=96 kb=9 ncw=4 e=2400 iters=16",
+                 "nsym=4 qam=256 z=192 kb=8 ncw=3 e=3840 iters=10"],
+        "corrupt": [0, 2],
+        "guard": 0,
+    },
+    "lanes96": {
+        "desc": ["nsym=5 qam=64 z=96 kb=10 ncw=2 e=9600 iters=10",
+                 "nsym=4 qam=16 z=48 kb=8 ncw=5 e=480 iters=10",
+                 "nsym=4 qam=256 z=96 kb=6 ncw=5 e=768 iters=10"],
+        "corrupt": [2],
+        "lanes": 96,
+    },
+    "lanes192": {
+        "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=10",
+                 "nsym=4 qam=16 z=96 kb=6 ncw=3 e=768 iters=10",
+                 "nsym=4 qam=64 z=48 kb=9 ncw=6 e=528 iters=10",
+                 "nsym=4 qam=256 z=192 kb=8 ncw=3 e=1920 iters=10"],
+        "corrupt": [3],
+        "lanes": 192,
+    },
+    "llr5": {
+        "desc": ["nsym=4 qam=256 z=384 kb=10 ncw=1 e=18432 iters=10",
+                 "nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10",
+                 "nsym=4 qam=16 z=48 kb=6 ncw=9 e=384 iters=10"],
+        "corrupt": [2],
+        "llr_w": 5,
+    },
+    "llr7": {
+        "desc": ["nsym=4 qam=64 z=192 kb=9 ncw=2 e=9000 iters=10",
+                 "nsym=4 qam=16 z=96 kb=8 ncw=6 e=1200 iters=10",
+                 "nsym=4 qam=256 z=384 kb=10 ncw=1 e=18432 iters=10"],
+        "corrupt": [2],
+        "llr_w": 7,
+    },
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("name", choices=sorted(STIMULI))
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("SSN_SEED", "1")))
+    parser.add_argument("--snr", type=float, default=30.0)
+    opts = parser.parse_args()
+    stimulus = STIMULI[opts.name]
+    lanes = stimulus.get("lanes", 384)
+    corrupt = stimulus.get("corrupt", [])
+
+    texts = [f"{COMMON} {text}" for text in stimulus["desc"]]
+    for text in texts:
+        if not regs.desc_legal(regs.parse_descriptor(text), lanes=lanes):
+            raise SystemExit(f"{opts.name}: descriptor not legal at {lanes} lanes: {text}")
+
+    cmd = [sys.executable, os.path.join(DV, "model", "gen_burst.py"), "--scenario", "list",
+           "--seed", str(opts.seed), "--snr", str(opts.snr), "--guard", str(stimulus.get("guard", 1)),
+           "--llr-w", str(stimulus.get("llr_w", 6))]
+    for text in texts:
+        cmd += ["--desc", text]
+    for seq in corrupt:
+        cmd += ["--corrupt", str(seq)]
+    subprocess.run(cmd, check=True)
+
+    # The model's own receiver must decode every burst sent as a codeword and
+    # converge on none of those sent as random bits
+    with open("summary.json") as f:
+        summary = json.load(f)
+    for burst in summary["bursts"]:
+        model = burst.get("model", {})
+        seq = burst["seq"]
+        if model.get("start") != burst["preamble_start"]:
+            raise SystemExit(f"burst {seq}: the model receiver found the preamble at {model.get('start')}")
+        if seq in corrupt:
+            if any(model["fixed_converged"]):
+                raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
+        elif not all(model["fixed_ok"]):
+            raise SystemExit(f"burst {seq}: the model receiver did not decode it: {model}")
+    print(f"{opts.name}: {len(texts)} bursts, model receiver as planned")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
