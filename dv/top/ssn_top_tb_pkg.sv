@@ -1081,6 +1081,7 @@ package ssn_top_tb_pkg;
         bit [31:0] w[4];
         bit [1:0] resp;
         d.to_words(w);
+        if (z_only) $display("post with z above LANES: %s", d.to_text());
         for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
         axil.write(REG_DESC_POST, $urandom, resp);
         check(resp == RESP_SLVERR, $sformatf("illegal descriptor accepted: %s", d.to_text()));

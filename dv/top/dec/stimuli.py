@@ -14,9 +14,17 @@ from ssn_model import regs  # noqa: E402
 COMMON = "win=256 nfft=1024 cp=1/8"
 
 # Each stimulus: descriptors in firmware notation, bursts sent as random bits
-# (never converge), guard symbols between bursts, SNR per carrier and the
-# build's lanes and LLR width
+# (so that they never converge), guard symbols between bursts, and the build's
+# lanes and LLR width
 STIMULI = {
+    # Every lifting size below 384 with full groups and a short first group,
+    # kb 6, 8, 9 and 10, the smallest E and a wrapped stream of 18,432 bits
+    "groups": {
+        "desc": ["nsym=4 qam=16 z=48 kb=6 ncw=19 e=384 iters=10",
+                 "nsym=4 qam=256 z=96 kb=8 ncw=22 e=960 iters=10",
+                 "nsym=4 qam=16 z=192 kb=9 ncw=5 e=2112 iters=10",
+                 "nsym=6 qam=256 z=96 kb=10 ncw=2 e=18432 iters=10"],
+    },
     # Z=48, groups of 8: 3+8+8 at the smallest E, then a short group of two
     # at the largest E, which wraps the buffer almost eight times
     "group_z48": {
@@ -39,16 +47,14 @@ STIMULI = {
         "desc": ["nsym=12 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10"],
         "corrupt": [0],
     },
-    # 17 codewords at Z=48 in groups of 1, 8 and 8
-    "worst_z48_17": {
-        "desc": ["nsym=7 qam=256 z=48 kb=10 ncw=17 e=2400 iters=10"],
-        "corrupt": [0],
+    # 17 codewords at Z=48 in groups of 1, 8 and 8, then the smallest
+    # codewords, 16 per symbol with every symbol full
+    "worst_z48": {
+        "desc": ["nsym=7 qam=256 z=48 kb=10 ncw=17 e=2400 iters=10",
+                 "nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=10"],
+        "corrupt": [0, 1],
     },
-    # The smallest codewords, 16 per symbol, every symbol full
-    "worst_small": {
-        "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=10"],
-        "corrupt": [0],
-    },
+    # The same smallest codewords with the highest cap
     "worst_small_cap16": {
         "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=16"],
         "corrupt": [0],
@@ -100,6 +106,7 @@ def main():
     parser.add_argument("name", choices=sorted(STIMULI))
     parser.add_argument("--seed", type=int, default=int(os.environ.get("SSN_SEED", "1")))
     parser.add_argument("--snr", type=float, default=30.0)
+    parser.add_argument("--llr-w", type=int, default=None, help="LLR width of the build, if not the stimulus's own")
     opts = parser.parse_args()
     stimulus = STIMULI[opts.name]
     lanes = stimulus.get("lanes", 384)
@@ -112,7 +119,7 @@ def main():
 
     cmd = [sys.executable, os.path.join(DV, "model", "gen_burst.py"), "--scenario", "list",
            "--seed", str(opts.seed), "--snr", str(opts.snr), "--guard", str(stimulus.get("guard", 1)),
-           "--llr-w", str(stimulus.get("llr_w", 6))]
+           "--llr-w", str(opts.llr_w or stimulus.get("llr_w", 6))]
     for text in texts:
         cmd += ["--desc", text]
     for seq in corrupt:
