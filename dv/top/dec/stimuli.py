@@ -69,6 +69,14 @@ STIMULI = {
         "corrupt": [0, 2],
         "guard": 0,
     },
+    # Noise instead of random bits: a rate-5/6 burst at 10 dB, framing only,
+    # then at once a burst at 30 dB and another lifting size
+    "nonconv_lowsnr": {
+        "desc": ["nsym=4 qam=256 z=384 kb=10 ncw=4 e=4608 iters=10",
+                 "nsym=4 qam=16 z=96 kb=8 ncw=9 e=960 iters=10"],
+        "undecodable": {0: 10.0},
+        "guard": 0,
+    },
     "lanes96": {
         "desc": ["nsym=5 qam=64 z=96 kb=10 ncw=2 e=9600 iters=10",
                  "nsym=4 qam=16 z=48 kb=8 ncw=5 e=480 iters=10",
@@ -111,6 +119,7 @@ def main():
     stimulus = STIMULI[opts.name]
     lanes = stimulus.get("lanes", 384)
     corrupt = stimulus.get("corrupt", [])
+    undecodable = stimulus.get("undecodable", {})
 
     texts = [f"{COMMON} {text}" for text in stimulus["desc"]]
     for text in texts:
@@ -124,10 +133,12 @@ def main():
         cmd += ["--desc", text]
     for seq in corrupt:
         cmd += ["--corrupt", str(seq)]
+    for seq, snr in undecodable.items():
+        cmd += ["--undecodable", str(seq), "--burst-snr", f"{seq}:{snr}"]
     subprocess.run(cmd, check=True)
 
     # The model's own receiver must decode every burst sent as a codeword and
-    # converge on none of those sent as random bits
+    # converge on none of those sent as random bits or in noise
     with open("summary.json") as f:
         summary = json.load(f)
     for burst in summary["bursts"]:
@@ -135,7 +146,7 @@ def main():
         seq = burst["seq"]
         if model.get("start") != burst["preamble_start"]:
             raise SystemExit(f"burst {seq}: the model receiver found the preamble at {model.get('start')}")
-        if seq in corrupt:
+        if seq in corrupt or seq in undecodable:
             if any(model["fixed_converged"]):
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
         elif not all(model["fixed_ok"]):
