@@ -24,7 +24,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean check-tools
+.PHONY: all lint lint-verilator lint-slang test regress elab mutants clean check-tools
 
 all: lint test elab
 
@@ -53,6 +53,10 @@ elab:
 
 test:
 	$(PYTHON) dv/run.py -j $(JOBS)
+
+# Long constrained-random seeds on every shipped build, outside CI
+regress:
+	$(PYTHON) dv/run.py --tier long --filter '^rand_long_' -j $(JOBS) --build $(abspath $(BUILD))/regress
 
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants

@@ -22,8 +22,15 @@ package ssn_top_tb_pkg;
     CH_RAYLEIGH = 1,
     CH_CFO      = 2,
     CH_FADE     = 3,
-    CH_NONE     = 4
+    CH_NONE     = 4,
+    CH_SFO      = 5
   } channel_e;
+
+  typedef enum int {
+    ABORT_NONE  = 0,
+    ABORT_QUEUE = 1,
+    ABORT_CHAIN = 2
+  } abort_e;
 
   // Verdict counters, shared with the bound monitors
   int unsigned tb_checks = 0;
@@ -227,6 +234,10 @@ package ssn_top_tb_pkg;
     exp_packet packets[$];
     bit        dropped = 0;
     bit        done = 0;
+    abort_e    abort = ABORT_NONE;
+    longint    abort_at = -1;
+    int        sent_whole = 0;
+    int        sent_cut = 0;
   endclass
 
   // Stimulus and expected results of one scenario, from the model's files
@@ -286,11 +297,18 @@ package ssn_top_tb_pkg;
             void'($sscanf(line, "%s %d %s %d %d %d", key, a, chan, la, lb, lc));
             eb.model_seq = a;
             eb.channel = chan == "rayleigh" ? CH_RAYLEIGH : chan == "cfo" ? CH_CFO :
-                chan == "fade" ? CH_FADE : chan == "none" ? CH_NONE : CH_AWGN;
+                chan == "fade" ? CH_FADE : chan == "none" ? CH_NONE :
+                chan == "sfo" ? CH_SFO : CH_AWGN;
             eb.window_start = la;
             eb.preamble = lb;
             eb.last_sample = lc;
             bursts.push_back(eb);
+          end
+          "abort": begin
+            void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
+            if (a >= bursts.size()) $fatal(1, "abort of burst %0d before its burst line", a);
+            bursts[a].abort = chan == "queue" ? ABORT_QUEUE : ABORT_CHAIN;
+            bursts[a].abort_at = la;
           end
           default: ;
         endcase
@@ -632,6 +650,7 @@ package ssn_top_tb_pkg;
       bit [39:0] want;
       bit [39:0] mask;
       packets_seen++;
+      skip_unsent(p.tuser[7:0]);
       if (packets.size() == 0) begin
         fail($sformatf("unexpected packet, tuser 0x%010h, %0d beats", p.tuser, p.data.size()));
         return;
@@ -643,6 +662,11 @@ package ssn_top_tb_pkg;
       if (eb != null) want[7:0] = 8'(eb.dut_seq);
       mask = e.check_data ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
       mask[39] = 1'b1;
+      if (eb != null && eb.abort == ABORT_CHAIN && p.tuser[39]) begin
+        cut_packet(eb, e, p);
+        return;
+      end
+      if (eb != null) eb.sent_whole++;
       check((p.tuser & mask) == (want & mask),
             $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
                       e.cw, p.tuser, want));
@@ -660,6 +684,33 @@ package ssn_top_tb_pkg;
                 $sformatf("packet of burst %0d codeword %0d beat %0d: data %032h, expected %032h",
                           e.model_seq, e.cw, i, p.data[i] & lanes, e.data[i] & lanes));
       end
+    endfunction
+
+    // An abort in the chain ends the burst's packets early: the expected ones
+    // that never came are dropped when a packet of another burst arrives
+    function void skip_unsent(bit [7:0] seq);
+      while (packets.size() > 0) begin
+        exp_burst eb = find_model(packets[0].model_seq);
+        if (eb == null || eb.abort != ABORT_CHAIN || 8'(eb.dut_seq) == seq) break;
+        void'(packets.pop_front());
+      end
+    endfunction
+
+    // A packet cut by the abort: framing and the bytes before its last beat
+    function void cut_packet(exp_burst eb, exp_packet e, obs_packet p);
+      int n = p.data.size();
+      eb.sent_cut++;
+      check(p.tuser[35:0] == {e.tuser[35:8], 8'(eb.dut_seq)},
+            $sformatf("cut packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h",
+                      e.model_seq, e.cw, p.tuser, e.tuser));
+      check(n <= e.data.size() && p.last[n-1],
+            $sformatf("cut packet of burst %0d codeword %0d: %0d beats of %0d", e.model_seq, e.cw, n,
+                      e.data.size()));
+      for (int i = 0; i + 1 < n && i < e.data.size(); i++)
+        check(p.keep[i] == '1 && p.data[i] == e.data[i],
+              $sformatf("cut packet of burst %0d codeword %0d beat %0d: data %032h, expected %032h",
+                        e.model_seq, e.cw, i, p.data[i], e.data[i]));
+      while (packets.size() > 0 && packets[0].model_seq == eb.model_seq) void'(packets.pop_front());
     endfunction
 
     function void completion(bit [31:0] w[6]);
@@ -681,6 +732,15 @@ package ssn_top_tb_pkg;
       end
       eb = pending.pop_front();
       eb.done = 1'b1;
+      if (eb.abort == ABORT_CHAIN) begin
+        for (int i = packets.size() - 1; i >= 0; i--)
+          if (packets[i].model_seq == eb.model_seq) packets.delete(i);
+        eb.crc_pass = crc_pass <= eb.sent_whole + eb.sent_cut ? crc_pass : -1;
+        eb.cw_done = cw_done == eb.sent_whole || cw_done == eb.sent_whole + eb.sent_cut ? cw_done : -1;
+        check(eb.crc_pass >= 0 && eb.cw_done >= 0,
+              $sformatf("burst %0d aborted in the chain: crc %0d/%0d with %0d whole and %0d cut packets",
+                        eb.model_seq, crc_pass, cw_done, eb.sent_whole, eb.sent_cut));
+      end
       $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d",
                $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done);
       check(w[0][31], "completion without CPL0.VALID");
@@ -716,8 +776,14 @@ package ssn_top_tb_pkg;
               $sformatf("burst %0d completed before its codeword %0d was sent", eb.model_seq,
                         packets[i].cw));
 
-      // Latency measured by the bound monitor
-      if (eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
+      // Latency measured by the bound monitor; a burst aborted in the chain
+      // has no figure, and t_done 0 when killed before its last sample
+      if (eb.abort == ABORT_CHAIN) begin
+        if (timing_by_seq.exists(seq) && timing_by_seq[seq].cpl_seen &&
+            timing_by_seq[seq].cpl_latency < 0)
+          check(t_done == 0, $sformatf("burst %0d killed before its last sample: t_done %0d",
+                                       eb.model_seq, t_done));
+      end else if (eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
         burst_timing t = timing_by_seq[seq];
         check(t.cpl_seen, $sformatf("burst %0d: the bound monitor saw no trailer", eb.model_seq));
         if (t.record_seen)
@@ -844,6 +910,9 @@ package ssn_top_tb_pkg;
     int nfft;
     int chan;
     int status;
+    int wrap;
+    int abort;
+    int antennas;
     int hits[string];
 
     covergroup cg;
@@ -852,8 +921,11 @@ package ssn_top_tb_pkg;
       cp_z: coverpoint z {bins l[] = {0, 1, 2, 3};}
       cp_cp: coverpoint cp {bins c[] = {0, 1, 2};}
       cp_nfft: coverpoint nfft {bins n[] = {0, 1};}
-      cp_chan: coverpoint chan {bins c[] = {[0 : 4]};}
+      cp_chan: coverpoint chan {bins c[] = {[0 : 5]};}
       cp_status: coverpoint status {bins s[] = {[0 : 6]};}
+      cp_wrap: coverpoint wrap {bins w[] = {[0 : 3]};}
+      cp_abort: coverpoint abort {bins a[] = {[0 : 2]};}
+      cp_antennas: coverpoint antennas {bins a[] = {[1 : 4]};}
       x_format: cross cp_qam, cp_nfft;
       x_lift: cross cp_z, cp_kb;
       x_prefix: cross cp_cp, cp_nfft;
@@ -861,6 +933,30 @@ package ssn_top_tb_pkg;
 
     function new();
       cg = new();
+    endfunction
+
+    // Stream against the circular buffer: short, equal, wrapped once, wrapped more
+    static function int wrap_class(top_desc d);
+      int ncb = (40 + int'(d.kb)) * d.zsize();
+      int e = int'(d.e);
+      return e < ncb ? 0 : e == ncb ? 1 : e < 2 * ncb ? 2 : 3;
+    endfunction
+
+    static function string format_bin(int qam, int nfft);
+      return $sformatf("qam%0d/nfft%0d", 1 << (2 * (qam + 1)), nfft ? 1024 : 512);
+    endfunction
+
+    static function string lift_bin(int z, int kb);
+      return $sformatf("z%0d/kb%0d", 48 << z, kb);
+    endfunction
+
+    static function string prefix_bin(int cp, int nfft);
+      return $sformatf("cp1/%0d/nfft%0d", cp == 0 ? 16 : cp == 1 ? 8 : 4, nfft ? 1024 : 512);
+    endfunction
+
+    static function string channel_bin(int chan);
+      string names[6] = '{"awgn", "rayleigh", "cfo", "fade", "none", "sfo"};
+      return {"channel/", names[chan]};
     endfunction
 
     function void sample(exp_burst eb);
@@ -871,18 +967,50 @@ package ssn_top_tb_pkg;
       nfft = eb.desc.nfft;
       chan = int'(eb.channel);
       status = eb.status;
+      wrap = wrap_class(eb.desc);
+      abort = int'(eb.abort);
+      antennas = $countones(eb.desc.ant);
       cg.sample();
-      hits[$sformatf("qam%0d/nfft%0d", 1 << (2 * (qam + 1)), nfft ? 1024 : 512)]++;
-      hits[$sformatf("z%0d/kb%0d", 48 << z, kb)]++;
-      hits[$sformatf("cp%0d/nfft%0d", cp, nfft ? 1024 : 512)]++;
-      hits[$sformatf("channel%0d", chan)]++;
+      hits[format_bin(qam, nfft)]++;
+      hits[lift_bin(z, kb)]++;
+      hits[prefix_bin(cp, nfft)]++;
+      hits[channel_bin(chan)]++;
       hits[$sformatf("status%0d", status)]++;
+      hits[$sformatf("stream/%s", wrap == 0 ? "short" : wrap == 1 ? "equal" : wrap == 2 ? "once" :
+                                                                         "more")]++;
+      hits[$sformatf("abort/%s", abort == 0 ? "none" : abort == 1 ? "queue" : "chain")]++;
+      hits[$sformatf("antennas%0d", antennas)]++;
+    endfunction
+
+    // get_coverage() reads 0 under Verilator, so the bins of format, lifting
+    // size, prefix and channel are also counted here from the hit table
+    function void tally(string group, string names[$]);
+      string missing = "";
+      int hit = 0;
+      foreach (names[i])
+        if (hits.exists(names[i])) hit++;
+        else missing = {missing, " ", names[i]};
+      $display("coverage %s: %0d of %0d names hit%s%s", group, hit, names.size(),
+               missing == "" ? "" : ", missing", missing);
     endfunction
 
     function void report();
       string line = "coverage:";
+      string names[$];
+      int kbs[4] = '{6, 8, 9, 10};
       foreach (hits[key]) line = {line, $sformatf(" %s=%0d", key, hits[key])};
       $display("%s", line);
+      for (int q = 0; q < 4; q++) for (int n = 0; n < 2; n++) names.push_back(format_bin(q, n));
+      tally("format", names);
+      names.delete();
+      for (int l = 0; l < 4; l++) foreach (kbs[k]) names.push_back(lift_bin(l, kbs[k]));
+      tally("lifting size", names);
+      names.delete();
+      for (int c = 0; c < 3; c++) for (int n = 0; n < 2; n++) names.push_back(prefix_bin(c, n));
+      tally("prefix", names);
+      names.delete();
+      for (int c = 0; c < 6; c++) names.push_back(channel_bin(c));
+      tally("channel", names);
     endfunction
   endclass
 
@@ -1058,6 +1186,38 @@ package ssn_top_tb_pkg;
       axil.read_check(REG_CNT_REFUSED, refused_before + 32'(count));
     endtask
 
+    // Abort of one burst by firmware, with the result the specification gives
+    task abort(exp_burst eb, int result);
+      bit [31:0] value;
+      axil.write_ok(REG_ABORT, 32'(eb.dut_seq));
+      axil.read_ok(REG_ABORT_RESULT, value);
+      $display("[%0t] abort of burst %0d (seq %0d) at sample %0d: result %0d", $time, eb.model_seq,
+               eb.dut_seq, drivers.size() > 0 ? drivers[0].index : 0, value[1:0]);
+      check(value[15:8] == 8'(eb.dut_seq) && int'(value[1:0]) == result,
+            $sformatf("ABORT_RESULT 0x%04h after the abort of burst %0d (seq %0d), expected result %0d",
+                      value[15:0], eb.model_seq, eb.dut_seq, result));
+    endtask
+
+    task abort_in_chain(exp_burst eb);
+      while (drivers[0].index < eb.abort_at) @(posedge vif.clk);
+      abort(eb, 2);
+    endtask
+
+    // Descriptors past the queue depth are posted while the samples run, each
+    // as soon as a completion frees its entry
+    task post_rest(int from);
+      for (int i = from; i < descs.items.size(); i++) begin
+        post(descs.items[i]);
+        if (descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1);
+        if (descs.items[i].abort == ABORT_CHAIN) begin
+          automatic exp_burst eb = descs.items[i];
+          fork
+            abort_in_chain(eb);
+          join_none
+        end
+      end
+    endtask
+
     task watchdog();
       repeat (watchdog_cycles) @(posedge vif.clk);
       $display("TEST FAILED: watchdog after %0d cycles, %0d completions and %0d packets seen, %0d bursts and %0d packets outstanding",
@@ -1161,7 +1321,9 @@ package ssn_top_tb_pkg;
       configure();
       $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
       if (random_refused > 0) post_refused(random_refused);
-      foreach (descs.items[i]) post(descs.items[i]);
+      foreach (descs.items[i]) if (i < depth) post(descs.items[i]);
+      foreach (descs.items[i])
+        if (i < depth && descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1);
       $display("[%0t] %0d descriptors posted, samples start", $time, sb.pending.size());
 
       fork
@@ -1175,9 +1337,23 @@ package ssn_top_tb_pkg;
         join_none
       end
 
+      foreach (descs.items[i])
+        if (i < depth && descs.items[i].abort == ABORT_CHAIN) begin
+          automatic exp_burst eb = descs.items[i];
+          fork
+            abort_in_chain(eb);
+          join_none
+        end
+      if (descs.items.size() > depth) begin
+        fork
+          post_rest(depth);
+        join_none
+      end
+
       if (reset_burst >= 0) reset_in_burst(descs.items[reset_burst]);
 
-      while (!sb.finished()) @(posedge vif.clk);
+      while (!sb.finished() || all.size() < descs.items.size())
+        @(posedge vif.clk);
       repeat (3000) @(posedge vif.clk);
       smon.busy.get();
       final_checks();
