@@ -1186,14 +1186,17 @@ package ssn_top_tb_pkg;
       axil.read_check(REG_CNT_REFUSED, refused_before + 32'(count));
     endtask
 
-    // Abort of one burst by firmware, with the result the specification gives
-    task abort(exp_burst eb, int result);
+    // Abort of one burst by firmware, with the result the specification gives.
+    // A descriptor posted while the samples run can be taken at once, so
+    // there the result may be 1 or 2 (other_result).
+    task abort(exp_burst eb, int result, int other_result = -1);
       bit [31:0] value;
       axil.write_ok(REG_ABORT, 32'(eb.dut_seq));
       axil.read_ok(REG_ABORT_RESULT, value);
       $display("[%0t] abort of burst %0d (seq %0d) at sample %0d: result %0d", $time, eb.model_seq,
                eb.dut_seq, drivers.size() > 0 ? drivers[0].index : 0, value[1:0]);
-      check(value[15:8] == 8'(eb.dut_seq) && int'(value[1:0]) == result,
+      check(value[15:8] == 8'(eb.dut_seq) &&
+                (int'(value[1:0]) == result || int'(value[1:0]) == other_result),
             $sformatf("ABORT_RESULT 0x%04h after the abort of burst %0d (seq %0d), expected result %0d",
                       value[15:0], eb.model_seq, eb.dut_seq, result));
     endtask
@@ -1208,7 +1211,7 @@ package ssn_top_tb_pkg;
     task post_rest(int from);
       for (int i = from; i < descs.items.size(); i++) begin
         post(descs.items[i]);
-        if (descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1);
+        if (descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1, 2);
         if (descs.items[i].abort == ABORT_CHAIN) begin
           automatic exp_burst eb = descs.items[i];
           fork

@@ -129,22 +129,34 @@ def beats(payload, tuser_value):
     return out
 
 
+def place(plan):
+    """Slots and offsets of the bursts one after another, each its guard apart."""
+    pos = plan[0]["pos"]
+    for p in plan:
+        d = p["desc"]
+        d.slot = FIRST_SLOT + pos // SLOT_LEN
+        p["off"] = pos % SLOT_LEN
+        pos += (d.nsym + 1 + p["guard"]) * (d.nfft + d.cp_len)
+
+
 def plan_bursts(rng, opts):
-    """Descriptors, channel kinds and SNRs of one run, with slots and offsets."""
+    """Descriptors, channel kinds, SNRs and aborts of one run."""
     formats = [(int(rng.choice([512, 1024])), int(rng.choice([16, 8, 4]))) for _ in range(2)]
-    plan = []
     pos = int(rng.integers(0, SLOT_LEN))
+    plan = []
     for n in range(opts.bursts):
         fmt = formats[int(rng.integers(0, 2))]
         d = draw_descriptor(rng, fmt, opts.nant, opts.lanes, opts.max_sym)
         d.coef = sorted(set(formats)).index(fmt)
-        d.slot = FIRST_SLOT + pos // SLOT_LEN
-        off = pos % SLOT_LEN
         kind = KINDS[int(rng.integers(0, len(KINDS)))] if opts.channels == "all" else "awgn"
         snr = float(rng.uniform(SNR_FLOOR[d.qam], SNR_TOP))
-        plan.append({"desc": d, "off": off, "kind": kind, "snr": snr})
-        guard = int(rng.integers(1, 4))
-        pos += (d.nsym + 1 + guard) * (d.nfft + d.cp_len)
+        # aborts: in the queue before any sample, or in the chain inside a data symbol
+        abort = None
+        if rng.random() < opts.aborts:
+            abort = ("queue" if rng.integers(2) else "chain", int(rng.integers(0, d.nsym - 1)),
+                     int(rng.integers(0, d.nfft + d.cp_len)))
+        plan.append({"desc": d, "kind": kind, "snr": snr, "abort": abort, "pos": pos,
+                     "guard": int(rng.integers(1, 4))})
     return plan
 
 
@@ -221,16 +233,23 @@ def main():
     parser.add_argument("--channels", default="all", choices=("all", "awgn"))
     parser.add_argument("--aborts", type=float, default=0.0,
                         help="share of bursts aborted, half in the queue and half in the chain")
+    parser.add_argument("--keep", default="",
+                        help="comma-separated bursts of the seed to keep, to shrink a failing case")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
     plan = plan_bursts(rng, opts)
+    for p in plan:
+        p["ch"] = draw_channel(rng, p["kind"], p["desc"], p["snr"])
+    if opts.keep:
+        plan = [plan[int(n)] for n in opts.keep.split(",")]
+    place(plan)
 
     # draw channels until the model decodes every burst, raising the SNR of
     # those it cannot
     for attempt in range(TRIES):
         for p in plan:
-            if attempt == 0 or p.get("bad"):
+            if p.get("bad"):
                 p["ch"] = draw_channel(rng, p["kind"], p["desc"], p["snr"])
         sets = {}
         for number in sorted({p["desc"].coef for p in plan}):
@@ -251,16 +270,12 @@ def main():
         print("GENERATOR FAILED: the model's receiver does not decode every burst")
         return 1
 
-    # aborts: in the queue before any sample, or in the chain inside a data symbol
     aborts = []
     for n, p in enumerate(plan):
-        if rng.random() < opts.aborts:
-            mode = "queue" if rng.integers(2) else "chain"
+        if p["abort"]:
+            mode, symbol, offset = p["abort"]
             d = p["desc"]
-            start = spans[n][1]
-            symbol = int(rng.integers(0, d.nsym - 1))
-            at = start + (symbol + 1) * (d.nfft + d.cp_len) + int(rng.integers(0, d.nfft + d.cp_len))
-            aborts.append((n, mode, at))
+            aborts.append((n, mode, spans[n][1] + (symbol + 1) * (d.nfft + d.cp_len) + offset))
     aborted = {n: mode for n, mode, _ in aborts}
 
     words = tx.sample_words(i_part, q_part)
