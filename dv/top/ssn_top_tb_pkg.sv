@@ -990,7 +990,7 @@ package ssn_top_tb_pkg;
       foreach (names[i])
         if (hits.exists(names[i])) hit++;
         else missing = {missing, " ", names[i]};
-      $display("coverage %s: %0d of %0d names hit%s%s", group, hit, names.size(),
+      $display("coverage %s: %0d of %0d bins hit%s%s", group, hit, names.size(),
                missing == "" ? "" : ", missing", missing);
     endfunction
 

@@ -235,10 +235,14 @@ def main():
                         help="share of bursts aborted, half in the queue and half in the chain")
     parser.add_argument("--keep", default="",
                         help="comma-separated bursts of the seed to keep, to shrink a failing case")
+    parser.add_argument("--drop-aborts", action="store_true", help="the seed's bursts without aborts")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
     plan = plan_bursts(rng, opts)
+    if opts.drop_aborts:
+        for p in plan:
+            p["abort"] = None
     for p in plan:
         p["ch"] = draw_channel(rng, p["kind"], p["desc"], p["snr"])
     if opts.keep:
