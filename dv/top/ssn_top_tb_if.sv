@@ -1,10 +1,12 @@
 // Top-level pins seen by the testbench classes
-interface ssn_top_tb_if #(
-    parameter int unsigned NANT = 2
-) (
+interface ssn_top_tb_if (
     input logic clk
 );
   import ssn_pkg::*;
+
+  // Sized for the largest build, so that one virtual interface type serves
+  // every NANT; the build's ports take the low bits
+  localparam int unsigned NANT = 4;
 
   logic rst_n;
 

@@ -1325,8 +1325,11 @@ package ssn_top_tb_pkg;
       $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
       if (random_refused > 0) post_refused(random_refused);
       foreach (descs.items[i]) if (i < depth) post(descs.items[i]);
+      // The first descriptor is taken at once, and so is the one after a
+      // burst that was killed, so those aborts may find it in the chain
       foreach (descs.items[i])
-        if (i < depth && descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1);
+        if (i < depth && descs.items[i].abort == ABORT_QUEUE)
+          abort(descs.items[i], 1, (i == 0 || descs.items[i-1].abort != ABORT_NONE) ? 2 : 1);
       $display("[%0t] %0d descriptors posted, samples start", $time, sb.pending.size());
 
       fork

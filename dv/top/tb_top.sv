@@ -12,7 +12,7 @@ module tb_top
   logic clk = 1'b0;
   always #0.8695 clk = ~clk;
 
-  ssn_top_tb_if #(.NANT(NANT)) pins (.clk(clk));
+  ssn_top_tb_if pins (.clk(clk));
 
   // Protection bits are ignored by the block
   logic [2:0] prot;
@@ -26,10 +26,10 @@ module tb_top
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (pins.rst_n),
-      .s_axis_ant_tvalid_i(pins.ant_tvalid),
-      .s_axis_ant_tready_o(pins.ant_tready),
-      .s_axis_ant_tdata_i (pins.ant_tdata),
-      .s_axis_ant_tuser_i (pins.ant_tuser),
+      .s_axis_ant_tvalid_i(pins.ant_tvalid[NANT-1:0]),
+      .s_axis_ant_tready_o(pins.ant_tready[NANT-1:0]),
+      .s_axis_ant_tdata_i (pins.ant_tdata[NANT-1:0]),
+      .s_axis_ant_tuser_i (pins.ant_tuser[NANT-1:0]),
       .s_axil_awvalid_i   (pins.awvalid),
       .s_axil_awready_o   (pins.awready),
       .s_axil_awaddr_i    (pins.awaddr),

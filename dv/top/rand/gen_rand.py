@@ -74,7 +74,8 @@ def draw_descriptor(rng, fmt, nant, lanes, max_sym):
     need = -(-ncw * per_cw // carriers)
     nsym = int(min(255, max(4, need) + rng.integers(0, 3)))
     mask = int(rng.integers(1, 1 << nant))
-    iters = int(rng.integers(1, 17))
+    # a cap of 1 never converges, because the punctured columns start at 0
+    iters = int(rng.integers(2, 17))
     win = int(rng.integers(SLOT_LEN, 600))
     d = regs.Descriptor(win=win, ant=mask, nfft=nfft, cp=cp, nsym=nsym, qam=qam, z=z, kb=kb,
                         ncw=ncw, e=e, iters=iters, coef=0)
