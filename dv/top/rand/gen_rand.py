@@ -6,7 +6,6 @@ import json
 import os
 import subprocess
 import sys
-from dataclasses import replace
 
 import numpy as np
 
@@ -21,7 +20,6 @@ BACKOFF = 8
 DETECT = 0x0010_8000
 SLOT_LEN = 128
 FIRST_SLOT = 1000
-SAMPLE_RATE = 30.72e6
 
 # Lowest SNR per QAM order at which we start; a burst that the model cannot
 # decode is drawn again 4 dB higher
@@ -57,7 +55,7 @@ def draw_e(rng, qm, z, kb, cap):
 
 
 def draw_descriptor(rng, fmt, nant, lanes, max_sym):
-    """A legal descriptor of one (nfft, cp) format, in firmware notation."""
+    """A legal descriptor of one (nfft, cp) format."""
     nfft, cp = fmt
     carriers = 770 if nfft == 1024 else 385
     qam = int(rng.choice([4, 16, 64, 256]))
