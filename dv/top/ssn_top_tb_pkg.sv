@@ -775,6 +775,9 @@ package ssn_top_tb_pkg;
         check(packets[i].model_seq != eb.model_seq,
               $sformatf("burst %0d completed before its codeword %0d was sent", eb.model_seq,
                         packets[i].cw));
+      // Drop them, so that the packets of later bursts are still compared
+      for (int i = packets.size() - 1; i >= 0; i--)
+        if (packets[i].model_seq == eb.model_seq) packets.delete(i);
 
       // Latency measured by the bound monitor; a burst aborted in the chain
       // has no figure, and t_done 0 when killed before its last sample
