@@ -26,6 +26,7 @@ FIRST_SLOT = 1000
 SNR_FLOOR = {4: 12.0, 16: 18.0, 64: 24.0, 256: 28.0}
 SNR_TOP = 30.0
 TRIES = 4
+MARGIN = 2
 
 # Kinds written into plan.txt
 KINDS = ("awgn", "rayleigh", "cfo", "sfo")
@@ -72,8 +73,9 @@ def draw_descriptor(rng, fmt, nant, lanes, max_sym):
     need = -(-ncw * per_cw // carriers)
     nsym = int(min(255, max(4, need) + rng.integers(0, 3)))
     mask = int(rng.integers(1, 1 << nant))
-    # a cap of 1 never converges, because the punctured columns start at 0
-    iters = int(rng.integers(2, 17))
+    # The block's LLRs are not the model's, so the model must converge two
+    # iterations inside the cap, and it needs at least two
+    iters = int(rng.integers(4, 17))
     win = int(rng.integers(SLOT_LEN, 600))
     d = regs.Descriptor(win=win, ant=mask, nfft=nfft, cp=cp, nsym=nsym, qam=qam, z=z, kb=kb,
                         ncw=ncw, e=e, iters=iters, coef=0)
@@ -210,8 +212,8 @@ def model_check(plan, spans, sent, received, sets, llr_w):
             bad.append(n)
             figures.append({"start": out.get("start")})
             continue
-        ok = [bool(np.array_equal(h[:d.kb * d.z], i) and conv)
-              for (h, _, conv), i in zip(out["fixed"], b.info)]
+        ok = [bool(np.array_equal(h[:d.kb * d.z], i) and conv and count <= d.iters - MARGIN)
+              for (h, count, conv), i in zip(out["fixed"], b.info)]
         if not all(ok):
             bad.append(n)
         figures.append({"start": int(out["start"]), "fixed_ok": ok,
