@@ -963,6 +963,8 @@ package ssn_top_tb_pkg;
     endfunction
 
     function void sample(exp_burst eb);
+      string streams[4] = '{"short", "equal", "once", "more"};
+      string aborts[3] = '{"none", "queue", "chain"};
       qam = eb.desc.qam;
       kb = eb.desc.kb;
       z = eb.desc.z;
@@ -979,9 +981,8 @@ package ssn_top_tb_pkg;
       hits[prefix_bin(cp, nfft)]++;
       hits[channel_bin(chan)]++;
       hits[$sformatf("status%0d", status)]++;
-      hits[$sformatf("stream/%s", wrap == 0 ? "short" : wrap == 1 ? "equal" : wrap == 2 ? "once" :
-                                                                         "more")]++;
-      hits[$sformatf("abort/%s", abort == 0 ? "none" : abort == 1 ? "queue" : "chain")]++;
+      hits[{"stream/", streams[wrap]}]++;
+      hits[{"abort/", aborts[abort]}]++;
       hits[$sformatf("antennas%0d", antennas)]++;
     endfunction
 
