@@ -145,7 +145,7 @@ def main():
     sims = (SIMULATORS if opts.sim == "both" else (opts.sim,)) + (SCRIPTED,)
     if opts.list:
         for test in tests:
-            print(test["name"], test["top"], test["seeds"], test["sims"])
+            print(test["name"], test.get("top", "-"), test["seeds"], test["sims"], test["tier"])
         return 0
     if not tests:
         print("no test matched")
