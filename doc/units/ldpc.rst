@@ -265,14 +265,15 @@ Kill and reset
 --------------
 
 A group whose burst is killed when its DATA beat arrives is not loaded. Its
-columns are freed at once with one pulse. A kill during a decode stops issue
-and the group is dropped after the drain, with no output job. On the output
-side a killed burst's codewords are dropped at the next beat, so at most the
-three beats already in the output queue follow the kill. Header and trailer
-are always sent. Reset returns every control flop to idle, and
-``deint_ldpc_ready_o`` rises in the second cycle after reset. No memory
-content is relied on afterwards: the first iteration ignores the check
-memory, and every other memory is written before it is read.
+columns become the decoder's when the beat is taken and are freed with one
+pulse in the next cycle, and no beat is taken in that cycle. A kill during a
+decode stops issue and the group is dropped after the drain, with no output
+job. On the output side a killed burst's codewords are dropped at the next
+beat, so at most the three beats already in the output queue follow the kill.
+Header and trailer are always sent. Reset returns every control flop to idle,
+and ``deint_ldpc_ready_o`` rises in the second cycle after reset. No memory
+content is relied on afterwards: the first iteration ignores the check memory,
+and every other memory is written before it is read.
 
 Verification
 ------------
@@ -318,7 +319,8 @@ the list. It passed the same testbench once when the unit was written.
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
-whole group when it is dropped) and no group taken while columns are still
-held, and, with its own copy of the pending set, that no decode read hits a
-column with a write in flight and that the APP memory never sees a read and a
-write of one column in one cycle.
+whole group in the cycle after it is dropped), no free in the cycle a group is
+taken and no group taken while columns are still held, and, with its own copy
+of the pending set, that no decode read hits a column with a write in flight
+and that the APP memory never sees a read and a write of one column in one
+cycle.

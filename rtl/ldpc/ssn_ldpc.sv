@@ -91,8 +91,9 @@ module ssn_ldpc
   logic [LANES*APP_W-1:0] load_wdata;
 
   // Input beats: header and trailer go straight to the job queue, a group
-  // is taken only while the decoder is idle
-  assign deint_ldpc_ready_o = (state_q == ST_IDLE) && job_ready && running_q;
+  // is taken only while the decoder is idle and frees no columns
+  assign deint_ldpc_ready_o = (state_q == ST_IDLE) && job_ready && running_q &&
+      !ldpc_deint_free_valid_o;
   assign accept = deint_ldpc_valid_i && deint_ldpc_ready_o;
   assign accept_group = accept && (deint_ldpc_beat_i.kind == BEAT_DATA);
   assign group_killed = ctl_kill_i[group_q.burst.seq];

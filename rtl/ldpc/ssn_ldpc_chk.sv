@@ -41,6 +41,8 @@ module ssn_ldpc_chk
 
   logic group_accept;
   logic group_drop;
+  logic drop_q;
+  logic [COL_W-1:0] drop_cols_q;
   logic read_accept;
   logic [POOL_COL_W-1:0] read_next_q;
   logic [COL_W-1:0] read_left_q;
@@ -84,7 +86,9 @@ module ssn_ldpc_chk
 
   // Pool reads walk the group's columns in ring order; every column is freed
   // once, after its data has been read, and all of a group's columns are
-  // freed before the next group is taken
+  // freed before the next group is taken. The columns of a group become the
+  // decoder's when its beat is taken, so a dropped group is freed in the
+  // next cycle and no free falls in the cycle of a take.
   assign group_accept = deint_ldpc_valid_i && deint_ldpc_ready_o &&
       (deint_ldpc_beat_i.kind == BEAT_DATA);
   assign group_drop = group_accept && ctl_kill_i[deint_ldpc_beat_i.burst.seq];
@@ -96,7 +100,13 @@ module ssn_ldpc_chk
       read_left_q <= '0;
       claimed_q <= '0;
       unfreed_reads_q <= '0;
+      drop_q <= 1'b0;
+      drop_cols_q <= '0;
     end else begin
+      drop_q <= group_drop;
+      if (group_drop) begin
+        drop_cols_q <= deint_ldpc_beat_i.stored_cols;
+      end
       if (group_accept && !group_drop) begin
         read_next_q <= deint_ldpc_beat_i.first_col;
         read_left_q <= deint_ldpc_beat_i.stored_cols;
@@ -107,7 +117,7 @@ module ssn_ldpc_chk
       claimed_q <= claimed_q + (group_accept ? (POOL_COL_W + 1)'(deint_ldpc_beat_i.stored_cols) : '0)
           - (ldpc_deint_free_valid_o ? (POOL_COL_W + 1)'(ldpc_deint_free_cols_o) : '0);
       unfreed_reads_q <= unfreed_reads_q + (POOL_COL_W + 1)'(read_accept) -
-          (POOL_COL_W + 1)'(ldpc_deint_free_valid_o && !group_drop);
+          (POOL_COL_W + 1)'(ldpc_deint_free_valid_o && !drop_q);
     end
   end
 
@@ -119,18 +129,20 @@ module ssn_ldpc_chk
   else $error("group taken while pool columns of the last one are still held");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ldpc_deint_free_valid_o && !group_drop |->
+      ldpc_deint_free_valid_o && !drop_q |->
       (ldpc_deint_free_cols_o == COL_W'(1'b1)) && (unfreed_reads_q != '0))
   else $error("pool column freed before it was read");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      group_drop |-> ldpc_deint_free_valid_o &&
-      (ldpc_deint_free_cols_o == deint_ldpc_beat_i.stored_cols))
-  else $error("dropped group not freed at once");
+      drop_q |-> ldpc_deint_free_valid_o && (ldpc_deint_free_cols_o == drop_cols_q))
+  else $error("dropped group not freed in the cycle after it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ldpc_deint_free_valid_o |-> (POOL_COL_W + 1)'(ldpc_deint_free_cols_o) <= claimed_q +
-      (group_accept ? (POOL_COL_W + 1)'(deint_ldpc_beat_i.stored_cols) : '0))
+      group_accept |-> !ldpc_deint_free_valid_o)
+  else $error("pool columns freed in the cycle a group is taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ldpc_deint_free_valid_o |-> (POOL_COL_W + 1)'(ldpc_deint_free_cols_o) <= claimed_q)
   else $error("more pool columns freed than claimed");
 
   // APP memory: never a read and a write of one column in one cycle, and

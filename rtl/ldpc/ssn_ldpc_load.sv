@@ -1,7 +1,8 @@
 // Group loader. Copies a group's stored columns from the column pool into the
 // APP memory and fills every other column the layers need with its constant
 // (zero for punctured and unreached columns, the largest positive LLR for
-// filler). Each pool column is freed as soon as its data has arrived.
+// filler). Each pool column is freed as soon as its data has arrived, and a
+// dropped group is freed whole in the cycle after it is taken.
 module ssn_ldpc_load
   import ssn_pkg::*;
 #(
@@ -51,6 +52,8 @@ module ssn_ldpc_load
   logic [KB_W-1:0] kb_q;
   logic ret1_valid_q;
   logic ret2_valid_q;
+  logic drop_free_q;
+  logic [COL_W-1:0] drop_cols_q;
   logic [COL_W-1:0] ret1_col_q;
   logic [COL_W-1:0] ret2_col_q;
   logic read_accept;
@@ -86,9 +89,15 @@ module ssn_ldpc_load
       kb_q <= '0;
       ret1_valid_q <= 1'b0;
       ret2_valid_q <= 1'b0;
+      drop_free_q <= 1'b0;
+      drop_cols_q <= '0;
     end else begin
       ret1_valid_q <= read_accept;
       ret2_valid_q <= ret1_valid_q;
+      drop_free_q <= start_i && drop_i;
+      if (start_i && drop_i) begin
+        drop_cols_q <= stored_cols_i;
+      end
       if (start_i && !drop_i) begin
         busy_q <= 1'b1;
         pool_col_q <= first_col_i;
@@ -142,8 +151,10 @@ module ssn_ldpc_load
   assign done_o = busy_q && (returned_q == stored_q) && !fill_pending && !ret1_valid_q &&
       !ret2_valid_q;
 
-  // Frees: one column per arrival, or the whole group at once when it is dropped
-  assign free_valid_o = ret2_valid_q || (start_i && drop_i);
-  assign free_cols_o = ret2_valid_q ? COL_W'(1) : stored_cols_i;
+  // Frees: one column per arrival, or the whole group when it is dropped. The
+  // columns become ours only when the group beat is taken, so the drop free
+  // waits one cycle. It cannot meet an arrival, because that needs a load.
+  assign free_valid_o = ret2_valid_q || drop_free_q;
+  assign free_cols_o = ret2_valid_q ? COL_W'(1) : drop_cols_q;
 
 endmodule
