@@ -137,8 +137,7 @@ module ssn_ldpc_chk
       drop_q |-> ldpc_deint_free_valid_o && (ldpc_deint_free_cols_o == drop_cols_q))
   else $error("dropped group not freed in the cycle after it was taken");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      group_accept |-> !ldpc_deint_free_valid_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_accept |-> !ldpc_deint_free_valid_o)
   else $error("pool columns freed in the cycle a group is taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -94,7 +94,7 @@ module ssn_ldpc_load
     end else begin
       ret1_valid_q <= read_accept;
       ret2_valid_q <= ret1_valid_q;
-      drop_free_q <= start_i && drop_i;
+      drop_free_q  <= start_i && drop_i;
       if (start_i && drop_i) begin
         drop_cols_q <= stored_cols_i;
       end
