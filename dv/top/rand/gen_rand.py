@@ -347,6 +347,10 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    # EVM is compared on the directed front-end tests only, so no burst here has an
+    # expected figure and the monitor checks none
+    with open(os.path.join(opts.out, "evm.txt"), "w") as f:
+        f.write("")
     summary = {"scenario": "rand", "seed": opts.seed, "antennas": opts.nant, "samples": length,
                "slot_len": SLOT_LEN, "first_slot": first_slot, "first_mark": LEAD, "rms": RMS,
                "backoff": BACKOFF, "detect": DETECT,
