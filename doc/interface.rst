@@ -877,15 +877,17 @@ combined LLR of its buffer position, 0 for columns 0 and 1, ``+(2^(LLR_W-1) -
 The decoder runs the layers 0 to ``Lr - 1`` with
 ``Lr = min(42, max(4, ceil(p/Z)))`` and ``p = min(E, Ncb) - (kb - 2)·Z`` (all 42
 when the stream wraps). One iteration processes these layers in increasing
-order. Layered offset min-sum is used with APP values ``A`` of ``LLR_W + 3`` bits
-and check messages ``R`` that start at 0. For each edge of layer ``l``, in the
-order of an iteration:
+order. Layered offset min-sum is used with the decoder width
+``D = max(LLR_W, 6)`` and the offset ``c = 2^(D-6)``, which is 0.5 nat in every
+build. The APP value ``A`` of a column has ``D + 3`` bits and starts at its
+input LLR times ``2^(D - LLR_W)``. Check messages ``R`` start at 0. For each
+edge of layer ``l``, in the order of an iteration:
 
-#. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(LLR_W+2) - 1)``.
+#. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(D+2) - 1)``.
 #. Over the layer's edges of one check row, ``min1`` and ``min2`` are the
-   smallest and second-smallest of ``min(|Q|, 2^LLR_W - 1)``, and ``S`` is the
+   smallest and second-smallest of ``min(|Q|, 2^D - 1)``, and ``S`` is the
    product of the signs of ``Q`` (the sign of 0 is +).
-#. ``R_new = S·sign(Q)·max(m - 1, 0)``, where ``m`` is ``min2`` on the edge that
+#. ``R_new = S·sign(Q)·max(m - c, 0)``, where ``m`` is ``min2`` on the edge that
    gave ``min1`` and ``min1`` on the others.
 #. ``A = sat(Q + R_new)``.
 
@@ -939,7 +941,7 @@ demapper's scaling rule for a flat channel of unit gain, with the noise given
 to it in the header's ``sync_noise``. The reference decodes the same frames
 from the exact max-log LLRs in nats with floating-point layered offset
 min-sum. It uses the same layers, schedule, stopping rule and iteration cap
-(10), and an offset of 0.5 nat, which is one LSB of the decoder's LLR. A frame
+(10), and an offset of 0.5 nat, which is the decoder's offset. A frame
 is in error when any of its information bits is wrong. For each decoder the
 SNR at FER 1e-2 is interpolated linearly in log FER between the two points that
 bracket it, and the gap is the decoder's SNR minus the reference's. ``make

@@ -53,9 +53,41 @@ Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7).
 Arithmetic
 ----------
 
-Every value is an integer in units of the channel LLR's LSB, and nothing is
-rounded inside the decoder. With ``T = 2^(LLR_W-1) - 1`` the channel LLRs lie
-in ``±T``. The widths are chosen so that one check message can outweigh any
+The decoder works in units of its own LSB, and nothing is rounded inside it.
+The decoder width ``D`` is ``LLR_W``, but at least 6. A channel LLR enters
+multiplied by ``2^(D - LLR_W)``, so the decoder's LSB is 0.5 nat at
+``LLR_W`` 5 and 6 and 0.25 nat at 7, and the min-sum offset of ``2^(D - 6)``
+LSBs is 0.5 nat in every build. A fixed offset in LSBs would follow the
+demapper's step instead (1 nat at ``LLR_W = 5``, 0.25 nat at 7), which costs
+over 1 dB at QPSK rate 1/5 at 5 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``LLR_W``
+     - ``D``
+     - Channel LLR in the decoder
+     - LSB
+     - Offset
+   * - 5
+     - 6
+     - ``2·L``, even values in ``±30``
+     - 0.5 nat
+     - 1
+   * - 6
+     - 6
+     - ``L`` in ``±31``
+     - 0.5 nat
+     - 1
+   * - 7
+     - 7
+     - ``L`` in ``±63``
+     - 0.25 nat
+     - 2
+
+At ``LLR_W = 5`` the decoder is therefore the 6-bit decoder fed with doubled
+LLRs. With ``T = 2^(D-1) - 1`` the channel LLRs lie in ``±T`` inside the
+decoder. The widths are chosen so that one check message can outweigh any
 single channel LLR. A parity column of degree one (columns 14 to 51) sees a
 single check, so its decision can only be corrected when ``|R|`` exceeds
 ``T``.
@@ -66,35 +98,33 @@ single check, so its decision can only be corrected when ``|R|`` exceeds
    * - Value
      - Width
      - Range
-   * - Channel LLR ``L``
-     - ``LLR_W``
-     - ``±T``
    * - APP ``A`` and ``Q``
-     - ``LLR_W + 3``
-     - ``±(2^(LLR_W+2) - 1)``, that is ``±(8T + 7)``
+     - ``D + 3``
+     - ``±(2^(D+2) - 1)``, that is ``±(8T + 7)``
    * - Check magnitude ``min1``, ``min2``
-     - ``LLR_W`` (unsigned)
-     - 0 to ``2^LLR_W - 1``, that is ``2T + 1``
+     - ``D`` (unsigned)
+     - 0 to ``2^D - 1``, that is ``2T + 1``
    * - Check message ``R``
-     - sign and ``LLR_W`` bits
-     - ``±(2^LLR_W - 2)``, that is ``±2T``
+     - sign and ``D`` bits
+     - ``±(2^D - 1 - c)`` for the offset ``c``
 
 For each edge of a layer:
 
 #. ``Q = sat(A - R_old)``, saturated to the APP range.
-#. The magnitude ``min(|Q|, 2^LLR_W - 1)`` enters the search for ``min1``,
+#. The magnitude ``min(|Q|, 2^D - 1)`` enters the search for ``min1``,
    ``min2`` and the position of ``min1``. ``S`` is the product of the signs of
    ``Q``, with the sign of 0 taken as positive.
-#. ``R_new = S·sign(Q)·max(m - 1, 0)``, with ``m = min2`` on the edge of
-   ``min1`` and ``min1`` on the others. The offset is one LSB.
+#. ``R_new = S·sign(Q)·max(m - c, 0)``, with ``m = min2`` on the edge of
+   ``min1`` and ``min1`` on the others.
 #. ``A = sat(Q + R_new)``, saturated to the APP range.
 
 ``R_old`` is zero in the first iteration. At ``LLR_W = 6`` a message reaches
 62 against a channel LLR of at most 31, so a wrong bit at full confidence on a
-degree-one column flips once the other edges of its check row reach 33. The
-APP range is four times the largest check magnitude, so the sum of a channel
-LLR and a few strong messages fits before it saturates. Because ``|R_old|``
-stays below the APP limit, a saturated ``A`` never changes the sign of ``Q``.
+degree-one column flips once the other edges of its check row reach 33. At
+``LLR_W = 7`` a message reaches 125 against 63. The APP range is four times
+the largest check magnitude, so the sum of a channel LLR and a few strong
+messages fits before it saturates. Because ``|R_old|`` stays below the APP
+limit, a saturated ``A`` never changes the sign of ``Q``.
 
 Group flow
 ----------
@@ -102,11 +132,12 @@ Group flow
 A DATA beat is taken only while the decoder is idle. The loader reads the
 group's stored columns from the pool in ring order, at whatever rate the pool
 grants, and writes each one into the APP memory when its data arrives, sign
-extended. Every pool column is freed (count 1) in the cycle its data arrives.
+extended and shifted up by ``D - LLR_W`` bits. Every pool column is freed
+(count 1) in the cycle its data arrives.
 In the cycles between arrivals the loader writes the constant columns the run
 layers need, 0 to ``9 + Lr``: zero for columns 0 and 1 and for parity columns
-that no stream bit reached, ``+(2^(LLR_W-1) - 1)`` for filler columns ``kb`` to
-9. A load of a 42-layer group therefore takes about 55 cycles when the pool
+that no stream bit reached, ``+(2^(LLR_W-1) - 1)·2^(D - LLR_W)`` for filler
+columns ``kb`` to 9. A load of a 42-layer group therefore takes about 55 cycles when the pool
 never stalls.
 
 After the decode the information columns 0 to ``kb - 1`` are read once more and
@@ -149,7 +180,7 @@ last edge. ``k`` is the edge's position in its layer.
      - ``Q = sat(A - R_old)``
    * - RD4
      - ``t + 4``
-     - ``min(|Q|, 2^LLR_W - 1)`` into the running min1, min2, index and
+     - ``min(|Q|, 2^D - 1)`` into the running min1, min2, index and
        sign product; ``Q`` and ``A`` into the Q memory
    * - RD5
      - ``t_last + 5``
@@ -199,8 +230,8 @@ Memories
      - 32 x 384 bits, two buffers of 16 rows
      - 1R1W
 
-In general an APP word holds ``LANES·(LLR_W + 3)`` bits, a check bank word
-``96·(2·LLR_W + 15)`` bits and a Q word ``2·LANES·(LLR_W + 3) + 21`` bits. At
+In general an APP word holds ``LANES·(D + 3)`` bits, a check bank word
+``96·(2·D + 15)`` bits and a Q word ``2·LANES·(D + 3) + 21`` bits. At
 384 lanes and ``LLR_W = 6`` the APP, check and Q memories hold 179,712,
 435,456 and 221,856 bits.
 
