@@ -39,10 +39,12 @@ def py3gpp_encode(info, z, kb):
 
 def reference_decode(app_in, z, layers, iters, llr_w):
     """Literal scalar reading of the decoder rules, for small cases."""
-    top = 2 ** llr_w - 1
-    amax = 2 ** (llr_w + 2) - 1
+    width = max(llr_w, 6)
+    offset = 2 ** (width - 6)
+    top = 2 ** width - 1
+    amax = 2 ** (width + 2) - 1
     sat = lambda x: max(-amax, min(amax, x))  # noqa: E731
-    a = [int(x) for x in np.asarray(app_in).reshape(-1)]
+    a = [int(x) * 2 ** (width - llr_w) for x in np.asarray(app_in).reshape(-1)]
     bg = ldpc.base_graph(z)
     r_msg = {}
     for it in range(1, iters + 1):
@@ -62,7 +64,7 @@ def reference_decode(app_in, z, layers, iters, llr_w):
                 parity = 0
                 for e, x in enumerate(idx):
                     m = m2 if e == k1 else m1
-                    r = s * (-1 if qs[e] < 0 else 1) * max(m - 1, 0)
+                    r = s * (-1 if qs[e] < 0 else 1) * max(m - offset, 0)
                     new = sat(qs[e] + r)
                     if (new < 0) != (a[x] < 0):
                         stable = False
@@ -162,13 +164,15 @@ def main():
     cw = ldpc.encode(info, z, kb)
     e = 20 * z
     layers = ldpc.layers_run(z, kb, e)
-    for snr, scale, iters in ((-1.0, 0.5, 4), (1.0, 0.5, 6), (-8.0, 0.5, 3), (2.0, 4.0, 4)):
+    cases = ((6, -1.0, 0.5, 4), (6, 1.0, 0.5, 6), (6, -8.0, 0.5, 3), (6, 2.0, 4.0, 4),
+             (5, -1.0, 0.25, 4), (5, 2.0, 2.0, 3), (7, -1.0, 1.0, 4), (7, 2.0, 8.0, 3))
+    for llr_w, snr, scale, iters in cases:
         llr = channel_llrs(ldpc.rate_match(cw, z, kb, e), snr, scale, llr_w, rng)
         app = ldpc.rate_recover(llr, z, kb, e, llr_w)
         got = ldpc.decode_fixed(app, z, kb, layers, iters, llr_w)
         ref = reference_decode(app, z, layers, iters, llr_w)
         expect(np.array_equal(got[0], ref[0]) and got[1:] == ref[1:],
-               f"decode_fixed vs literal snr={snr}: {got[1:]} {ref[1:]}")
+               f"decode_fixed vs literal w={llr_w} snr={snr}: {got[1:]} {ref[1:]}")
 
     # decoder: noiseless, noisy, never converging, batch
     for z, kb, e in ((96, 10, 9240), (384, 10, 16170), (48, 6, 384), (192, 9, 40 * 192)):

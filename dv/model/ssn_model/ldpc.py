@@ -260,20 +260,28 @@ def _min_sum(q, mag, offset, floor):
     return np.where(flip, -m, m)
 
 
+def decoder_width(llr_w):
+    """Decoder width D = max(llr_w, 6); its LSB is 0.5 nat at D = 6."""
+    return max(llr_w, 6)
+
+
 def decode_fixed(app_in, z, kb, layers, iters, llr_w):
     """Bit-exact layered offset min-sum of the specification.
 
-    app_in has shape (52, z) or (frames, 52, z). Returns the hard decisions of
-    the 52·z codeword bits, the iteration count and the convergence flag (arrays
-    over frames for a batch).
+    app_in holds the llr_w-bit decoder input and has shape (52, z) or
+    (frames, 52, z). It enters scaled by 2^(D - llr_w), and the offset is
+    2^(D - 6). Returns the hard decisions of the 52·z codeword bits, the
+    iteration count and the convergence flag (arrays over frames for a batch).
     """
     del kb
-    mag_top = 2 ** llr_w - 1
-    amax = 2 ** (llr_w + 2) - 1
-    app = np.asarray(app_in, dtype=np.int64)
+    width = decoder_width(llr_w)
+    mag_top = 2 ** width - 1
+    amax = 2 ** (width + 2) - 1
+    offset = 2 ** (width - 6)
+    app = np.asarray(app_in, dtype=np.int64) * 2 ** (width - llr_w)
 
     def update(q):
-        return _min_sum(q, np.minimum(np.abs(q), mag_top), 1, 0)
+        return _min_sum(q, np.minimum(np.abs(q), mag_top), offset, 0)
 
     return _decode(app, z, layers, iters, update, amax)
 
