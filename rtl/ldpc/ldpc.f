@@ -1,4 +1,5 @@
 ssn_ldpc_table_pkg.sv
+ssn_ldpc_pkg.sv
 ssn_ldpc_rotate.sv
 ssn_ldpc_cnu.sv
 ssn_ldpc_conv.sv

@@ -34,7 +34,7 @@ module ssn_ldpc
     input logic [SEQ_N-1:0] ctl_kill_i
 );
 
-  localparam int unsigned APP_W = LLR_W + 3;
+  localparam int unsigned APP_W = ssn_ldpc_pkg::app_width(LLR_W);
   localparam int unsigned SLICES = LANES / Z_MIN;
   localparam int unsigned APP_ADDR_W = $clog2(BG_COLS);
 

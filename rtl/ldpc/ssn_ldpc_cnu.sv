@@ -2,10 +2,12 @@
 // min search over a layer's edges, and the APP update on the write side.
 // A check word holds min1, min2, the position of min1, the sign product and
 // the sign of Q on every edge of the layer.
-module ssn_ldpc_cnu #(
+module ssn_ldpc_cnu
+  import ssn_ldpc_pkg::*;
+#(
     parameter  int unsigned LLR_W   = 6,
-    localparam int unsigned APP_W   = LLR_W + 3,
-    localparam int unsigned MAG_W   = LLR_W,
+    localparam int unsigned APP_W   = app_width(LLR_W),
+    localparam int unsigned MAG_W   = dec_width(LLR_W),
     localparam int unsigned POS_W   = 4,
     localparam int unsigned DEGREE  = 10,
     localparam int unsigned CHECK_W = DEGREE + 1 + POS_W + 2 * MAG_W
@@ -46,6 +48,7 @@ module ssn_ldpc_cnu #(
 );
 
   localparam logic [MAG_W-1:0] MAG_TOP = {MAG_W{1'b1}};
+  localparam logic [MAG_W-1:0] OFFSET = MAG_W'(dec_offset(LLR_W));
   localparam logic signed [APP_W:0] APP_MAX = (APP_W + 1)'(2 ** (APP_W - 1) - 1);
   localparam logic signed [APP_W:0] APP_MIN = -APP_MAX;
 
@@ -96,7 +99,7 @@ module ssn_ldpc_cnu #(
   endfunction
 
   function automatic logic [MAG_W-1:0] offset(logic [MAG_W-1:0] magnitude);
-    return (magnitude == '0) ? '0 : magnitude - 1'b1;
+    return (magnitude < OFFSET) ? '0 : magnitude - OFFSET;
   endfunction
 
   always_ff @(posedge clk_i) begin

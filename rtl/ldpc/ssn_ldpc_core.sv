@@ -7,10 +7,11 @@
 module ssn_ldpc_core
   import ssn_pkg::*;
   import ssn_ldpc_table_pkg::*;
+  import ssn_ldpc_pkg::*;
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned LLR_W = 6,
-    localparam int unsigned APP_W = LLR_W + 3,
+    localparam int unsigned APP_W = app_width(LLR_W),
     localparam int unsigned SLICES = LANES / Z_MIN,
     localparam int unsigned APP_ADDR_W = $clog2(BG_COLS)
 ) (
@@ -40,7 +41,7 @@ module ssn_ldpc_core
   localparam int unsigned POS_W = 4;
   localparam int unsigned SHIFT_W = 9;
   localparam int unsigned PTR_W = $clog2(EDGES);
-  localparam int unsigned CHECK_W = MAX_DEGREE + 1 + POS_W + 2 * LLR_W;
+  localparam int unsigned CHECK_W = MAX_DEGREE + 1 + POS_W + 2 * dec_width(LLR_W);
   localparam int unsigned CHECK_ADDR_W = $clog2(BG_LAYERS);
   localparam int unsigned CHECK_BANK_LANES = 96;
   localparam int unsigned CHECK_BANKS = LANES / CHECK_BANK_LANES;

@@ -4,10 +4,11 @@
 // filler). Each pool column is freed as soon as its data has arrived.
 module ssn_ldpc_load
   import ssn_pkg::*;
+  import ssn_ldpc_pkg::*;
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned LLR_W = 6,
-    localparam int unsigned APP_W = LLR_W + 3,
+    localparam int unsigned APP_W = app_width(LLR_W),
     localparam int unsigned APP_ADDR_W = $clog2(BG_COLS)
 ) (
     input logic clk_i,
@@ -37,7 +38,8 @@ module ssn_ldpc_load
 );
 
   localparam logic [POOL_COL_W-1:0] POOL_LAST = POOL_COL_W'(POOL_COLS - 1);
-  localparam logic [APP_W-1:0] FILLER = APP_W'(2 ** (LLR_W - 1) - 1);
+  localparam int unsigned SHIFT = dec_shift(LLR_W);
+  localparam logic [APP_W-1:0] FILLER = APP_W'((2 ** (LLR_W - 1) - 1) * 2 ** SHIFT);
 
   logic busy_q;
   logic [POOL_COL_W-1:0] pool_col_q;
@@ -131,7 +133,7 @@ module ssn_ldpc_load
   // Pool data arrives two cycles after the accepted read
   always_comb begin
     for (int unsigned r = 0; r < LANES; r++) begin
-      pool_app[r] = $unsigned(APP_W'($signed(rd_data_i[r])));
+      pool_app[r] = $unsigned(APP_W'($signed(rd_data_i[r]))) << SHIFT;
     end
   end
 
