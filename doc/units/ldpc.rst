@@ -57,9 +57,10 @@ The decoder works in units of its own LSB, and nothing is rounded inside it.
 The decoder width ``D`` is ``LLR_W``, but at least 6. A channel LLR enters
 multiplied by ``2^(D - LLR_W)``, so the decoder's LSB is 0.5 nat at
 ``LLR_W`` 5 and 6 and 0.25 nat at 7, and the min-sum offset of ``2^(D - 6)``
-LSBs is 0.5 nat in every build. A fixed offset in LSBs would follow the
-demapper's step instead (1 nat at ``LLR_W = 5``, 0.25 nat at 7), which costs
-over 1 dB at QPSK rate 1/5 at 5 bits.
+LSBs is 0.5 nat in every build. An offset of one LSB would follow the
+demapper's step instead (1 nat at ``LLR_W = 5``, 0.25 nat at 7). With 5-bit
+LLRs the bit-exact model then fails every frame of QPSK rate 1/5 at -2.8 dB
+Es/N0, where floating-point offset min-sum fails one in 1,000.
 
 .. list-table::
    :header-rows: 1
@@ -233,7 +234,7 @@ Memories
 In general an APP word holds ``LANES·(D + 3)`` bits, a check bank word
 ``96·(2·D + 15)`` bits and a Q word ``2·LANES·(D + 3) + 21`` bits. At
 384 lanes and ``LLR_W = 6`` the APP, check and Q memories hold 179,712,
-435,456 and 221,856 bits.
+435,456 and 221,856 bits. A 5-bit build has the memories of a 6-bit one.
 
 The check word of a layer is read at its first edge and written five cycles
 after its last. The write side takes ``min1``, ``min2``, the index and the
@@ -412,7 +413,8 @@ cycles or more at 42 layers.
        timed bursts (below)
    * - ``ldpc_llr5``, ``ldpc_llr7``
      - ``LANES`` = 96
-     - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs
+     - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs, the noisy ones
+       scaled by 1/2 and 2 as the demapper's step
    * - ``ldpc_table``
      - none
      - Reruns the schedule search, compares it with the committed table and

@@ -57,7 +57,9 @@ class Codeword:
         else:
             sigma2 = 10 ** (-snr / 10)
             y = (1 - 2 * stream.astype(float)) + rng.normal(0, np.sqrt(sigma2), e)
-            llr = np.clip(np.round(0.5 * 2 * y / sigma2), -top, top).astype(np.int64)
+            # the demapper's step halves with every added bit
+            scale = 0.5 * 2.0 ** (llr_w - 6)
+            llr = np.clip(np.round(scale * 2 * y / sigma2), -top, top).astype(np.int64)
         self.app = ldpc.rate_recover(llr, z, kb, e, llr_w)
         layers = ldpc.layers_run(z, kb, e)
         hard, count, conv = ldpc.decode_fixed(self.app, z, kb, layers, iters, llr_w)
