@@ -60,7 +60,9 @@ multiplied by ``2^(D - LLR_W)``, so the decoder's LSB is 0.5 nat at
 LSBs is 0.5 nat in every build. An offset of one LSB would follow the
 demapper's step instead (1 nat at ``LLR_W = 5``, 0.25 nat at 7). With 5-bit
 LLRs the bit-exact model then fails every frame of QPSK rate 1/5 at -2.8 dB
-Es/N0, where floating-point offset min-sum fails one in 1,000.
+Es/N0, where floating-point offset min-sum fails one in 1,000. With the
+offset at 0.5 nat it fails 12, 8 and 3 of 1,000 frames there at ``LLR_W`` 5,
+6 and 7.
 
 .. list-table::
    :header-rows: 1
