@@ -106,7 +106,10 @@ Fixed point
 Correlations are shifted into 20 bits by ``2·msb(peak) - 15``, where ``peak``
 is the largest preamble estimate component of the burst. The three sums are
 normalised before the vectoring CORDICs (16 iterations, angles in 2^-20
-turns). The rotation that corrects the estimates works with two guard bits, so
+turns). The vectoring CORDICs take one iteration per stage, because each
+iteration's direction is the sign of the previous iteration's sum, and two of
+them in one cycle missed the clock in synthesis. The rotating CORDICs take two
+iterations per stage, because their directions come from the angle alone. The rotation that corrects the estimates works with two guard bits, so
 its error stays below one LSB.
 
 Timing
@@ -114,11 +117,11 @@ Timing
 
 After the FFT's SYM beat the unit waits until the arrival pipeline is empty
 (at most 17 cycles after the last pilot), computes the phase terms in
-``ssn_pilot_phase`` (about 28 cycles, two vectoring CORDICs in series), fills
-the 13-stage output pipeline and sends one grid point per cycle. The number of
+``ssn_pilot_phase`` (about 44 cycles, two vectoring CORDICs of 17 stages in
+series), fills the 13-stage output pipeline and sends one grid point per cycle. The number of
 output beats is the number of pilots per antenna (70 at 1024 points, 35 at
 512), whatever the number of antennas. With the SYM beat right behind the last
-pilot, the unit's SYM beat leaves 128 cycles after the FFT's at 1024 points,
+pilot, the unit's SYM beat leaves 144 cycles after the FFT's at 1024 points,
 against a budget of 150. The input is held (``fft_pilot_ready_o`` low) from a
 data SYM beat until the unit's own SYM beat has been taken.
 

@@ -1,4 +1,4 @@
-// Pipelined CORDIC, two iterations per stage. In rotation mode it turns
+// Pipelined CORDIC with STEPS iterations per stage. In rotation mode it turns
 // (x, y) by angle_i; in vectoring mode it returns the angle of (x, y) in
 // angle_o and K times the magnitude in x_o. Angles are in 2^-20 turns and
 // wrap modulo one turn. Every register holds while en_i is low.
@@ -7,7 +7,8 @@ module ssn_pilot_cordic
 #(
     parameter int unsigned WIDTH = 20,
     parameter bit VECTOR = 1'b0,
-    localparam int unsigned STAGES = CORDIC_ITERS / 2,
+    parameter int unsigned STEPS = 2,
+    localparam int unsigned STAGES = CORDIC_ITERS / STEPS,
     localparam int unsigned INNER_W = WIDTH + 2
 ) (
     input  logic                      clk_i,
@@ -60,30 +61,32 @@ module ssn_pilot_cordic
 
   // Micro-rotations
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    logic signed [INNER_W-1:0] x_mid;
-    logic signed [INNER_W-1:0] y_mid;
-    logic [ANGLE_W-1:0] angle_mid;
-    logic signed [INNER_W-1:0] x_next;
-    logic signed [INNER_W-1:0] y_next;
-    logic [ANGLE_W-1:0] angle_next;
-    logic up_first;
-    logic up_second;
+    logic signed [INNER_W-1:0] x_step[STEPS+1];
+    logic signed [INNER_W-1:0] y_step[STEPS+1];
+    logic [ANGLE_W-1:0] angle_step[STEPS+1];
+    logic [STEPS-1:0] up;
 
-    assign up_first = VECTOR ? y_q[s][INNER_W-1] : !angle_q[s][ANGLE_W-1];
-    assign x_mid = up_first ? x_q[s] - (y_q[s] >>> (2 * s)) : x_q[s] + (y_q[s] >>> (2 * s));
-    assign y_mid = up_first ? y_q[s] + (x_q[s] >>> (2 * s)) : y_q[s] - (x_q[s] >>> (2 * s));
-    assign angle_mid = up_first ? angle_q[s] - CORDIC_ATAN[2*s] : angle_q[s] + CORDIC_ATAN[2*s];
+    assign x_step[0] = x_q[s];
+    assign y_step[0] = y_q[s];
+    assign angle_step[0] = angle_q[s];
 
-    assign up_second = VECTOR ? y_mid[INNER_W-1] : !angle_mid[ANGLE_W-1];
-    assign x_next = up_second ? x_mid - (y_mid >>> (2 * s + 1)) : x_mid + (y_mid >>> (2 * s + 1));
-    assign y_next = up_second ? y_mid + (x_mid >>> (2 * s + 1)) : y_mid - (x_mid >>> (2 * s + 1));
-    assign angle_next = up_second ? angle_mid - CORDIC_ATAN[2*s+1] : angle_mid + CORDIC_ATAN[2*s+1];
+    for (genvar t = 0; t < STEPS; t++) begin : g_step
+      localparam int unsigned ITER = STEPS * s + t;
+
+      assign up[t] = VECTOR ? y_step[t][INNER_W-1] : !angle_step[t][ANGLE_W-1];
+      assign x_step[t+1] = up[t] ? x_step[t] - (y_step[t] >>> ITER)
+                                 : x_step[t] + (y_step[t] >>> ITER);
+      assign y_step[t+1] = up[t] ? y_step[t] + (x_step[t] >>> ITER)
+                                 : y_step[t] - (x_step[t] >>> ITER);
+      assign angle_step[t+1] = up[t] ? angle_step[t] - CORDIC_ATAN[ITER]
+                                     : angle_step[t] + CORDIC_ATAN[ITER];
+    end
 
     always_ff @(posedge clk_i) begin
       if (en_i) begin
-        x_q[s+1] <= x_next;
-        y_q[s+1] <= y_next;
-        angle_q[s+1] <= angle_next;
+        x_q[s+1] <= x_step[STEPS];
+        y_q[s+1] <= y_step[STEPS];
+        angle_q[s+1] <= angle_step[STEPS];
       end
     end
   end

@@ -202,10 +202,14 @@ module ssn_pilot_phase
     end
   end
 
+  // One step per stage: in vectoring mode a step's direction is the sign of
+  // the previous step's sum, so two steps per stage put two full adders and a
+  // wide select in series, which missed the clock
   for (genvar v = 0; v < 3; v++) begin : g_angle
     ssn_pilot_cordic #(
         .WIDTH (NORM_W),
-        .VECTOR(1'b1)
+        .VECTOR(1'b1),
+        .STEPS (1)
     ) u_angle (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
