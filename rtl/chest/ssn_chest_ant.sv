@@ -64,6 +64,10 @@ module ssn_chest_ant
   logic signed [PROD_W+1:0] tim_s5[2];
   logic signed [PROD_W+2:0] tre_s6;
   logic signed [PROD_W+2:0] tim_s6;
+  logic signed [PROD_W:0] tre_sum[COEF_TIME_TAPS];
+  logic signed [PROD_W:0] tim_sum[COEF_TIME_TAPS];
+  logic signed [PROD_W+1:0] tre_pair[2];
+  logic signed [PROD_W+1:0] tim_pair[2];
 
   function automatic ht_t sat_ht(logic signed [PROD_W+2:0] value);
     logic signed [PROD_W+2:0] scaled;
@@ -73,6 +77,46 @@ module ssn_chest_ant
     return scaled[HT_W-1:0];
   endfunction
 
+  for (genvar j = 0; j < COEF_TIME_TAPS; j++) begin : g_time_sum
+    ssn_chest_add #(
+        .WIDTH   (PROD_W),
+        .SUBTRACT(1'b1)
+    ) u_re (
+        .a_i  (tprod_s3[j][0]),
+        .b_i  (tprod_s3[j][1]),
+        .sum_o(tre_sum[j])
+    );
+
+    ssn_chest_add #(
+        .WIDTH   (PROD_W),
+        .SUBTRACT(1'b0)
+    ) u_im (
+        .a_i  (tprod_s3[j][2]),
+        .b_i  (tprod_s3[j][3]),
+        .sum_o(tim_sum[j])
+    );
+  end
+
+  for (genvar n = 0; n < 2; n++) begin : g_time_pair
+    ssn_chest_add #(
+        .WIDTH   (PROD_W + 1),
+        .SUBTRACT(1'b0)
+    ) u_re (
+        .a_i  (tre_s4[2*n]),
+        .b_i  (tre_s4[2*n+1]),
+        .sum_o(tre_pair[n])
+    );
+
+    ssn_chest_add #(
+        .WIDTH   (PROD_W + 1),
+        .SUBTRACT(1'b0)
+    ) u_im (
+        .a_i  (tim_s4[2*n]),
+        .b_i  (tim_s4[2*n+1]),
+        .sum_o(tim_pair[n])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       for (int j = 0; j < COEF_TIME_TAPS; j++) begin
@@ -81,12 +125,12 @@ module ssn_chest_ant
         tprod_s3[j][1] <= pilot_s2[j].q * s2_taps_i[j].q;
         tprod_s3[j][2] <= pilot_s2[j].i * s2_taps_i[j].q;
         tprod_s3[j][3] <= pilot_s2[j].q * s2_taps_i[j].i;
-        tre_s4[j] <= (PROD_W + 1)'(tprod_s3[j][0]) - (PROD_W + 1)'(tprod_s3[j][1]);
-        tim_s4[j] <= (PROD_W + 1)'(tprod_s3[j][2]) + (PROD_W + 1)'(tprod_s3[j][3]);
+        tre_s4[j] <= tre_sum[j];
+        tim_s4[j] <= tim_sum[j];
       end
       for (int n = 0; n < 2; n++) begin
-        tre_s5[n] <= (PROD_W + 2)'(tre_s4[2*n]) + (PROD_W + 2)'(tre_s4[2*n+1]);
-        tim_s5[n] <= (PROD_W + 2)'(tim_s4[2*n]) + (PROD_W + 2)'(tim_s4[2*n+1]);
+        tre_s5[n] <= tre_pair[n];
+        tim_s5[n] <= tim_pair[n];
       end
       tre_s6 <= (PROD_W + 3)'(tre_s5[0]) + (PROD_W + 3)'(tre_s5[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
       tim_s6 <= (PROD_W + 3)'(tim_s5[0]) + (PROD_W + 3)'(tim_s5[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
@@ -136,12 +180,80 @@ module ssn_chest_ant
   logic signed [FPROD_W+2:0] fim_s12[2][3];
   logic signed [FSUM_W-1:0] fre_s13[2];
   logic signed [FSUM_W-1:0] fim_s13[2];
+  logic signed [FPROD_W:0] fre_sum[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W:0] fim_sum[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W+1:0] fre_pair[2][6];
+  logic signed [FPROD_W+1:0] fim_pair[2][6];
+  logic signed [FPROD_W+2:0] fre_quad[2][3];
+  logic signed [FPROD_W+2:0] fim_quad[2][3];
   ht_iq_t tap_input[2][COEF_FREQ_TAPS];
 
   always_comb begin
     for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
       tap_input[1][i] = window_q[COEF_FREQ_TAPS-1-i];
       tap_input[0][i] = s7_delta_i ? window_q[COEF_FREQ_TAPS-i] : window_q[COEF_FREQ_TAPS-1-i];
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_carrier
+    for (genvar i = 0; i < COEF_FREQ_TAPS; i++) begin : g_freq_sum
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W),
+          .SUBTRACT(1'b1)
+      ) u_re (
+          .a_i  (fprod_s9[c][i][0]),
+          .b_i  (fprod_s9[c][i][1]),
+          .sum_o(fre_sum[c][i])
+      );
+
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W),
+          .SUBTRACT(1'b0)
+      ) u_im (
+          .a_i  (fprod_s9[c][i][2]),
+          .b_i  (fprod_s9[c][i][3]),
+          .sum_o(fim_sum[c][i])
+      );
+    end
+
+    for (genvar n = 0; n < 6; n++) begin : g_freq_pair
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W + 1),
+          .SUBTRACT(1'b0)
+      ) u_re (
+          .a_i  (fre_s10[c][2*n]),
+          .b_i  (fre_s10[c][2*n+1]),
+          .sum_o(fre_pair[c][n])
+      );
+
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W + 1),
+          .SUBTRACT(1'b0)
+      ) u_im (
+          .a_i  (fim_s10[c][2*n]),
+          .b_i  (fim_s10[c][2*n+1]),
+          .sum_o(fim_pair[c][n])
+      );
+    end
+
+    for (genvar n = 0; n < 3; n++) begin : g_freq_quad
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W + 2),
+          .SUBTRACT(1'b0)
+      ) u_re (
+          .a_i  (fre_s11[c][2*n]),
+          .b_i  (fre_s11[c][2*n+1]),
+          .sum_o(fre_quad[c][n])
+      );
+
+      ssn_chest_add #(
+          .WIDTH   (FPROD_W + 2),
+          .SUBTRACT(1'b0)
+      ) u_im (
+          .a_i  (fim_s11[c][2*n]),
+          .b_i  (fim_s11[c][2*n+1]),
+          .sum_o(fim_quad[c][n])
+      );
     end
   end
 
@@ -165,16 +277,16 @@ module ssn_chest_ant
             fprod_s9[c][i][k] <= (FPROD_W'(fpart_s8[c][i][k].hi) <<< TAP_LO_W)
                 + FPROD_W'(fpart_s8[c][i][k].lo);
           end
-          fre_s10[c][i] <= (FPROD_W + 1)'(fprod_s9[c][i][0]) - (FPROD_W + 1)'(fprod_s9[c][i][1]);
-          fim_s10[c][i] <= (FPROD_W + 1)'(fprod_s9[c][i][2]) + (FPROD_W + 1)'(fprod_s9[c][i][3]);
+          fre_s10[c][i] <= fre_sum[c][i];
+          fim_s10[c][i] <= fim_sum[c][i];
         end
         for (int n = 0; n < 6; n++) begin
-          fre_s11[c][n] <= (FPROD_W + 2)'(fre_s10[c][2*n]) + (FPROD_W + 2)'(fre_s10[c][2*n+1]);
-          fim_s11[c][n] <= (FPROD_W + 2)'(fim_s10[c][2*n]) + (FPROD_W + 2)'(fim_s10[c][2*n+1]);
+          fre_s11[c][n] <= fre_pair[c][n];
+          fim_s11[c][n] <= fim_pair[c][n];
         end
         for (int n = 0; n < 3; n++) begin
-          fre_s12[c][n] <= (FPROD_W + 3)'(fre_s11[c][2*n]) + (FPROD_W + 3)'(fre_s11[c][2*n+1]);
-          fim_s12[c][n] <= (FPROD_W + 3)'(fim_s11[c][2*n]) + (FPROD_W + 3)'(fim_s11[c][2*n+1]);
+          fre_s12[c][n] <= fre_quad[c][n];
+          fim_s12[c][n] <= fim_quad[c][n];
         end
         fre_s13[c] <= FSUM_W'(fre_s12[c][0]) + FSUM_W'(fre_s12[c][1]) + FSUM_W'(fre_s12[c][2])
                     + FSUM_W'(2 ** (COEF_FRAC - 1));
