@@ -50,7 +50,10 @@ The figures below are from ``make synth`` at its default, medium effort.
 Slacks are those of the synthesis estimate of the layout (wires by a rough
 placement, buffered high-fanout nets, an estimated clock tree), not of a
 routed design. The "inner" column is the worst path that starts and ends at
-registers or macros inside the unit. The "ports" column is the worst path
+registers or macros inside the unit. The rows of ``ssn_pilot`` and
+``ssn_chest`` and the whole-design row are from a later run than the others,
+after the fixes of these two units below, on a design whose other units had
+grown in the meantime. The "ports" column is the worst path
 that starts or ends at a port of the unit, timed against the share of the
 period that synthesis gave that side of the port. The whole-design row times
 all units together, including the paths between them.
@@ -94,19 +97,19 @@ all units together, including the paths between them.
      - 38.1
      - -0.5
    * - ``ssn_pilot``
-     - 50,886
-     - 9,987
-     - 7,811
+     - 48,519
+     - 10,084
+     - 9,265
      - 46
-     - 26.6
-     - 2.2
+     - 23.9
+     - 2.4
    * - ``ssn_chest``
-     - 278,195
-     - 54,506
+     - 277,397
+     - 54,396
      - 37,491
      - 192
-     - -29.5
-     - -13.4
+     - 7.3
+     - -10.4
    * - ``ssn_eq``
      - 74,248
      - 10,451
@@ -143,19 +146,19 @@ all units together, including the paths between them.
      - 10.6
      - 22.8
    * - Whole design
-     - 1,005,911
-     - 256,581
-     - 170,075
+     - 1,072,680
+     - 272,167
+     - 182,184
      -
-     - -145
+     - -121
      -
 
 What synthesis changed
 ----------------------
 
 The first full runs missed the clock on these paths of the units we own. Each
-was fixed by pipelining, and the unit's own tests pass in both simulators
-after the change.
+was fixed by pipelining or by restructuring the logic, and the unit's own
+tests pass in both simulators after the change.
 
 .. list-table::
    :header-rows: 1
@@ -193,6 +196,25 @@ after the change.
      - Each product takes two stages, partial products on the upper and lower
        byte of the tap and then their sum. The pipeline grows from 13 to 14
        stages, and an 840-carrier pass from 445 to 446 cycles.
+   * - ``ssn_chest``
+     - ``g_ant[0].u_ant.tprod_s3`` to ``tre_s4``, the time filter's 33-bit
+       difference of products
+     - -29.5 ps
+     - The two-operand sums of both filters are carry-select adders
+       (``ssn_chest_add``), after the frequency filter's difference of
+       products had shown the same ripple-carry chain (-26.0 ps). No register
+       or stage is added. The unit's worst path between registers is now the
+       tap window's select in front of the frequency products (``token_q[7]``
+       to ``fpart_s8``), 7.3 ps. Synthesized alone, the chest misses by 6.9 ps
+       on that path.
+   * - ``ssn_pilot``
+     - ``u_phase.g_angle[0].u_angle.y_q[5]`` to ``x_q[6]``, two vectoring
+       CORDIC iterations
+     - -145 ps (whole design)
+     - The vectoring CORDICs take one iteration per stage, because each
+       direction is the sign of the previous sum. This adds 1,454 flops, and
+       the phase terms take 16 cycles more, so the unit's SYM beat leaves 144
+       cycles after the FFT's (budget 150).
 
 The run in the table above still misses the clock by these paths. They are
 open, and none of them is covered by an exception.
@@ -204,12 +226,6 @@ open, and none of them is covered by an exception.
      - Path
      - Slack
      - Note
-   * - ``ssn_chest``
-     - ``g_ant[0].u_ant.tprod_s3`` to ``tre_s4``, the time filter's 33-bit
-       difference of products
-     - -29.5 ps
-     - Built as a ripple-carry adder, 31 cells deep. The unit grew by 10,000
-       flops with the two-stage products, and its estimated wires grew with it.
    * - ``ssn_deint``
      - ``u_rows.issue_op_q`` through the pool's ``op_ready`` to
        ``u_rows.main_valid_q``
@@ -225,11 +241,13 @@ open, and none of them is covered by an exception.
      - -3.3 ps
      - Second attempt on the pick, so it is left as it is.
    * - Whole design
-     - ``u_pilot/u_phase.g_angle[0].u_angle.y_q[5]`` to ``x_q[6]``, one
-       CORDIC step
-     - -145 ps
-     - Found only when all units are timed together with longer wires. The
-       pilot unit's own estimate meets the clock with 26.6 ps to spare.
+     - ``u_pilot/u_derotate.angle_q[1]`` to ``y_q[2]``, two rotating CORDIC
+       iterations
+     - -121 ps
+     - Found only when all units are timed together. The pilot unit's own
+       estimate meets the clock with 23.9 ps to spare. One iteration per
+       stage would add 8 cycles ahead of the phase terms and take the unit's
+       SYM beat to about 152 cycles, over its budget of 150.
 
 Every negative slack in the port column is a path that leaves or enters a unit
 through a register and a wire, timed against the share of the period that

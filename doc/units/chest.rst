@@ -104,6 +104,12 @@ to the frequency filter:
 * Each frequency-filter product takes two stages, partial products on the
   upper and lower byte of the tap and then their sum, because synthesis found
   the whole 18 x 16 product too slow for one cycle.
+* The two-operand sums of both filters (the difference or sum of two products
+  and the pair sums after them) are written out as carry-select adders in
+  ``ssn_chest_add``. The low half and both versions of the high half are
+  formed side by side, and the low half's carry picks one. Left to itself,
+  synthesis built these sums of 33 to 37 bits as ripple-carry chains that
+  missed the clock.
 
 A pass takes 1 set-up cycle, 11 fill cycles and ``Nu/2`` pair cycles, plus the
 14-stage latency once. At 840 carriers the last beat of a pass leaves 446
