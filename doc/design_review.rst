@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before any RTL was written by engineers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
-from R11 on. Each row gives the failing case, its severity, what was changed,
+from R11 on, and faults that later top-level tests and synthesis showed in the
+design itself are entered from R17 on. Each row gives the failing case, its severity, what was changed,
 and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -41,7 +42,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - Codewords with Z below LANES are decoded side by side in groups of
        LANES/Z with a segmented rotator, fed from a pool of 104 column words.
-     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. The top-level latency test at Z=48 and Z=96 with minimum E does not exist yet.
+     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. ``dec_worst_z48`` runs 96 of the smallest codewords (Z=48, kb=6, E=384, 256-QAM) with every iteration run and the LLR bound on every symbol, at cap 10, and ``dec_worst_small_cap16`` (long tier) at cap 16. Minimum E at Z=96 and the 96-lane build with that format are not run at the top level.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with
@@ -79,7 +80,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        waited 2,048 cycles and the LLR chain took about 3,870 cycles.
      - high
      - One feeder and CORDIC per FFT pipeline.
-     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. The four-antenna top-level latency test does not exist yet.
+     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. ``top_nant4`` measures both latency figures on the four-antenna build (worst LLR latency 2,852 cycles).
    * - R9
      - The decoder's worst case is 42 layers with 197 circulants, which at five
        stall cycles per layer takes 407 cycles per iteration.
@@ -122,7 +123,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        14,720 cycles against 12,075.
      - high
      - The short group goes first (1, 8, 8).
-     - ``deint_l384`` and ``deint_l96`` check that the short group comes first. The top-level latency test of that case does not exist yet.
+     - ``deint_l384`` and ``deint_l96`` check that the short group comes first, and ``dec_worst_z48`` runs the 17 codewords with every iteration run (last sample to completion 6,278 to 6,533 cycles).
    * - R15
      - Measuring phase against the previous pilot on each carrier forms four
        independent chains at low SNR, which drift apart, so the frequency
@@ -138,3 +139,57 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - The binding wins. The write is refused with SLVERR and changes neither
        the RAM nor the valid bit.
      - ``ctl_default`` (window write in the binding cycle) and the proof ``ctl_coef`` in ``make formal``.
+   * - R17
+     - On two paths 31 samples apart whose first path was more than 3 dB
+       weaker, fine timing (64-sample sign reference, earliest path within
+       3 dB) locked on the second path. The first path fell outside the
+       estimator's delay span, the SNR read 8 dB instead of 28 dB and the
+       LLRs of symbol 0 left 3,292 cycles after symbol 3. On one random
+       burst at 256-QAM the payload was lost.
+     - high
+     - A five-level reference of one preamble half, correlated on 96
+       candidates per antenna, takes the earliest path within 13 dB of the
+       strongest (sidelobes 25 dB down). Wiener sets are computed for the
+       delay window that the timing rule leaves.
+     - ``sync_mp_1ant``, ``sync_mp_2ant``, ``sync_mp_4ant`` (first path 10 dB
+       weaker, the reverse and equal, both sizes), ``top_rayleigh``,
+       ``top_rayleigh_weak_first``, ``top_rayleigh_weak_second``, ``top_evm``.
+   * - R18
+     - A wrong channel LLR at full confidence on a degree-one parity column
+       was never corrected, because check messages stopped at
+       2^(LLR_W-1) - 2, below the channel LLR.
+     - medium
+     - Check magnitudes of LLR_W bits and APP values of LLR_W + 3 bits, so
+       that a check message can overrule any single channel LLR.
+     - ``ldpc_l96``, ``ldpc_l384``, ``ldpc_llr5``, ``ldpc_llr7`` (every
+       codeword of one burst with a wrong degree-one parity bit) and
+       ``model_ldpc``.
+   * - R19
+     - A data stream that ended before a burst's last codeword sent an empty
+       group (no codewords) that the decoder ran and answered with data
+       beats.
+     - medium
+     - The decoder frees an empty group's columns without decoding it and
+       sends no packet; the trailer follows in order.
+     - ``ldpc_l96`` and ``ldpc_l384`` (one or two empty groups after zero or
+       one real group, Z=48 and Z=96).
+   * - R20
+     - A kill that landed while a group was still open in the deinterleaver
+       made the decoder free that group's columns in the cycle its beat was
+       taken, while the deinterleaver still owned them.
+     - high
+     - A dropped group is freed in the cycle after its beat, and no beat is
+       taken in a cycle that frees columns.
+     - ``ldpc_l96`` (the decoder's checker now fails on the old RTL),
+       ``top_ctl_timeout_decode`` and ``rand_kill_ant4`` (long tier).
+   * - R21
+     - Synthesis of the default build at the slow corner missed 1,739 ps on
+       the equalizer's MRC products (-104 ps), the estimator's frequency
+       products (-100 ps) and three deinterleaver paths (-6 to -14 ps).
+     - medium
+     - Each MRC product is kept as two partial products, the frequency
+       products take two stages (the pass grows from 445 to 446 cycles), and
+       the deinterleaver registers its merged word, its chunk ages and the
+       freed columns. The paths that still fail are listed on the Status page.
+     - ``make synth`` and the unit tests of ``ssn_eq``, ``ssn_chest`` and
+       ``ssn_deint``.
