@@ -167,6 +167,8 @@ number becomes the value firmware wrote to ``SLOT_NEXT`` since the previous
 mark, or the previous slot number plus one when nothing was written. When
 ``SLOT_LEN`` samples pass without a mark, the block starts the next slot itself
 and reports a missing mark (``CNT_SLOT``, ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``).
+That slot takes the previous slot number plus one, and a value written to
+``SLOT_NEXT`` is kept for the next mark.
 A mark that arrives before ``SLOT_LEN`` samples is reported the same way and is
 obeyed.
 

@@ -92,15 +92,18 @@ and the position in the slot. The slot rules of the interface specification
 are completed as follows.
 
 * The first set after reset is sample 0 of slot 0 unless it carries a mark.
-* A mark or an automatic slot start takes the number written to ``SLOT_NEXT``
-  since the last slot start, or the previous number plus one. After reset the
-  reset value 0 counts as written, so the first mark starts slot 0.
+* A mark takes the number written to ``SLOT_NEXT`` since the last mark, or
+  the previous number plus one. After reset the reset value 0 counts as
+  written, so the first mark starts slot 0.
 * ``ctl_cfg_i.slot_next_write`` is a one-cycle pulse per register write, with
   the value on ``ctl_cfg_i.slot_next``.
 * The first mark after reset only aligns the slots and is never reported.
   Later marks that arrive before ``SLOT_LEN`` samples are reported and obeyed.
 * When ``SLOT_LEN`` samples pass without a mark the next set starts a slot and
-  is reported, also before the first mark.
+  is reported, also before the first mark. That slot takes the previous number
+  plus one, and a number written to ``SLOT_NEXT`` waits for the next mark. With
+  ``SLOT_LEN`` at 128, 1000 written to ``SLOT_NEXT`` and the first mark on
+  sample 200, sample 128 starts slot 1 and sample 200 starts slot 1000.
 
 ``ingress_ctl_slot_fault_o`` pulses with the output of the set that shows the
 fault. ``ingress_ctl_time_o`` holds the slot and sample of the newest set and,
@@ -201,8 +204,9 @@ Verification
 a NumPy model of DC removal, slot timing and derotation, plays ``ssn_sync``,
 ``ssn_ctl`` and the FFT pipelines, and checks every stamped set and every feeder
 beat. The builds with two and four antennas run, each with skew events, early
-and missing marks, a ``SLOT_NEXT`` write, a header-only burst, masks of one and
-of both antennas, a kill, an FFT stall that overruns the history, and a reset
+and missing marks, two ``SLOT_NEXT`` writes (one with a missing mark before
+the mark that takes it), a header-only burst, masks of one and of both
+antennas, a kill, an FFT stall that overruns the history, and a reset
 in mid-burst followed by a sample and a burst in the first cycle after it. The
 bound checker ``ssn_ingress_chk`` asserts ``tready``, the stability of every
 handshake, that no feeder reads ahead of the write count and that every

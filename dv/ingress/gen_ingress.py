@@ -53,7 +53,7 @@ class TimeModel:
         elif position >= SLOT_LEN:
             start = True
             fault = True
-        number = self.next_slot if self.pending else (self.slot + 1) & 0xFFFF
+        number = self.next_slot if mark and self.pending else (self.slot + 1) & 0xFFFF
         slot = number if start else self.slot
         sample = 0 if start else (position if self.started else 0)
         if mark:
@@ -61,9 +61,10 @@ class TimeModel:
         if start:
             self.slot = number
             self.sample = 0
-            self.pending = False
         elif self.started:
             self.sample = position
+        if mark:
+            self.pending = False
         self.started = True
         return slot, sample, fault
 
@@ -110,7 +111,8 @@ def main():
     expect = []
     history = [dict(), dict()]
     marks = {100, 1100, 2100, 4100, 4600, 5600, 6600, 7600}
-    writes = {2000: 500}
+    # The write at 2600 is followed by a missing mark at 3100 and is taken at 4100
+    writes = {2000: 500, 2600: 700}
     skews = {777: 0b10, 1500: 0b01, 6100: 0b01}
     dc_level = [(700 - 400 * a, -300 + 250 * a) for a in range(nant)]
     for epoch in (0, 1):

@@ -104,7 +104,9 @@ module ssn_ingress
       slot_start = 1'b1;
       slot_fault = 1'b1;
     end
-    slot_number = next_pending_q ? next_slot_q : time_slot_q + 1'b1;
+    // Only a mark takes SLOT_NEXT. A slot started for a missing mark counts on
+    // from the previous one, and a written number waits for the next mark.
+    slot_number = (port_mark_q && next_pending_q) ? next_slot_q : time_slot_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -133,7 +135,7 @@ module ssn_ingress
       if (ctl_cfg_i.slot_next_write) begin
         next_pending_q <= 1'b1;
         next_slot_q <= ctl_cfg_i.slot_next;
-      end else if (port_valid_q && slot_start) begin
+      end else if (port_valid_q && port_mark_q) begin
         next_pending_q <= 1'b0;
       end
     end
