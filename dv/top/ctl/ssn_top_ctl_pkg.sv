@@ -699,7 +699,10 @@ package ssn_top_ctl_pkg;
       load_bank(0, plan.coef_words[set0]);
       axil.write_ok(REG_COEF_COMMIT, 32'(set0));
       axil.read_check(REG_COEF_STATUS, 32'h0001, 32'h0101, "bank 0 valid again, bank 1 cleared");
-      shift = plan.first_mark > plan.slot_len ? plan.slot_len : 0;
+      // A slot that the block starts for a missing mark counts on from the
+      // previous one and leaves SLOT_NEXT to the first real mark, so every
+      // window opens at the model's window_start
+      shift = 0;
       check(drivers[0].index < b[1].window_start - shift - 20, $sformatf(
             "bank 0 reloaded at sample %0d, after the window of burst 1 opened at %0d",
             drivers[0].index, b[1].window_start - shift));
@@ -710,9 +713,6 @@ package ssn_top_ctl_pkg;
       axil.read_check(REG_COEF_STATUS, 32'h0003, 32'h0103, "set 5 not valid before its commit");
       smon.busy.get();
 
-      // The model's first mark comes after SLOT_LEN samples, so the block starts
-      // the first slot itself and numbers the mark's slot one higher. Windows
-      // after it open one slot before the model's window_start.
       check(bind_cycle.size() == 2, $sformatf("%0d window openings before burst 2", bind_cycle.size()));
       latency = bind_cycle[1] - port_cycle(b[1].window_start - shift);
       $display("window of burst 1 opened %0d cycles after its first sample", latency);
