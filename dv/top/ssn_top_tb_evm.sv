@@ -87,7 +87,7 @@ module ssn_top_tb_evm
     sums[seq].carriers++;
   endfunction
 
-  function automatic void trailer(int seq);
+  function automatic void trailer(int seq, bit killed);
     evm_sum_t s;
     int m;
     real evm;
@@ -97,6 +97,9 @@ module ssn_top_tb_evm
     m = s.model_seq;
     sums.delete(seq);
     if (!ref_re.exists(m)) return;
+
+    // A killed burst drops the rest of its carriers, so it has nothing to compare
+    if (killed) return;
     check(s.carriers == ref_re[m].size() && s.order_errors == 0,
           $sformatf("burst %0d: %0d equalized carriers, expected %0d, %0d out of order", m,
                     s.carriers, ref_re[m].size(), s.order_errors));
@@ -125,7 +128,9 @@ module ssn_top_tb_evm
           if (eq_demap_beat.count >= 2'd2)
             carrier(seq, int'(eq_demap_beat.sym), eq_demap_beat.lane[1].x);
         end
-        BEAT_TRL: trailer(seq);
+        BEAT_TRL:
+        trailer(seq, eq_demap_beat.burst.flags.aborted || eq_demap_beat.burst.flags.timeout
+                || eq_demap_beat.burst.flags.drop);
         default: ;
       endcase
     end

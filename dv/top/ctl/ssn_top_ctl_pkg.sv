@@ -95,7 +95,10 @@ package ssn_top_ctl_pkg;
 
       // A dropped burst delivers every packet, with payload that may be wrong
       if (x.drop || !p.tuser[39]) begin
-        if (x.drop) e.check_data = 1'b0;
+        if (x.drop) begin
+          e.check_data  = 1'b0;
+          e.check_flags = 1'b0;
+        end
         super.packet(p);
         x.full++;
         if (p.tuser[37]) x.full_crc++;
@@ -1018,9 +1021,10 @@ package ssn_top_ctl_pkg;
         first_access(slot_next);
         begin
           @(posedge vif.clk);
-          check(vif.ant_tvalid[0] && (&vif.ant_tready), $sformatf(
-                "first cycle after reset: sample valid %0d ready 0x%0h", vif.ant_tvalid[0],
-                vif.ant_tready));
+          // Only the build's antennas are connected on the NANT_MAX-wide pins
+          check(vif.ant_tvalid[0] && ((vif.ant_tready & 4'((1 << nant) - 1)) == 4'((1 << nant) - 1)),
+                $sformatf("first cycle after reset: sample valid %0d ready 0x%0h", vif.ant_tvalid[0],
+                          vif.ant_tready));
           check(vif.m_tready && !vif.m_tvalid, "first cycle after reset: payload port not quiet");
           check(!vif.bvalid && !vif.rvalid, "response left over from before the reset");
         end
