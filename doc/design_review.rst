@@ -193,3 +193,14 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        freed columns. The paths that still fail are listed on the Status page.
      - ``make synth`` and the unit tests of ``ssn_eq``, ``ssn_chest`` and
        ``ssn_deint``.
+   * - R22
+     - When the first slot mark came later than ``SLOT_LEN`` samples, the slot
+       that the block started for the missing mark took the ``SLOT_NEXT``
+       number, so every later slot was numbered one too high and every
+       window opened one slot early. A preamble in the last slot of its
+       window then lay past the early window's end and was reported MISSED.
+     - high
+     - Only a slot mark takes ``SLOT_NEXT``. A slot started for a missing
+       mark counts on from the previous one.
+     - ``ingress_2ant`` (a write followed by a missing mark) and
+       ``rand_late_window``.

@@ -41,7 +41,8 @@ Measured
    * - Decoder frame error rate against floating-point layered offset min-sum
        at FER 1e-2, 2,000 frames per point
      - within 0.2 dB
-     - FER_QPSK_FIGURE at QPSK rate 1/5, FER_QAM_FIGURE at 256-QAM rate 2/3
+     - 0.10 dB at QPSK rate 1/5 (-2.91 against -3.01 dB), 0.04 dB at 256-QAM rate
+       2/3 (19.41 against 19.37 dB), both on Z=96, ``kb``=10, ``LLR_W`` 6
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles
@@ -73,7 +74,7 @@ Measured
      - ``make test`` (``top_b2b_max``)
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
-     - SYNTH_FIGURE
+     - -115 ps (pilot unit, rotating CORDIC)
      - ``make synth``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -85,10 +86,14 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by SYNTH_MISS. The worst path
+* The default build misses 575 MHz in synthesis by 115 ps. The worst path
   is in the pilot unit's rotating CORDIC (two iterations per stage), and the
-  equalizer's four-operand sum (-3.6 ps) and the deinterleaver's pick and
-  ready path (-4.5 ps) still fail after two attempts each. Slacks are the
+  equalizer's four-operand sum (-3.6 ps), the deinterleaver's pick path
+  (-2.8 ps) and the controller's timeout deadline (-0.3 ps) fail inside their
+  units. Two rounds of path fixes (five paths in the equalizer, the
+  estimator and the deinterleaver, then the pilot's vectoring CORDIC and the
+  estimator's adders) did not close it, so the miss stays listed with its best
+  figure. Slacks are the
   synthesis estimate, not routed timing.
 * ``make pnr`` and ``make coverage`` do not exist yet, so nothing has been
   placed and routed, no routed netlist has been proved equal to the RTL, and
@@ -107,7 +112,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
   samples early. The new fine timing needs 96 correlator lanes per antenna, so
   ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas.
-* STALE_MISSED
 * Storage above the team's 1,000-bit flop guide is still in flops: the
   deinterleaver's row buffers (2,304 flops each, up to eight rows written in
   one cycle), the ingress feeder FIFO (1,760) and the decoder's output and job
