@@ -798,16 +798,18 @@ Tiers and simulators of the other tests:
    * - CI, both simulators
      - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
-       ``top_qam256_rayleigh``, ``top_corners``, ``top_formats``,
-       ``top_nant1``, ``top_nant4``, ``top_missed``, ``top_reset``,
-       ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
-       ``dec_nonconv_switch``, ``build_lanes96_llr5``, ``top_ctl_abort``,
-       ``top_ctl_abort_head``, ``top_ctl_coef_timeout``,
-       ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_reset``
+       ``top_qam256_rayleigh``, ``top_formats``, ``top_missed``,
+       ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
+       ``dec_nonconv_switch``, ``rand_default``, ``top_ctl_abort``,
+       ``top_ctl_abort_head``, ``top_ctl_reset``
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
-       its own
+       its own. ``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
+       ``top_corners``, ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``,
+       ``top_ctl_drop`` and ``rand_late_window`` run in the simulator in CI
+       and in Verilator in the long tier (the same lines with ``_verilator``
+       added to their names), to keep CI within half an hour
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
