@@ -134,11 +134,15 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * Of the 30 mutants, 24 are killed, 2 are proved equivalent with eqy and 2 are
   waived with reasons. The equivalence runs for 17 and 27 (loops that write
   past the end of an array) did not finish, and they stay open.
-* The random regression's long seeds (``make regress``) were run once, first
-  seed per build and in one simulator only, and several of them fail on the
-  cases listed in ``dv/known_failures.txt``. Iteration caps 1 to 3 are not
-  drawn, and ``ERROR.FULL`` is never reached at the top level because the
-  first descriptor is taken at once.
+* The random regression's long seeds (``make regress``, 36 runs in both
+  simulators) have not been run in full. The first seed of every build and all
+  four seeds of the four-antenna and ``DESC_DEPTH`` 32 builds pass in the
+  simulator. Iteration caps 1 to 3 are not drawn, and ``ERROR.FULL`` is never
+  reached at the top level because the first descriptor is taken at once.
+* Eight top-level tests that need a Verilator build of their own or a long
+  Verilator run (``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
+  ``top_corners``, three ``top_ctl_`` tests and ``rand_late_window``) run in
+  the simulator only in CI and in Verilator in the long tier.
 * The top-level testbench does not predict the record of a burst ended by the
   TIMEOUT register from the register value, so the timeout tests check the
   records against the specification's rules in the control testbench's own
@@ -147,4 +151,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* CI_TIME
+* ``.ci/run`` was not timed as a whole on an idle machine. Its parts, timed
+  while other jobs shared the machine, took 28.6 minutes for ``make test``
+  (before the eight Verilator runs above moved to the long tier, which saves
+  about 47 of its 171 CPU-minutes), 11 for lint and elaboration, 4 for the
+  proofs and MUTANT_TIME for the mutants, so it may run past the half-hour aim.

@@ -48,5 +48,6 @@ bind ssn_top ssn_top_tb_evm u_tb_evm (
     .clk_i         (clk_i),
     .eq_demap_valid(eq_demap_valid),
     .eq_demap_ready(eq_demap_ready),
-    .eq_demap_beat (eq_demap_beat)
+    .eq_demap_beat (eq_demap_beat),
+    .ctl_kill      (ctl_kill)
 );

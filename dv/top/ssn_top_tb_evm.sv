@@ -6,7 +6,8 @@ module ssn_top_tb_evm
     input logic       clk_i,
     input logic       eq_demap_valid,
     input logic       eq_demap_ready,
-    input ssn_eqout_t eq_demap_beat
+    input ssn_eqout_t eq_demap_beat,
+    input logic [SEQ_N-1:0] ctl_kill
 );
 
   // Reference symbols are scaled by 2^20 in the model's file, outputs are Q3.12
@@ -19,6 +20,7 @@ module ssn_top_tb_evm
     real error;
     real power;
     int  order_errors;
+    bit  killed;
   } evm_sum_t;
 
   int       ref_re[int][$];
@@ -62,6 +64,7 @@ module ssn_top_tb_evm
     s.error = 0.0;
     s.power = 0.0;
     s.order_errors = 0;
+    s.killed = 1'b0;
     sums[seq] = s;
   endfunction
 
@@ -87,7 +90,7 @@ module ssn_top_tb_evm
     sums[seq].carriers++;
   endfunction
 
-  function automatic void trailer(int seq, bit killed);
+  function automatic void trailer(int seq);
     evm_sum_t s;
     int m;
     real evm;
@@ -99,7 +102,7 @@ module ssn_top_tb_evm
     if (!ref_re.exists(m)) return;
 
     // A killed burst drops the rest of its carriers, so it has nothing to compare
-    if (killed) return;
+    if (s.killed) return;
     check(s.carriers == ref_re[m].size() && s.order_errors == 0,
           $sformatf("burst %0d: %0d equalized carriers, expected %0d, %0d out of order", m,
                     s.carriers, ref_re[m].size(), s.order_errors));
@@ -116,6 +119,12 @@ module ssn_top_tb_evm
     end
   endfunction
 
+  // Kill bits stay set until the trailer reaches the controller, so a burst
+  // killed before its trailer leaves the equalizer is seen here
+  always @(posedge clk_i) begin
+    foreach (sums[seq]) if (ctl_kill[seq]) sums[seq].killed = 1'b1;
+  end
+
   always @(posedge clk_i) begin
     if (eq_demap_valid && eq_demap_ready) begin
       int seq;
@@ -128,9 +137,7 @@ module ssn_top_tb_evm
           if (eq_demap_beat.count >= 2'd2)
             carrier(seq, int'(eq_demap_beat.sym), eq_demap_beat.lane[1].x);
         end
-        BEAT_TRL:
-        trailer(seq, eq_demap_beat.burst.flags.aborted || eq_demap_beat.burst.flags.timeout
-                || eq_demap_beat.burst.flags.drop);
+        BEAT_TRL: trailer(seq);
         default: ;
       endcase
     end
