@@ -155,4 +155,4 @@ Each line is one open item and its reason. Tests that fail today are listed in
   while other jobs shared the machine, took 28.6 minutes for ``make test``
   (before the eight Verilator runs above moved to the long tier, which saves
   about 47 of its 171 CPU-minutes), 11 for lint and elaboration, 4 for the
-  proofs and MUTANT_TIME for the mutants, so it may run past the half-hour aim.
+  proofs and 15 (47 CPU-minutes) for the mutants, so it may run past the half-hour aim.

@@ -844,12 +844,8 @@ Known failures
 --------------
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
-CI. Each line there gives its reason. Today it lists ``top_rayleigh`` and
-``top_rayleigh_weak_first`` (fine timing on a first path weaker than the
-second), ``model_snr_accuracy`` (the bias of the pilot-residual SNR above),
-``top_ctl_abort_head`` and ``top_ctl_timeout_decode`` (a unit checker trips
-while the records are right), ``rand_default``, ``rand_llr5``,
-``rand_depth4`` and single seeds of several ``rand_long_`` lines.
+CI. Each line there gives its reason. Today it lists only
+``model_snr_accuracy`` (the bias of the pilot-residual SNR above).
 
 Cover points
 ------------
