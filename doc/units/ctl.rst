@@ -83,10 +83,11 @@ number minus the stamp of the burst at the head of the chain, read from flops
 in the trailer's cycle.
 
 Only the oldest burst in the chain that is not yet killed can time out
-first, so one walker checks one burst at a time. Its deadline is registered
-from the stamp and ``TIMEOUT``, so the compare is one subtraction. The price
-is that a kill lands at least two cycles after the stamp and one cycle after
-the walker reaches the burst. The specification states this exactly.
+first, so one walker checks one burst at a time. Its stamp is registered, and
+so is the cycle number less ``TIMEOUT``, so the compare is one subtraction and
+the stamp's read and the subtraction of ``TIMEOUT`` sit in different cycles.
+The price is that a kill lands at least two cycles after the stamp and one
+cycle after the walker reaches the burst. The specification states this exactly.
 
 The 256 kill bits are flops. Abort and timeout set them only for sequence
 numbers in the chain, and the trailer clears its bit. The trailer's clear is

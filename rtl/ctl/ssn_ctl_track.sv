@@ -2,7 +2,7 @@
 // the sample count reaches their last sample, which stamps the cycle in a
 // table indexed by the low sequence bits (outstanding bursts never share an
 // index). The timeout walks the bursts in the chain in order and looks only at
-// the oldest one not yet killed; its deadline is registered, so a kill lands
+// the oldest one not yet killed; its stamp is registered, so a kill lands
 // at the earliest two cycles after the stamp. The trailer of a burst clears
 // its kill bit and wins over an abort or timeout of that burst in its cycle.
 module ssn_ctl_track
@@ -100,7 +100,8 @@ module ssn_ctl_track
   logic [IDX_W-1:0] walk_idx;
   logic walk_live;
   logic walk_armed_q;
-  logic [TIME_W-1:0] walk_deadline_q;
+  logic [TIME_W-1:0] walk_stamp_q;
+  logic [TIME_W-1:0] walk_limit_q;
   logic walk_trailer;
   logic walk_killed;
   logic [TIME_W-1:0] walk_overdue;
@@ -111,7 +112,7 @@ module ssn_ctl_track
   assign walk_live = in_chain(walk_seq_q, burst_track_done_seq_i, chain_count);
   assign walk_trailer = out_ctl_valid_i && (out_ctl_seq_i == walk_seq_q);
   assign walk_killed = kill_q[walk_seq_q];
-  assign walk_overdue = cycle_q - walk_deadline_q;
+  assign walk_overdue = walk_limit_q - walk_stamp_q;
   assign expire = walk_live && walk_armed_q && (walk_tag_q == walk_seq_q) && !walk_killed &&
       !walk_trailer && !walk_overdue[TIME_W-1];
   assign walk_advance = walk_live && (walk_trailer || walk_killed || expire);
@@ -130,8 +131,12 @@ module ssn_ctl_track
     end
   end
 
+  // The timeout is taken off the cycle count rather than added to the stamp,
+  // so that the stamp's read and the add fall in different cycles. The limit
+  // is one ahead of the count because it is compared a cycle later.
   always_ff @(posedge clk_i) begin
-    walk_deadline_q <= stamp_q[walk_idx] + regs_track_timeout_i;
+    walk_stamp_q <= stamp_q[walk_idx];
+    walk_limit_q <= cycle_q + TIME_W'(1) - regs_track_timeout_i;
   end
 
   // The abort request already excludes a burst whose trailer arrives now
