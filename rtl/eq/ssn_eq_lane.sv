@@ -139,7 +139,8 @@ module ssn_eq_lane
   // Stage 4: conj(H) Y, |H|^2 terms and the pilot residual Y - H X. Each
   // product of conj(H) Y is kept as two partial products, on the upper and
   // lower bits of Y, because a whole 16 x 17 product and its enable missed
-  // the clock. Stage 5 adds the halves into its sums.
+  // the clock. The halves stay apart through the sums of stage 5 and are
+  // joined in stage 6, because the four-operand sum missed the clock too.
   localparam int unsigned YR_LO_W = YR_W / 2;
   localparam int unsigned YR_HI_W = YR_W - YR_LO_W;
   localparam int unsigned PART_W = IQ_W + YR_HI_W + 1;
@@ -156,8 +157,27 @@ module ssn_eq_lane
     return parts;
   endfunction
 
-  function automatic logic signed [NUM_W-1:0] mrc_join(mrc_part_t parts);
-    return (NUM_W'(parts.hi) <<< YR_LO_W) + NUM_W'(parts.lo);
+  typedef struct packed {
+    logic signed [PART_W:0] hi;
+    logic signed [PART_W:0] lo;
+  } mrc_sum_t;
+
+  function automatic mrc_sum_t mrc_add(mrc_part_t a, mrc_part_t b);
+    mrc_sum_t sum;
+    sum.hi = (PART_W + 1)'(a.hi) + (PART_W + 1)'(b.hi);
+    sum.lo = (PART_W + 1)'(a.lo) + (PART_W + 1)'(b.lo);
+    return sum;
+  endfunction
+
+  function automatic mrc_sum_t mrc_sub(mrc_part_t a, mrc_part_t b);
+    mrc_sum_t sum;
+    sum.hi = (PART_W + 1)'(a.hi) - (PART_W + 1)'(b.hi);
+    sum.lo = (PART_W + 1)'(a.lo) - (PART_W + 1)'(b.lo);
+    return sum;
+  endfunction
+
+  function automatic logic signed [NUM_W-1:0] mrc_join(mrc_sum_t sum);
+    return (NUM_W'(sum.hi) <<< YR_LO_W) + NUM_W'(sum.lo);
   endfunction
 
   mrc_part_t mrc_ii_s4[NANT];
@@ -207,8 +227,8 @@ module ssn_eq_lane
   end
 
   // Stage 5: per-antenna sums and residual squares
-  logic signed [NUM_W-1:0] num_i_s5[NANT];
-  logic signed [NUM_W-1:0] num_q_s5[NANT];
+  mrc_sum_t num_i_s5[NANT];
+  mrc_sum_t num_q_s5[NANT];
   logic [DEN_W-1:0] den_s5[NANT];
   logic [RSQ_W-1:0] res_ii_s5[NANT];
   logic [RSQ_W-1:0] res_qq_s5[NANT];
@@ -216,8 +236,8 @@ module ssn_eq_lane
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int a = 0; a < NANT; a++) begin
-        num_i_s5[a] <= mrc_join(mrc_ii_s4[a]) + mrc_join(mrc_qq_s4[a]);
-        num_q_s5[a] <= mrc_join(mrc_iq_s4[a]) - mrc_join(mrc_qi_s4[a]);
+        num_i_s5[a] <= mrc_add(mrc_ii_s4[a], mrc_qq_s4[a]);
+        num_q_s5[a] <= mrc_sub(mrc_iq_s4[a], mrc_qi_s4[a]);
         den_s5[a] <= DEN_W'(h_ii_s4[a]) + DEN_W'(h_qq_s4[a]);
         res_ii_s5[a] <= RSQ_W'(res_i_s4[a] * res_i_s4[a]);
         res_qq_s5[a] <= RSQ_W'(res_q_s4[a] * res_q_s4[a]);
@@ -225,9 +245,9 @@ module ssn_eq_lane
     end
   end
 
-  // Stage 6: antenna pairs, residual powers
-  logic signed [NUM_W-1:0] num_i_s6[PAIRS];
-  logic signed [NUM_W-1:0] num_q_s6[PAIRS];
+  // Stage 6: antenna pairs, residual powers, joined numerators
+  logic signed [NUM_W-1:0] num_i_s6[NANT];
+  logic signed [NUM_W-1:0] num_q_s6[NANT];
   logic [DEN_W-1:0] den_s6[PAIRS];
   logic [R2_W-1:0] r2_s6[NANT];
 
@@ -235,39 +255,46 @@ module ssn_eq_lane
     if (valid_q[4]) begin
       for (int p = 0; p < PAIRS; p++) begin
         if (2 * p + 1 < NANT) begin
-          num_i_s6[p] <= num_i_s5[2*p] + num_i_s5[2*p+1];
-          num_q_s6[p] <= num_q_s5[2*p] + num_q_s5[2*p+1];
-          den_s6[p]   <= den_s5[2*p] + den_s5[2*p+1];
+          den_s6[p] <= den_s5[2*p] + den_s5[2*p+1];
         end else begin
-          num_i_s6[p] <= num_i_s5[2*p];
-          num_q_s6[p] <= num_q_s5[2*p];
-          den_s6[p]   <= den_s5[2*p];
+          den_s6[p] <= den_s5[2*p];
         end
       end
       for (int a = 0; a < NANT; a++) begin
         r2_s6[a] <= R2_W'(res_ii_s5[a]) + R2_W'(res_qq_s5[a]);
       end
+      for (int a = 0; a < NANT; a++) begin
+        num_i_s6[a] <= mrc_join(num_i_s5[a]);
+        num_q_s6[a] <= mrc_join(num_q_s5[a]);
+      end
     end
   end
 
-  // Stage 7: combined numerator and channel power
-  logic signed [NUM_W-1:0] num_i_s7;
-  logic signed [NUM_W-1:0] num_q_s7;
+  // Stage 7: numerator pairs, combined channel power
+  logic signed [NUM_W-1:0] num_i_s7[PAIRS];
+  logic signed [NUM_W-1:0] num_q_s7[PAIRS];
   logic [DEN_W-1:0] den_s7;
   logic [R2_W-1:0] r2_s7[PAIRS];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
-      num_i_s7 <= (PAIRS > 1) ? num_i_s6[0] + num_i_s6[PAIRS-1] : num_i_s6[0];
-      num_q_s7 <= (PAIRS > 1) ? num_q_s6[0] + num_q_s6[PAIRS-1] : num_q_s6[0];
-      den_s7   <= (PAIRS > 1) ? den_s6[0] + den_s6[PAIRS-1] : den_s6[0];
+      den_s7 <= (PAIRS > 1) ? den_s6[0] + den_s6[PAIRS-1] : den_s6[0];
+      for (int p = 0; p < PAIRS; p++) begin
+        if (2 * p + 1 < NANT) begin
+          num_i_s7[p] <= num_i_s6[2*p] + num_i_s6[2*p+1];
+          num_q_s7[p] <= num_q_s6[2*p] + num_q_s6[2*p+1];
+        end else begin
+          num_i_s7[p] <= num_i_s6[2*p];
+          num_q_s7[p] <= num_q_s6[2*p];
+        end
+      end
       for (int p = 0; p < PAIRS; p++) begin
         r2_s7[p] <= (2 * p + 1 < NANT) ? r2_s6[2*p] + r2_s6[2*p+1] : r2_s6[2*p];
       end
     end
   end
 
-  // Stage 8: leading zeros of the channel power
+  // Stage 8: leading zeros of the channel power, combined numerator
   logic [LZC_W-1:0] lzc_d;
   logic [LZC_W-1:0] lzc_s8;
   logic zero_s8;
@@ -289,8 +316,8 @@ module ssn_eq_lane
     if (valid_q[6]) begin
       lzc_s8 <= lzc_d;
       zero_s8 <= (den_s7 == '0);
-      num_i_s8 <= num_i_s7;
-      num_q_s8 <= num_q_s7;
+      num_i_s8 <= (PAIRS > 1) ? num_i_s7[0] + num_i_s7[PAIRS-1] : num_i_s7[0];
+      num_q_s8 <= (PAIRS > 1) ? num_q_s7[0] + num_q_s7[PAIRS-1] : num_q_s7[0];
       den_s8 <= den_s7;
       r2_s8 <= (PAIRS > 1) ? r2_s7[0] + r2_s7[PAIRS-1] : r2_s7[0];
     end
