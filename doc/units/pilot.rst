@@ -109,8 +109,13 @@ normalised before the vectoring CORDICs (16 iterations, angles in 2^-20
 turns). The vectoring CORDICs take one iteration per stage, because each
 iteration's direction is the sign of the previous iteration's sum, and two of
 them in one cycle missed the clock in synthesis. The rotating CORDICs take two
-iterations per stage, because their directions come from the angle alone. The rotation that corrects the estimates works with two guard bits, so
-its error stays below one LSB.
+iterations per stage, because their directions come from the angle alone.
+Their angle runs one stage ahead of ``x`` and ``y``, and each stage takes its
+two directions from flops. With the directions worked out from the angle in
+the same cycle as the sums, the derotation missed the clock by 102 ps when the
+whole design was timed together, although the unit alone met it. The latency
+is the same either way. The rotation that corrects the estimates works with
+two guard bits, so its error stays below one LSB.
 
 Timing
 ------
