@@ -41,7 +41,10 @@ module ssn_eq_lane
   end
 
   // Stage 1: phasor exp(-j theta) from the quarter-wave table, kept as
-  // magnitudes and signs so that the multipliers see 15-bit operands
+  // magnitudes and signs so that the multipliers see 15-bit operands. Each
+  // antenna has its own copy of the magnitudes, zero when it is masked, to
+  // cut the fan-out of the multipliers' shared operand. The whole design
+  // missed the clock on the shared one.
   localparam int unsigned MAG_W = TRIG_W - 1;
   typedef logic [MAG_W-1:0] mag_t;
 
@@ -49,8 +52,8 @@ module ssn_eq_lane
   logic [1:0] quadrant;
   mag_t table_near;
   mag_t table_far;
-  mag_t cos_mag_s1;
-  mag_t sin_mag_s1;
+  mag_t cos_mag_s1[NANT];
+  mag_t sin_mag_s1[NANT];
   logic cos_neg_s1;
   logic sin_neg_s1;
   ssn_iq_t [NANT-1:0] y_s1;
@@ -64,14 +67,14 @@ module ssn_eq_lane
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      cos_mag_s1   <= quadrant[0] ? table_far : table_near;
-      sin_mag_s1   <= quadrant[0] ? table_near : table_far;
       cos_neg_s1   <= quadrant[0] ^ quadrant[1];
       sin_neg_s1   <= quadrant[1];
       pilot_neg_s1 <= pilot_neg_i;
       for (int a = 0; a < NANT; a++) begin
         y_s1[a] <= mask_i[a] ? y_i[a] : '0;
         h_s1[a] <= mask_i[a] ? h_i[a] : '0;
+        cos_mag_s1[a] <= !mask_i[a] ? '0 : quadrant[0] ? table_far : table_near;
+        sin_mag_s1[a] <= !mask_i[a] ? '0 : quadrant[0] ? table_near : table_far;
       end
     end
   end
@@ -89,10 +92,10 @@ module ssn_eq_lane
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       for (int a = 0; a < NANT; a++) begin
-        rot_ic_s2[a] <= y_s1[a].i * $signed({1'b0, cos_mag_s1});
-        rot_qs_s2[a] <= y_s1[a].q * $signed({1'b0, sin_mag_s1});
-        rot_qc_s2[a] <= y_s1[a].q * $signed({1'b0, cos_mag_s1});
-        rot_is_s2[a] <= y_s1[a].i * $signed({1'b0, sin_mag_s1});
+        rot_ic_s2[a] <= y_s1[a].i * $signed({1'b0, cos_mag_s1[a]});
+        rot_qs_s2[a] <= y_s1[a].q * $signed({1'b0, sin_mag_s1[a]});
+        rot_qc_s2[a] <= y_s1[a].q * $signed({1'b0, cos_mag_s1[a]});
+        rot_is_s2[a] <= y_s1[a].i * $signed({1'b0, sin_mag_s1[a]});
       end
       cos_neg_s2 <= cos_neg_s1;
       sin_neg_s2 <= sin_neg_s1;
