@@ -111,9 +111,9 @@ module ssn_pilot_cordic
     end
   end else begin : g_rotate
     // The directions depend on the angle alone, so the angle runs one stage
-    // ahead of x and y and each stage takes its directions from flops.
-    // Worked out in the same stage as the sums, two iterations missed the
-    // clock. angle_q[s] is the angle left after stage s.
+    // ahead of x and y and each stage takes its directions from flops. With
+    // the directions worked out in the same stage as the sums, two iterations
+    // per stage missed the clock. angle_q[s] is the angle left after stage s.
     logic [STEPS-1:0] up_q[STAGES];
     angle_steps_t first;
 
