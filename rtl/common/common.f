@@ -2,4 +2,5 @@ ssn_pkg.sv
 ssn_ram_1p.sv
 ssn_ram_1r1w.sv
 ssn_fifo.sv
+ssn_fifo_ram.sv
 ssn_pipe.sv

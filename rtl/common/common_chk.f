@@ -1,2 +1,4 @@
 ssn_common_chk.sv
 ssn_common_bind.sv
+ssn_fifo_ram_chk.sv
+ssn_fifo_ram_bind.sv

@@ -1,0 +1,41 @@
+// Checkers on ssn_fifo_ram: stream order as for ssn_fifo, then its own split
+bind ssn_fifo_ram ssn_common_chk #(
+    .KIND   (0),
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .ADDR_W (1),
+    .COUNT_W(COUNT_W)
+) u_common_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (in_valid_i),
+    .in_ready_i  (in_ready_o),
+    .in_data_i   (in_data_i),
+    .out_valid_i (out_valid_o),
+    .out_ready_i (out_ready_i),
+    .out_data_i  (out_data_o),
+    .count_i     (count_o),
+    .read_i      (1'b0),
+    .read_addr_i (1'b0),
+    .write_i     (1'b0),
+    .write_addr_i(1'b0)
+);
+
+bind ssn_fifo_ram ssn_fifo_ram_chk #(
+    .DEPTH      (DEPTH),
+    .RAM_DEPTH  (RAM_DEPTH),
+    .STAGE_DEPTH(STAGE_DEPTH),
+    .COUNT_W    (COUNT_W)
+) u_fifo_ram_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .in_ready_o    (in_ready_o),
+    .out_valid_o   (out_valid_o),
+    .count_o       (count_o),
+    .stage_count_q (stage_count_q),
+    .read_pending_q(read_pending_q),
+    .ram_count_q   (ram_count_q),
+    .bypass        (bypass),
+    .ram_write     (ram_write),
+    .ram_read      (ram_read)
+);
