@@ -12,7 +12,11 @@ FORMAL_TASKS := \
   ctl_kill/ctl_kill.sby:bmc \
   ctl_kill/ctl_kill.sby:cover \
   fft_ring/fft_ring.sby:bmc \
-  fft_ring/fft_ring.sby:cover
+  fft_ring/fft_ring.sby:cover \
+  fifo_ram/fifo_ram.sby:prove_d5 \
+  fifo_ram/fifo_ram.sby:prove_d4 \
+  fifo_ram/fifo_ram.sby:prove_d2 \
+  fifo_ram/fifo_ram.sby:cover
 
 .PHONY: formal
 

@@ -53,6 +53,11 @@ Results
      - one pipeline, 4 slots
      - 16 cycles
      - PASS, bounded
+   * - FIFO on a two-port RAM
+     - ``ssn_fifo_ram``
+     - ``DEPTH`` = 2, 4 and 5
+     - unbounded
+     - PASS, complete
    * - Column pool ownership
      - ``ssn_deint``
      - 96 lanes, 104 columns
@@ -85,6 +90,11 @@ short so that they fire within the depth.
 Ring slots. A pipeline takes a slot only while it is free, writes bins and
 reads pilots back only while it holds it, and its busy bits equal the owner
 model, so every slot is free again after its free or release.
+
+RAM FIFO. Every entry leaves exactly once, unchanged and in order, and the
+count, valid and ready match those of ``ssn_fifo`` in every cycle. The RAM is
+never written when full, never read when empty, and never has both ports on
+one word.
 
 What they leave out
 -------------------
