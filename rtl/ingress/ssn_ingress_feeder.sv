@@ -280,7 +280,7 @@ module ssn_ingress_feeder
   assign push_entry.side = rotate_side;
   assign push_entry.iq   = rotate_iq;
 
-  ssn_fifo #(
+  ssn_fifo_ram #(
       .WIDTH($bits(entry_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_fifo (

@@ -104,7 +104,7 @@ module ssn_ldpc_out
   assign job_in.converged = job_converged_i;
   assign job_in.iters = job_iters_i;
 
-  ssn_fifo #(
+  ssn_fifo_ram #(
       .WIDTH($bits(job_t)),
       .DEPTH(4)
   ) u_jobs (
@@ -236,7 +236,7 @@ module ssn_ldpc_out
   assign out_in.beat = stage_q.beat;
   assign out_in.bits = (stage_q.beat.kind == BEAT_DATA) ? slice_bits : '0;
 
-  ssn_fifo #(
+  ssn_fifo_ram #(
       .WIDTH($bits(out_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out (
