@@ -81,13 +81,15 @@ module tb_fifo_ram_case #(
   // Traffic in phases: fill, drain, full rate both sides, random mix
   always @(negedge clk_i) begin
     if (!rst_ni) begin
-      in_valid <= 1'b0;
-      in_data <= '0;
+      in_valid  <= 1'b0;
+      in_data   <= '0;
       out_ready <= 1'b0;
     end else begin
       if (phase_len == 0) begin
         phase_len = $urandom_range(5, 60);
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+            0, 3
+        ))
           0: begin
             source_pct = 100;
             sink_pct   = 10;
@@ -117,17 +119,17 @@ module tb_fifo_ram_case #(
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      check(in_ready == ref_in_ready, $sformatf("in_ready %0b, ssn_fifo %0b", in_ready,
-                                                ref_in_ready));
-      check(out_valid == ref_out_valid, $sformatf("out_valid %0b, ssn_fifo %0b", out_valid,
-                                                  ref_out_valid));
+      check(in_ready == ref_in_ready, $sformatf("in_ready %0b, ssn_fifo %0b", in_ready, ref_in_ready
+            ));
+      check(out_valid == ref_out_valid, $sformatf(
+            "out_valid %0b, ssn_fifo %0b", out_valid, ref_out_valid));
       check(count == ref_count, $sformatf("count %0d, ssn_fifo %0d", count, ref_count));
       check(32'(count) == model.size(), $sformatf("count %0d, model %0d", count, model.size()));
       if (out_valid && out_ready) begin
         check(model.size() != 0, "beat out of an empty FIFO");
         if (model.size() != 0) begin
-          check(out_data == model[0], $sformatf("beat %0d is %h, expected %h", received, out_data,
-                                                model[0]));
+          check(out_data == model[0], $sformatf(
+                "beat %0d is %h, expected %h", received, out_data, model[0]));
           void'(model.pop_front());
         end
         received++;

@@ -42,8 +42,9 @@ module ssn_fifo_ram_formal #(
   end
 
   always_comb begin
-    if (!started_q) assume (!rst_ni);
-    else assume (rst_ni);
+    if (!started_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
   end
 
   // Reference count

@@ -125,7 +125,7 @@ module ssn_fifo_ram #(
       ram_count_q <= '0;
       count_q <= '0;
     end else begin
-      stage_count_q <= kept + 2'(read_pending_q) + 2'(bypass);
+      stage_count_q  <= kept + 2'(read_pending_q) + 2'(bypass);
       read_pending_q <= ram_read;
       if (ram_write) begin
         write_ptr_q <= next_ptr(write_ptr_q);

@@ -24,8 +24,14 @@ module ssn_fifo_ram_chk #(
   count_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(count_o) == 32'(ram_count_q) + 32'(stage_count_q) + 32'(read_pending_q))
-  else $error("FIFO count %0d, RAM %0d, stage %0d, read %0d", count_o, ram_count_q,
-              stage_count_q, read_pending_q);
+  else
+    $error(
+        "FIFO count %0d, RAM %0d, stage %0d, read %0d",
+        count_o,
+        ram_count_q,
+        stage_count_q,
+        read_pending_q
+    );
 
   count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_o) <= DEPTH)
