@@ -86,6 +86,9 @@ module ssn_deint_rows
   logic           [      RANK_W-1:0] cand_rank       [ CANDIDATES];
   logic                              pick_valid;
   logic           [      CAND_W-1:0] pick;
+  logic                              pick_load;
+  logic                              picked_valid_q;
+  logic           [      CAND_W-1:0] picked_q;
   logic                              issue_load;
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
@@ -267,17 +270,21 @@ module ssn_deint_rows
   end
 
   // Candidates for the pool, oldest first; ties go to the first symbol of
-  // the cycle, then to the chunk that ends higher, then to the lower row
+  // the cycle, then to the chunk that ends higher, then to the lower row.
+  // The chunk already picked stays pending until it moves to the issue
+  // register, but is no longer a candidate.
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
-      cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]);
+      cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]) &&
+          !(picked_valid_q && picked_q == CAND_W'(r));
       cand_rank[r] = {
         ~main_age_q[r],
         main_op_q[r].second,
         LANE_LAST - main_op_q[r].hi,
         CAND_W'(r)
       };
-      cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i;
+      cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i &&
+          !(picked_valid_q && picked_q == CAND_W'(ROWS + r));
       cand_rank[ROWS+r] = {
         ~start_age_q[r],
         start_op_q[r].second,
@@ -297,20 +304,39 @@ module ssn_deint_rows
       .index_o(pick)
   );
 
-  // Issue register: the picked chunk waits here for the pool, which keeps the
-  // selection tree and the pool's address and flag lookup in separate cycles
-  assign issue_load = pick_valid && !flush_i && (!issue_valid_q || op_ready_i);
+  // The pick is registered as an index, and the chunk it names moves to the
+  // issue register a cycle later. This keeps the selection tree and the
+  // 16-way chunk select in separate cycles, and the issue register keeps the
+  // select and the pool's address and flag lookup apart.
+  assign issue_load = picked_valid_q && !flush_i && (!issue_valid_q || op_ready_i);
+  assign pick_load = !picked_valid_q || issue_load;
   assign op_valid_o = issue_valid_q && !flush_i;
   assign op_o = issue_op_q;
   assign op_data_o = issue_data_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      picked_valid_q <= 1'b0;
+    end else if (pick_load) begin
+      picked_valid_q <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_load && pick_valid) begin
+      picked_q <= pick;
+    end
+  end
+
   always_comb begin
-    if (pick[CAND_W-1]) begin
-      pick_op   = start_op_q[pick[ROW_W-1:0]];
-      pick_data = start_data_q[pick[ROW_W-1:0]];
+    if (picked_q[CAND_W-1]) begin
+      pick_op   = start_op_q[picked_q[ROW_W-1:0]];
+      pick_data = start_data_q[picked_q[ROW_W-1:0]];
     end else begin
-      pick_op   = main_op_q[pick[ROW_W-1:0]];
-      pick_data = main_data_q[pick[ROW_W-1:0]];
+      pick_op   = main_op_q[picked_q[ROW_W-1:0]];
+      pick_data = main_data_q[picked_q[ROW_W-1:0]];
     end
   end
 
@@ -369,10 +395,10 @@ module ssn_deint_rows
         stamp_q <= stamp_q + 1'b1;
       end
       if (issue_load) begin
-        if (pick[CAND_W-1]) begin
-          start_valid_q[pick[ROW_W-1:0]] <= 1'b0;
+        if (picked_q[CAND_W-1]) begin
+          start_valid_q[picked_q[ROW_W-1:0]] <= 1'b0;
         end else begin
-          main_valid_q[pick[ROW_W-1:0]] <= 1'b0;
+          main_valid_q[picked_q[ROW_W-1:0]] <= 1'b0;
           if (pick_op.merge) begin
             side_valid_q[pick_op.side] <= 1'b0;
           end
