@@ -42,9 +42,12 @@ of 48 x ``LLR_W`` bits. Stored column ``t`` of a group is pool column
 ``(first_col + t) mod 104``, and codeword ``k`` of the group uses lanes
 ``k·Z`` to ``(k+1)·Z - 1``. A flag per column and chunk records whether the
 chunk has been written since its column was claimed. The oldest pending chunk
-is picked into an issue register, and the pool engine takes one chunk per
-cycle from there through four stages (address and flag, read data and side
-part registered, merge and add, write):
+is picked and its index registered, and in the next cycle the chunk moves to
+an issue register. A picked chunk keeps its pending register until that move,
+but takes no further part in the pick, so one chunk per cycle still passes.
+The pool engine takes one chunk per cycle from the issue register through four
+stages (address and flag, read data and side part registered, merge and add,
+write):
 
 * If the flag is clear, the chunk is written in the fourth stage, with zeros
   in the lanes outside its range. The bank is busy for that cycle only.
@@ -70,6 +73,29 @@ seen, the engine stops taking chunks in the next cycle, and reads are granted
 are empty, one column per cycle for as long as the decoder keeps asking. Read data appears
 two cycles after the accepting cycle, with chunks whose flag is clear read as
 zero.
+
+Storage in flops
+----------------
+
+The rows keep three arrays of 2,304 bits each at ``LLR_W`` 6 in flops, not
+behind the RAM wrappers: the chunk each row assembles, and its two pending
+registers. None of them fits a one-read, one-write RAM:
+
+* The assembly registers are written one lane per row and symbol, eight rows
+  at once, and a finished chunk is read as a whole. A RAM of lane words would
+  need sixteen write ports, and a RAM of chunk words would need a write mask,
+  which the wrappers do not have.
+* On the last symbol of a codeword every row finishes its chunk, so up to
+  eight pending registers (sixteen with row-start chunks) are written in one
+  cycle, while the pick reads any one of them. A single RAM takes one write
+  per cycle.
+* One bank per row, holding that row's two pending chunks, would need two
+  writes in one cycle when one symbol of a beat finishes a row-start chunk
+  and the other finishes an ordinary chunk of the same row, as happens at a
+  codeword boundary. Avoiding this would hold the demapper for a cycle. Each
+  bank would also hold only 576 bits, far below the 4,096 bits from which the
+  wrappers use macros, so it would be built from flops anyway, and its read
+  register would add 288 flops per row in place of the one issue register.
 
 Groups and ownership
 --------------------

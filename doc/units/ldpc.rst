@@ -150,7 +150,11 @@ arrive, so the job queue keeps them in order with the groups. The output side
 sends each codeword of a job in index order, columns 0 to ``kb - 1``, moving
 the codeword's slice down to lane 0. Back-pressure on ``ldpc_out`` only holds
 the output side. With two hard-decision buffers, a second group can decode and
-be copied while the first one waits. The trailer carries ``iters_max``, the
+be copied while the first one waits. The job queue (four entries) and the output
+queue (two entries) are ``ssn_fifo_ram`` queues. The two oldest jobs sit in
+flops and the others in a two-port RAM. The output queue lives entirely in the
+flops of its output stage, so the beat and bits on ``ldpc_out`` come straight
+from registers. The trailer carries ``iters_max``, the
 largest iteration count among the codewords sent for its burst. Every other
 field of the header and trailer passes unchanged.
 
