@@ -272,7 +272,8 @@ module ssn_deint_rows
   // Candidates for the pool, oldest first; ties go to the first symbol of
   // the cycle, then to the chunk that ends higher, then to the lower row.
   // The chunk already picked stays pending until it moves to the issue
-  // register, but is no longer a candidate.
+  // register, but is no longer a candidate. The inverted end lane orders as
+  // LANE_LAST minus it would, without a subtraction in front of the tree.
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]) &&
@@ -280,7 +281,7 @@ module ssn_deint_rows
       cand_rank[r] = {
         ~main_age_q[r],
         main_op_q[r].second,
-        LANE_LAST - main_op_q[r].hi,
+        ~main_op_q[r].hi,
         CAND_W'(r)
       };
       cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i &&
@@ -288,7 +289,7 @@ module ssn_deint_rows
       cand_rank[ROWS+r] = {
         ~start_age_q[r],
         start_op_q[r].second,
-        LANE_LAST - start_op_q[r].hi,
+        ~start_op_q[r].hi,
         CAND_W'(ROWS + r)
       };
     end
