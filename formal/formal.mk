@@ -14,7 +14,8 @@ FORMAL_TASKS := \
   fft_ring/fft_ring.sby:bmc \
   fft_ring/fft_ring.sby:cover \
   fifo_ram/fifo_ram.sby:prove_d5 \
-  fifo_ram/fifo_ram.sby:prove_d4 \
+  fifo_ram/fifo_ram.sby:prove_d6 \
+  fifo_ram/fifo_ram.sby:prove_d3 \
   fifo_ram/fifo_ram.sby:prove_d2 \
   fifo_ram/fifo_ram.sby:cover
 

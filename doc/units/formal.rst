@@ -55,7 +55,7 @@ Results
      - PASS, bounded
    * - FIFO on a two-port RAM
      - ``ssn_fifo_ram``
-     - ``DEPTH`` = 2, 4 and 5
+     - ``DEPTH`` = 2, 3, 5 and 6
      - unbounded
      - PASS, complete
    * - Column pool ownership

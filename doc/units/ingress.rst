@@ -184,8 +184,8 @@ every token already in the rotator, so the rotator never stalls. HDR and TRL
 travel through the rotator as tokens too, which keeps the order. The FIFO holds
 the side fields and the sample (55 bits per entry), and the burst context comes
 from the feeder's own register. It is an ``ssn_fifo_ram``: the two oldest
-entries sit in flops that drive the output, and the other 30 in a two-port RAM
-behind ``ssn_ram_1r1w``, which is built from flops at this size.
+entries sit in flops that drive the output, and the other 30 in a 32-word
+two-port RAM behind ``ssn_ram_1r1w``, which is built from flops at this size.
 
 Latency
 -------

@@ -12,7 +12,7 @@ module ssn_fifo_ram_formal #(
     input logic             mark_i
 );
 
-  localparam int unsigned RAM_DEPTH = (DEPTH > 2) ? DEPTH - 2 : 1;
+  localparam int unsigned RAM_WORDS = (DEPTH > 2) ? DEPTH - 2 : 1;
 
   logic in_ready;
   logic out_valid;
@@ -123,7 +123,7 @@ module ssn_fifo_ram_formal #(
 
       // RAM side: no write into a full RAM, no read of an empty one, and
       // never both ports on one word
-      assert (!u_dut.ram_write || 32'(u_dut.ram_count_q) < RAM_DEPTH);
+      assert (!u_dut.ram_write || 32'(u_dut.ram_count_q) < RAM_WORDS);
       assert (!u_dut.ram_read || u_dut.ram_count_q != '0);
       assert (!(u_dut.ram_write && u_dut.ram_read && u_dut.write_ptr_q == u_dut.read_ptr_q));
     end

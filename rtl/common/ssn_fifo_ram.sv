@@ -8,7 +8,8 @@ module ssn_fifo_ram #(
     parameter  int unsigned WIDTH       = 32,
     parameter  int unsigned DEPTH       = 32,
     localparam int unsigned STAGE_DEPTH = 2,
-    localparam int unsigned RAM_DEPTH   = (DEPTH > STAGE_DEPTH) ? DEPTH - STAGE_DEPTH : 1,
+    localparam int unsigned RAM_WORDS   = (DEPTH > STAGE_DEPTH) ? DEPTH - STAGE_DEPTH : 1,
+    localparam int unsigned RAM_DEPTH   = 2 ** $clog2(RAM_WORDS),
     localparam int unsigned PTR_W       = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1,
     localparam int unsigned COUNT_W     = $clog2(DEPTH + 1)
 ) (
@@ -65,6 +66,8 @@ module ssn_fifo_ram #(
     return (ptr == PTR_W'(RAM_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // The RAM is rounded up to a power of two, so that no read address can
+  // pass the end of a flop array; words past RAM_WORDS are never used
   if (DEPTH > STAGE_DEPTH) begin : g_ram
     ssn_ram_1r1w #(
         .WIDTH(WIDTH),

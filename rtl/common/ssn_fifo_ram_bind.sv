@@ -23,7 +23,7 @@ bind ssn_fifo_ram ssn_common_chk #(
 
 bind ssn_fifo_ram ssn_fifo_ram_chk #(
     .DEPTH      (DEPTH),
-    .RAM_DEPTH  (RAM_DEPTH),
+    .RAM_WORDS  (RAM_WORDS),
     .STAGE_DEPTH(STAGE_DEPTH),
     .COUNT_W    (COUNT_W)
 ) u_fifo_ram_chk (

@@ -2,7 +2,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module ssn_fifo_ram_chk #(
     parameter int unsigned DEPTH = 32,
-    parameter int unsigned RAM_DEPTH = 30,
+    parameter int unsigned RAM_WORDS = 30,
     parameter int unsigned STAGE_DEPTH = 2,
     parameter int unsigned COUNT_W = 6
 ) (
@@ -59,8 +59,8 @@ module ssn_fifo_ram_chk #(
 
   ram_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ram_write |-> 32'(ram_count_q) < RAM_DEPTH && DEPTH > STAGE_DEPTH)
-  else $error("RAM write with %0d of %0d words used", ram_count_q, RAM_DEPTH);
+                   ram_write |-> 32'(ram_count_q) < RAM_WORDS && DEPTH > STAGE_DEPTH)
+  else $error("RAM write with %0d of %0d words used", ram_count_q, RAM_WORDS);
 
   ram_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ram_read |-> ram_count_q != '0)
