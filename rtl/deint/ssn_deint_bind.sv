@@ -17,5 +17,12 @@ bind ssn_deint ssn_deint_chk u_ssn_deint_chk (
     .pool_write_col         (pool_write_col),
     .claim                  (claim),
     .head_q                 (head_q),
-    .stored_q               (stored_q)
+    .stored_q               (stored_q),
+    .group_push             (complete),
+    .push_first_col         (ctx_q[done_tag_q].first_col),
+    .group_active           ({ctx_q[1].active, ctx_q[0].active}),
+    .op_valid               (op_valid),
+    .op_tag                 (op.tag),
+    .op_col                 (op.col),
+    .rows_busy              (rows_busy)
 );

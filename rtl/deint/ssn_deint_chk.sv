@@ -19,18 +19,28 @@ module ssn_deint_chk
     input logic       [POOL_COL_W-1:0] pool_write_col,
     input logic                        claim,
     input logic       [POOL_COL_W-1:0] head_q,
-    input logic       [     COL_W-1:0] stored_q
+    input logic       [     COL_W-1:0] stored_q,
+    input logic                        group_push,
+    input logic       [POOL_COL_W-1:0] push_first_col,
+    input logic       [           1:0] group_active,
+    input logic                        op_valid,
+    input logic                        op_tag,
+    input logic       [     COL_W-1:0] op_col,
+    input logic       [           1:0] rows_busy
 );
 
   // Column owners: deint from the claim, ldpc from the DATA beat to the free
   logic [POOL_COLS-1:0] deint_owned_q;
   logic [POOL_COLS-1:0] ldpc_owned_q;
+  logic [POOL_COLS-1:0] closed_q;
   logic [POOL_COL_W-1:0] tail_q;
   logic in_burst_q;
   logic group_fire;
   logic free_ok;
   logic handoff_ok;
   logic claim_ok;
+  logic push_ok;
+  logic handoff_closed;
 
   assign group_fire = deint_ldpc_valid_o && deint_ldpc_ready_i && (deint_ldpc_beat_o.kind == BEAT_DATA);
 
@@ -55,25 +65,36 @@ module ssn_deint_chk
     free_ok = ((mask & ~ldpc_owned_q) == '0);
     mask = ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
     handoff_ok = ((mask & ~deint_owned_q) == '0);
+    handoff_closed = ((mask & ~closed_q) == '0);
     mask = ring_mask(head_q, stored_q);
     claim_ok = ((mask & (deint_owned_q | ldpc_owned_q)) == '0);
+    mask = ring_mask(push_first_col, stored_q);
+    push_ok = ((mask & ~(deint_owned_q & ~closed_q)) == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deint_owned_q <= '0;
       ldpc_owned_q <= '0;
+      closed_q <= '0;
       tail_q <= '0;
       in_burst_q <= 1'b0;
     end else begin
       logic [POOL_COLS-1:0] deint_next;
       logic [POOL_COLS-1:0] ldpc_next;
-      deint_next = deint_owned_q;
-      ldpc_next  = ldpc_owned_q;
+      logic [POOL_COLS-1:0] closed_next;
+      deint_next  = deint_owned_q;
+      ldpc_next   = ldpc_owned_q;
+      closed_next = closed_q;
       if (claim) begin
         deint_next = deint_next | ring_mask(head_q, stored_q);
       end
+      if (group_push) begin
+        closed_next = closed_next | ring_mask(push_first_col, stored_q);
+      end
       if (group_fire) begin
+        closed_next =
+            closed_next & ~ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
         deint_next =
             deint_next & ~ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
         ldpc_next = ldpc_next |
@@ -85,6 +106,7 @@ module ssn_deint_chk
       end
       deint_owned_q <= deint_next;
       ldpc_owned_q  <= ldpc_next;
+      closed_q      <= closed_next;
       if (deint_ldpc_valid_o && deint_ldpc_ready_i) begin
         if (deint_ldpc_beat_o.kind == BEAT_HDR) begin
           in_burst_q <= 1'b1;
@@ -130,6 +152,24 @@ module ssn_deint_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_fire |-> handoff_ok);
   a_claim_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) claim |-> claim_ok);
+  a_owner_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (deint_owned_q & ldpc_owned_q) == '0);
+
+  // A group closes when its DATA beat is queued, and its columns take no
+  // write from then on
+  a_write_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pool_write_valid |-> !closed_q[pool_write_col]);
+  a_push_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_push |-> push_ok);
+  a_handoff_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_fire |-> handoff_closed);
+
+  // Chunks from the rows: only for an open group, inside its stored columns,
+  // and counted as busy for it
+  a_op_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid |-> group_active[op_tag] && rows_busy[op_tag] && (op_col < stored_q));
 
   // Beat order: HDR, DATA per group, TRL
   a_beat_order :
