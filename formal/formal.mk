@@ -12,7 +12,9 @@ FORMAL_TASKS := \
   ctl_kill/ctl_kill.sby:bmc \
   ctl_kill/ctl_kill.sby:cover \
   fft_ring/fft_ring.sby:bmc \
-  fft_ring/fft_ring.sby:cover
+  fft_ring/fft_ring.sby:cover \
+  deint_pool/deint_pool.sby:bmc \
+  deint_pool/deint_pool.sby:cover
 
 .PHONY: formal
 

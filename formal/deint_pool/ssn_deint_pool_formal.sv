@@ -1,6 +1,7 @@
 // Proof harness: column pool ownership of the deinterleaver
 module ssn_deint_pool_formal
   import ssn_pkg::*;
+  import ssn_deint_pkg::*;
 #(
     parameter int unsigned LANES = 96,
     parameter int unsigned LLR_W = 5
@@ -10,7 +11,6 @@ module ssn_deint_pool_formal
 
     input logic                                                demap_valid_i,
     input ssn_llr_t                                            demap_beat_i,
-    input logic signed [           1:0][QM_MAX-1:0][LLR_W-1:0] demap_llr_i,
     input logic                                                ldpc_ready_i,
     input logic                                                rd_valid_i,
     input logic        [POOL_COL_W-1:0]                        rd_col_i,
@@ -34,7 +34,7 @@ module ssn_deint_pool_formal
       .demap_deint_valid_i    (demap_valid_i),
       .demap_deint_ready_o    (demap_ready),
       .demap_deint_beat_i     (demap_beat_i),
-      .demap_deint_llr_i      (demap_llr_i),
+      .demap_deint_llr_i      ('0),
       .deint_ldpc_valid_o     (group_valid),
       .deint_ldpc_ready_i     (ldpc_ready_i),
       .deint_ldpc_beat_o      (group),
@@ -60,86 +60,186 @@ module ssn_deint_pool_formal
       else assume (rst_ni);
   end
 
-  function automatic logic [POOL_COLS-1:0] ring_mask(logic [POOL_COL_W-1:0] first,
-                                                     logic [COL_W-1:0] count);
-    logic [2*POOL_COLS-1:0] wide;
-    wide = ((2 * POOL_COLS)'(1) << count) - 1'b1;
-    wide = wide << first;
-    return wide[POOL_COLS-1:0] | wide[2*POOL_COLS-1:POOL_COLS];
+  localparam int unsigned COUNT_W = POOL_COL_W + 1;
+
+  function automatic logic [POOL_COL_W-1:0] ring_add(logic [POOL_COL_W-1:0] col,
+                                                     logic [COUNT_W-1:0] count);
+    logic [COUNT_W:0] sum;
+    sum = (COUNT_W + 1)'(col) + (COUNT_W + 1)'(count);
+    return (sum >= (COUNT_W + 1)'(POOL_COLS)) ? POOL_COL_W'(sum - POOL_COLS) : POOL_COL_W'(sum);
   endfunction
 
-  // Owners: the deinterleaver from its claim, the decoder from the group's
-  // DATA beat until it frees the columns at the tail
-  logic [POOL_COLS-1:0] deint_owned_q;
-  logic [POOL_COLS-1:0] ldpc_owned_q;
+  function automatic logic in_run(logic [POOL_COL_W-1:0] col, logic [POOL_COL_W-1:0] first,
+                                  logic [COUNT_W-1:0] count);
+    logic [COUNT_W-1:0] offset;
+    offset = (col >= first) ? COUNT_W'(col - first) : COUNT_W'(col) + COUNT_W'(POOL_COLS) - COUNT_W'(first);
+    return (col < POOL_COL_W'(POOL_COLS)) && (offset < count);
+  endfunction
+
+  // Owners. The ring holds three runs from the tail: the decoder's columns,
+  // the closed columns whose DATA beat is queued, and the open groups of the
+  // deinterleaver up to the head. A claim adds at the head, the push of a
+  // DATA beat closes the oldest open group, taking the beat hands its columns
+  // to the decoder, and a free returns the oldest decoder columns.
   logic [POOL_COL_W-1:0] tail_q;
+  logic [POOL_COL_W-1:0] hand_q;
+  logic [COUNT_W-1:0] ldpc_count_q;
+  logic [COUNT_W-1:0] deint_count_q;
+  logic [COUNT_W-1:0] closed_count_q;
+  logic [COUNT_W-1:0] claim_count;
+  logic [COUNT_W-1:0] push_count;
+  logic [COUNT_W-1:0] fire_count;
+  logic [COUNT_W-1:0] free_count;
+  logic [POOL_COL_W-1:0] open_first;
+  logic [POOL_COL_W-1:0] free_first;
   logic group_fire;
-  logic [POOL_COLS-1:0] claim_mask;
-  logic [POOL_COLS-1:0] group_mask;
-  logic [POOL_COLS-1:0] free_mask;
-  logic [POOL_COL_W:0] tail_sum;
+  logic group_push;
+  logic [1:0] group_active;
 
   assign group_fire = group_valid && ldpc_ready_i && group.kind == BEAT_DATA;
-  assign claim_mask = ring_mask(u_dut.head_q, u_dut.stored_q);
-  assign group_mask = ring_mask(group.first_col, group.stored_cols);
-  assign free_mask  = ring_mask(tail_q, free_cols_i);
-  assign tail_sum   = (POOL_COL_W + 1)'(tail_q) + (POOL_COL_W + 1)'(free_cols_i);
+  assign group_push = u_dut.complete;
+  assign group_active = {u_dut.ctx_q[1].active, u_dut.ctx_q[0].active};
+
+  assign claim_count = u_dut.claim ? COUNT_W'(u_dut.stored_q) : '0;
+  assign push_count  = group_push ? COUNT_W'(u_dut.out_beat.stored_cols) : '0;
+  assign fire_count  = group_fire ? COUNT_W'(group.stored_cols) : '0;
+  assign free_count  = free_valid_i ? COUNT_W'(free_cols_i) : '0;
+  assign open_first  = ring_add(hand_q, closed_count_q);
+  assign free_first  = ring_add(hand_q, deint_count_q);
 
   // Decoder: reads and frees only what it holds, oldest first
   always_comb begin
     if (rst_ni) begin
-      if (rd_valid_i) assume (ldpc_owned_q[rd_col_i]);
-      if (free_valid_i) assume (free_cols_i != '0 && (free_mask & ~ldpc_owned_q) == '0);
-      assume (rd_col_i < POOL_COL_W'(POOL_COLS));
+      if (rd_valid_i) assume (in_run(rd_col_i, tail_q, ldpc_count_q));
+      if (free_valid_i) assume (free_cols_i != '0 && COUNT_W'(free_cols_i) <= ldpc_count_q);
     end
   end
 
-  // Demapper: one fixed legal format (Z = 48, kb = 6, E = 384, QPSK, one
-  // codeword), beats in burst order
+  // Demapper: legal formats for 96 lanes
   always_comb begin
     if (rst_ni && demap_valid_i) begin
-      assume (demap_beat_i.burst.desc.z == LIFT_48);
-      assume (demap_beat_i.burst.desc.kb == 4'd6);
-      assume (demap_beat_i.burst.desc.e == E_W'(384));
-      assume (demap_beat_i.burst.desc.qam == QAM_4);
-      assume (demap_beat_i.burst.desc.ncw == NCW_W'(1));
-      assume (demap_beat_i.burst.desc.nsym == 8'd4);
-      assume (demap_beat_i.count != 2'd0 || demap_beat_i.kind != BEAT_DATA);
+      assume (demap_beat_i.burst.desc.z == LIFT_48 || demap_beat_i.burst.desc.z == LIFT_96);
+      assume (demap_beat_i.burst.desc.ncw != '0);
+    end
+  end
+
+  // The rows are cut out. They send a chunk only for an open group, inside
+  // its stored columns, and count as busy for that group while they do.
+  always_comb begin
+    if (rst_ni && u_dut.op_valid) begin
+      assume (group_active[u_dut.op.tag]);
+      assume (u_dut.rows_busy[u_dut.op.tag]);
+      assume (u_dut.op.col < u_dut.stored_q);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deint_owned_q <= '0;
-      ldpc_owned_q  <= '0;
-      tail_q        <= '0;
+      tail_q         <= '0;
+      hand_q         <= '0;
+      ldpc_count_q   <= '0;
+      deint_count_q  <= '0;
+      closed_count_q <= '0;
     end else begin
-      deint_owned_q <= (deint_owned_q | (u_dut.claim ? claim_mask : '0)) &
-          ~(group_fire ? group_mask : '0);
-      ldpc_owned_q <= (ldpc_owned_q | (group_fire ? group_mask : '0)) &
-          ~(free_valid_i ? free_mask : '0);
-      if (free_valid_i) begin
-        tail_q <= (tail_sum >= (POOL_COL_W + 1)'(POOL_COLS)) ?
-            POOL_COL_W'(tail_sum - POOL_COLS) : POOL_COL_W'(tail_sum);
-      end
+      tail_q         <= ring_add(tail_q, free_count);
+      hand_q         <= ring_add(hand_q, fire_count);
+      ldpc_count_q   <= ldpc_count_q + fire_count - free_count;
+      deint_count_q  <= deint_count_q + claim_count - fire_count;
+      closed_count_q <= closed_count_q + push_count - fire_count;
     end
   end
 
   // Properties
   always_comb begin
     if (rst_ni) begin
-      // a region is written only by its owner
-      assert (!u_dut.pool_write_valid || (deint_owned_q[u_dut.pool_write_col] &&
-                                          !ldpc_owned_q[u_dut.pool_write_col]));
+      // written only inside the open run
+      assert (!u_dut.pool_write_valid ||
+              in_run(u_dut.pool_write_col, open_first, deint_count_q - closed_count_q));
 
-      // claimed only while free, in ring order from the head
-      assert (!u_dut.claim || (claim_mask & (deint_owned_q | ldpc_owned_q)) == '0);
+      // claimed only from free columns, at the head of the held runs
+      assert (!u_dut.claim || (u_dut.head_q == free_first &&
+              ldpc_count_q + deint_count_q + COUNT_W'(u_dut.stored_q) <= COUNT_W'(POOL_COLS)));
 
-      // handed over whole, exactly once
-      assert (!group_fire || (group_mask & ~deint_owned_q) == '0);
-      assert ((deint_owned_q & ldpc_owned_q) == '0);
+      // the oldest open group closes, and the oldest closed one is handed over
+      assert (!group_push || (u_dut.out_beat.first_col == open_first &&
+              closed_count_q + push_count <= deint_count_q));
+      assert (!group_fire || (group.first_col == hand_q && fire_count <= closed_count_q));
+
+      // the runs never overlap
+      assert (ldpc_count_q <= COUNT_W'(POOL_COLS) && deint_count_q <= COUNT_W'(POOL_COLS));
+      assert (ldpc_count_q + deint_count_q <= COUNT_W'(POOL_COLS));
+      assert (closed_count_q <= deint_count_q);
     end
   end
+
+  // Lemmas for the induction: the unit's pointers, free count, queued beats,
+  // open groups and pool pipeline agree with the runs
+  logic done_tag;
+  logic [1:0] fifo_count;
+  logic fifo_read;
+  ssn_group_t fifo_first;
+  ssn_group_t fifo_second;
+  logic first_data;
+  logic second_data;
+  logic [COUNT_W-1:0] queued_count;
+  logic [COUNT_W-1:0] free_total;
+
+  assign done_tag    = u_dut.done_tag_q;
+  assign fifo_count  = u_dut.u_out_fifo.count_q;
+  assign fifo_read   = u_dut.u_out_fifo.read_ptr_q;
+  assign fifo_first  = ssn_group_t'(u_dut.u_out_fifo.mem_q[fifo_read]);
+  assign fifo_second = ssn_group_t'(u_dut.u_out_fifo.mem_q[!fifo_read]);
+  assign first_data  = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
+  assign second_data = (fifo_count == 2'd2) && (fifo_second.kind == BEAT_DATA);
+  assign queued_count = (first_data ? COUNT_W'(fifo_first.stored_cols) : '0) +
+      (second_data ? COUNT_W'(fifo_second.stored_cols) : '0);
+  assign free_total = COUNT_W'(u_dut.free_q) +
+      (u_dut.free_valid_q ? COUNT_W'(u_dut.free_cols_q) : '0);
+
+`ifdef SSN_LEMMAS
+  always_comb begin
+    if (rst_ni) begin
+      // pointers and free count
+      assert (tail_q < POOL_COL_W'(POOL_COLS) && hand_q < POOL_COL_W'(POOL_COLS));
+      assert (u_dut.tail_q < POOL_COL_W'(POOL_COLS));
+      assert (hand_q == ring_add(tail_q, ldpc_count_q));
+      assert (u_dut.head_q == free_first);
+      assert (free_total + ldpc_count_q + deint_count_q == COUNT_W'(POOL_COLS));
+      assert (tail_q == (u_dut.free_valid_q ? ring_add(u_dut.tail_q, COUNT_W'(u_dut.free_cols_q)) :
+                         u_dut.tail_q));
+
+      // queued DATA beats, oldest at the hand pointer
+      assert (u_dut.u_out_fifo.write_ptr_q == (fifo_read ^ (fifo_count == 2'd1)));
+      assert (fifo_count <= 2'd2);
+      assert (closed_count_q == queued_count);
+      assert (!first_data || fifo_first.first_col == hand_q);
+      assert (!second_data || fifo_second.first_col ==
+              (first_data ? ring_add(hand_q, COUNT_W'(fifo_first.stored_cols)) : hand_q));
+
+      // open groups follow the closed run, in tag order
+      assert (u_dut.state_q == 3'd6 || group_active == '0);
+      assert (!group_active[!done_tag] || group_active[done_tag]);
+      assert (u_dut.alloc_tag_q == (done_tag ^ (group_active[done_tag] && !group_active[!done_tag])));
+      assert (!group_active[done_tag] || u_dut.ctx_q[done_tag].first_col == open_first);
+      assert (!group_active[!done_tag] || u_dut.ctx_q[!done_tag].first_col ==
+              ring_add(open_first, COUNT_W'(u_dut.stored_q)));
+      assert (deint_count_q == closed_count_q +
+              (group_active[0] ? COUNT_W'(u_dut.stored_q) : '0) +
+              (group_active[1] ? COUNT_W'(u_dut.stored_q) : '0));
+
+      // chunks in the pool pipeline belong to an open group
+      assert (!u_dut.u_pool.s2_valid_q || (group_active[u_dut.u_pool.s2_tag_q] &&
+              in_run(u_dut.u_pool.s2_col_q, u_dut.first_cols[u_dut.u_pool.s2_tag_q],
+                     COUNT_W'(u_dut.stored_q))));
+      assert (!u_dut.u_pool.s3_valid_q || (group_active[u_dut.u_pool.s3_tag_q] &&
+              in_run(u_dut.u_pool.s3_col_q, u_dut.first_cols[u_dut.u_pool.s3_tag_q],
+                     COUNT_W'(u_dut.stored_q))));
+      assert (!u_dut.u_pool.s4_valid_q || (group_active[u_dut.u_pool.s4_tag_q] &&
+              in_run(u_dut.u_pool.s4_col_q, u_dut.first_cols[u_dut.u_pool.s4_tag_q],
+                     COUNT_W'(u_dut.stored_q))));
+    end
+  end
+`endif
 
   // Reachability
   always_comb begin
@@ -147,7 +247,10 @@ module ssn_deint_pool_formal
       cover (u_dut.claim);
       cover (u_dut.pool_write_valid);
       cover (group_fire);
-      cover (free_valid_i && ldpc_owned_q == '0);
+      cover (u_dut.claim && group_active != '0);
+      cover (group_fire && group.group_cw == '0);
+      cover (free_valid_i && free_count == ldpc_count_q && deint_count_q != '0);
+      cover (u_dut.claim && (COUNT_W'(u_dut.head_q) + COUNT_W'(u_dut.stored_q) > COUNT_W'(POOL_COLS)));
     end
   end
 
