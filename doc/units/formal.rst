@@ -6,21 +6,26 @@ ordering of the control unit's queues, the coefficient bank binding, the kill
 handshake, the FFT ring slots and the deinterleaver's column pool. Each proof
 lives in its own folder under ``formal/`` with a harness that instantiates
 the unit or the submodule holding the state, a ``.sby`` script and a README
-with the property table. ``make formal`` runs every finished task and fails
-unless each one ends PASS. The column pool proof is not finished and is not in
-the target (see below). Yosys reads the RTL through ``read_slang``, so the RTL and
-checker files are read as they are.
+with the property table. ``make formal`` runs every task in ``FORMAL_TASKS``
+and fails unless each one ends PASS. Yosys reads the RTL through
+``read_slang``, so the RTL and checker files are read as they are.
 
 A harness keeps its own reference of the state under proof, written from the
-specification (counters, shadow queues, owner per slot or column), and
+specification (counters, shadow queues, owner per slot, runs of columns), and
 asserts that the design's outputs agree with it in every cycle. The
 environment is stated as assumptions on the unit's inputs. Every property
 also exists as concurrent SVA in the unit's bound checker so that the
 simulators run it. The assertions that the checkers lacked are in
 ``ssn_ctl_queues_sva``, ``ssn_ctl_coef_sva``, ``ssn_ctl_kill_sva`` and
-``ssn_fft_ring_sva``, bound beside the units' checkers. Each task has cover points that show the interesting cases are
-reached within its depth, so that a pass cannot come from assumptions that
-exclude everything.
+``ssn_fft_ring_sva``, bound beside the units' checkers, and in
+``ssn_deint_chk`` for the column pool. Where a proof cuts out a part of the
+unit and assumes its rule instead, the checker asserts that rule. Each task
+has cover points that show the interesting cases are reached within its depth,
+so that a pass cannot come from assumptions that exclude everything.
+
+The ten tasks above passed in one ``make formal`` run of 7 minutes 40 seconds
+wall clock and 3 minutes 20 seconds of CPU time, on a machine shared with other
+jobs (load average above 40 on 8 cores).
 
 Results
 -------
@@ -54,10 +59,78 @@ Results
      - 16 cycles
      - PASS, bounded
    * - Column pool ownership
-     - ``ssn_deint``
+     - ``ssn_deint``, rows and divider cut
      - 96 lanes, 104 columns
-     - 24 cycles
-     - not finished, not in ``make formal``
+     - 16 cycles
+     - PASS, bounded
+
+Handoffs
+--------
+
+The table lists the queues and buffers that pass from one owner to another in
+the block, and which of them a proof covers. The others are checked only by
+their checker assertions in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Handoff
+     - Unit
+     - From, to
+     - Proof
+   * - Descriptor queue
+     - ``ssn_ctl``
+     - register file, sync
+     - queues, bounded
+   * - Completion queue
+     - ``ssn_ctl``
+     - chain trailer, register file
+     - queues, bounded
+   * - Kill bits
+     - ``ssn_ctl``
+     - abort or timeout, every unit of the chain
+     - kill handshake, bounded
+   * - Coefficient banks
+     - ``ssn_ctl`` and ``ssn_chest``
+     - loader, bursts that bind the bank
+     - bank binding, complete. The estimator's reads of the bound bank are
+       not proved.
+   * - Sample history
+     - ``ssn_ingress``
+     - sample port, FFT feeder
+     - none
+   * - Symbol ring slots
+     - ``ssn_fft``
+     - FFT pipeline, merge, equalizer
+     - ring slots, bounded
+   * - Pilot history slots
+     - ``ssn_chest``
+     - pilot stream, time filter
+     - none
+   * - Context and result queues, skid buffer
+     - ``ssn_eq``
+     - chest stream, demapper
+     - none
+   * - Context queue
+     - ``ssn_demap``
+     - equalizer, deinterleaver
+     - none
+   * - Column pool
+     - ``ssn_deint``
+     - deinterleaver, decoder
+     - column pool, bounded
+   * - Group beat queue
+     - ``ssn_deint``
+     - deinterleaver, decoder
+     - column pool (DATA beats leave in claim order)
+   * - Job queue, hard-decision buffers and output queue
+     - ``ssn_ldpc``
+     - decoder core, payload packing
+     - none
+   * - Codeword slots
+     - ``ssn_out``
+     - decoder output, AXI4-Stream port
+     - none
 
 What each proof shows
 ---------------------
@@ -86,12 +159,24 @@ Ring slots. A pipeline takes a slot only while it is free, writes bins and
 reads pilots back only while it holds it, and its busy bits equal the owner
 model, so every slot is free again after its free or release.
 
+Column pool. The reference keeps the ring as three runs from the tail: the
+decoder's columns, the closed columns whose DATA beat is queued, and the open
+groups up to the head. A claim takes only free columns at the head, a chunk is
+written only into a column of an open group, the oldest open group closes when
+its DATA beat is queued, and the decoder receives the oldest closed group
+whole, exactly once. The runs never overlap, so every column has at most one
+owner. Within 16 cycles the cover task reaches a first claim in cycle 9, a
+handover of a live and of a killed group, a write, a free of every decoder
+column and a second claim that wraps the ring by cycle 15. A k-induction with
+lemmas on the unit's pointers and queues is in the same folder, but its
+induction step did not finish, so it is not part of ``make formal``.
+
 What they leave out
 -------------------
 
 * The bounded proofs say nothing past their depth. Sequence numbers do not
-  wrap within 20 cycles, and the ring proof does not hold all four slots at
-  once.
+  wrap within 20 cycles, the ring proof does not hold all four slots at
+  once, and the column pool proof does not reach a third group.
 * The queue proof cuts the static descriptor check to a free verdict, and it
   narrows the payload to a three-bit tag. Register timing is modelled as one
   post at a time with pops at least two cycles apart, and sync never takes in
@@ -101,9 +186,13 @@ What they leave out
   after a take.
 * The ring proof cuts the butterflies and the output stage. Bins may leave at
   any time inside their frame, and the frame and pilot counts are free.
-* The column pool proof is not done. Its first claim is about 50 cycles deep
-  behind the header's serial divisions, so the bounded run is vacuous and its
-  cover task fails. Cutting the divider and the row assembly is the next step.
+* The column pool proof cuts the rows, the serial divider, the row setup
+  counter and the pool's read-modify-write lookup. The rows are replaced by
+  their rule (a chunk only for an open group, inside its stored columns, while
+  the rows count as busy for it), which ``a_op_owned`` checks in simulation.
+  The divisions may end in any cycle with any result, so every stored column
+  count from 0 to 63 is covered, but a fault in the rows' column arithmetic
+  is found only by the unit tests.
 * Progress holds only within the unit, given an environment that cooperates.
   Progress of the chain as a whole is measured by the top-level tests.
 * Reset is applied only in the first cycle.

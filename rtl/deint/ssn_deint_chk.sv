@@ -34,6 +34,8 @@ module ssn_deint_chk
   logic [POOL_COLS-1:0] ldpc_owned_q;
   logic [POOL_COLS-1:0] closed_q;
   logic [POOL_COL_W-1:0] tail_q;
+  logic [POOL_COL_W-1:0] close_next_q;
+  logic [POOL_COL_W-1:0] hand_q;
   logic in_burst_q;
   logic group_fire;
   logic free_ok;
@@ -78,6 +80,8 @@ module ssn_deint_chk
       ldpc_owned_q <= '0;
       closed_q <= '0;
       tail_q <= '0;
+      close_next_q <= '0;
+      hand_q <= '0;
       in_burst_q <= 1'b0;
     end else begin
       logic [POOL_COLS-1:0] deint_next;
@@ -99,6 +103,12 @@ module ssn_deint_chk
             deint_next & ~ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
         ldpc_next = ldpc_next |
             ring_mask(deint_ldpc_beat_o.first_col, deint_ldpc_beat_o.stored_cols);
+      end
+      if (group_push) begin
+        close_next_q <= POOL_COL_W'((int'(close_next_q) + int'(stored_q)) % POOL_COLS);
+      end
+      if (group_fire) begin
+        hand_q <= POOL_COL_W'((int'(hand_q) + int'(deint_ldpc_beat_o.stored_cols)) % POOL_COLS);
       end
       if (ldpc_deint_free_valid_i) begin
         ldpc_next = ldpc_next & ~ring_mask(tail_q, ldpc_deint_free_cols_i);
@@ -164,6 +174,14 @@ module ssn_deint_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_push |-> push_ok);
   a_handoff_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) group_fire |-> handoff_closed);
+
+  // Groups close and are handed over in claim order
+  a_push_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_push |-> push_first_col == close_next_q);
+  a_handoff_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_fire |-> deint_ldpc_beat_o.first_col == hand_q);
 
   // Chunks from the rows: only for an open group, inside its stored columns,
   // and counted as busy for it
