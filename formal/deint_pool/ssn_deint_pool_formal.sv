@@ -9,14 +9,14 @@ module ssn_deint_pool_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                                demap_valid_i,
-    input ssn_llr_t                                            demap_beat_i,
-    input logic                                                ldpc_ready_i,
-    input logic                                                rd_valid_i,
-    input logic        [POOL_COL_W-1:0]                        rd_col_i,
-    input logic                                                free_valid_i,
-    input logic        [     COL_W-1:0]                        free_cols_i,
-    input logic        [     SEQ_N-1:0]                        kill_i
+    input logic                      demap_valid_i,
+    input ssn_llr_t                  demap_beat_i,
+    input logic                      ldpc_ready_i,
+    input logic                      rd_valid_i,
+    input logic     [POOL_COL_W-1:0] rd_col_i,
+    input logic                      free_valid_i,
+    input logic     [     COL_W-1:0] free_cols_i,
+    input logic     [     SEQ_N-1:0] kill_i
 );
 
   logic                              demap_ready;
@@ -96,16 +96,16 @@ module ssn_deint_pool_formal
   logic group_push;
   logic [1:0] group_active;
 
-  assign group_fire = group_valid && ldpc_ready_i && group.kind == BEAT_DATA;
-  assign group_push = u_dut.complete;
+  assign group_fire   = group_valid && ldpc_ready_i && group.kind == BEAT_DATA;
+  assign group_push   = u_dut.complete;
   assign group_active = {u_dut.ctx_q[1].active, u_dut.ctx_q[0].active};
 
-  assign claim_count = u_dut.claim ? COUNT_W'(u_dut.stored_q) : '0;
-  assign push_count  = group_push ? COUNT_W'(u_dut.out_beat.stored_cols) : '0;
-  assign fire_count  = group_fire ? COUNT_W'(group.stored_cols) : '0;
-  assign free_count  = free_valid_i ? COUNT_W'(free_cols_i) : '0;
-  assign open_first  = ring_add(hand_q, closed_count_q);
-  assign free_first  = ring_add(hand_q, deint_count_q);
+  assign claim_count  = u_dut.claim ? COUNT_W'(u_dut.stored_q) : '0;
+  assign push_count   = group_push ? COUNT_W'(u_dut.out_beat.stored_cols) : '0;
+  assign fire_count   = group_fire ? COUNT_W'(group.stored_cols) : '0;
+  assign free_count   = free_valid_i ? COUNT_W'(free_cols_i) : '0;
+  assign open_first   = ring_add(hand_q, closed_count_q);
+  assign free_first   = ring_add(hand_q, deint_count_q);
 
   // Decoder: reads and frees only what it holds, oldest first
   always_comb begin
@@ -153,8 +153,9 @@ module ssn_deint_pool_formal
   always_comb begin
     if (rst_ni) begin
       // written only inside the open run
-      assert (!u_dut.pool_write_valid ||
-              in_run(u_dut.pool_write_col, open_first, deint_count_q - closed_count_q));
+      assert (!u_dut.pool_write_valid || in_run(
+          u_dut.pool_write_col, open_first, deint_count_q - closed_count_q
+      ));
 
       // claimed only from free columns, at the head of the held runs
       assert (!u_dut.claim || (u_dut.head_q == free_first &&
@@ -184,12 +185,12 @@ module ssn_deint_pool_formal
   logic [COUNT_W-1:0] queued_count;
   logic [COUNT_W-1:0] free_total;
 
-  assign done_tag    = u_dut.done_tag_q;
-  assign fifo_count  = u_dut.u_out_fifo.count_q;
-  assign fifo_read   = u_dut.u_out_fifo.read_ptr_q;
-  assign fifo_first  = ssn_group_t'(u_dut.u_out_fifo.mem_q[fifo_read]);
+  assign done_tag = u_dut.done_tag_q;
+  assign fifo_count = u_dut.u_out_fifo.count_q;
+  assign fifo_read = u_dut.u_out_fifo.read_ptr_q;
+  assign fifo_first = ssn_group_t'(u_dut.u_out_fifo.mem_q[fifo_read]);
   assign fifo_second = ssn_group_t'(u_dut.u_out_fifo.mem_q[!fifo_read]);
-  assign first_data  = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
+  assign first_data = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
   assign second_data = (fifo_count == 2'd2) && (fifo_second.kind == BEAT_DATA);
   assign queued_count = (first_data ? COUNT_W'(fifo_first.stored_cols) : '0) +
       (second_data ? COUNT_W'(fifo_second.stored_cols) : '0);
@@ -205,38 +206,41 @@ module ssn_deint_pool_formal
       assert (hand_q == ring_add(tail_q, ldpc_count_q));
       assert (u_dut.head_q == free_first);
       assert (free_total + ldpc_count_q + deint_count_q == COUNT_W'(POOL_COLS));
-      assert (tail_q == (u_dut.free_valid_q ? ring_add(u_dut.tail_q, COUNT_W'(u_dut.free_cols_q)) :
-                         u_dut.tail_q));
+      assert (tail_q == (u_dut.free_valid_q ? ring_add(
+          u_dut.tail_q, COUNT_W'(u_dut.free_cols_q)
+      ) : u_dut.tail_q));
 
       // queued DATA beats, oldest at the hand pointer
       assert (u_dut.u_out_fifo.write_ptr_q == (fifo_read ^ (fifo_count == 2'd1)));
       assert (fifo_count <= 2'd2);
       assert (closed_count_q == queued_count);
       assert (!first_data || fifo_first.first_col == hand_q);
-      assert (!second_data || fifo_second.first_col ==
-              (first_data ? ring_add(hand_q, COUNT_W'(fifo_first.stored_cols)) : hand_q));
+      assert (!second_data || fifo_second.first_col == (first_data ? ring_add(
+          hand_q, COUNT_W'(fifo_first.stored_cols)
+      ) : hand_q));
 
       // open groups follow the closed run, in tag order
       assert (u_dut.state_q == 3'd6 || group_active == '0);
       assert (!group_active[!done_tag] || group_active[done_tag]);
       assert (u_dut.alloc_tag_q == (done_tag ^ (group_active[done_tag] && !group_active[!done_tag])));
       assert (!group_active[done_tag] || u_dut.ctx_q[done_tag].first_col == open_first);
-      assert (!group_active[!done_tag] || u_dut.ctx_q[!done_tag].first_col ==
-              ring_add(open_first, COUNT_W'(u_dut.stored_q)));
+      assert (!group_active[!done_tag] || u_dut.ctx_q[!done_tag].first_col == ring_add(
+          open_first, COUNT_W'(u_dut.stored_q)
+      ));
       assert (deint_count_q == closed_count_q +
               (group_active[0] ? COUNT_W'(u_dut.stored_q) : '0) +
               (group_active[1] ? COUNT_W'(u_dut.stored_q) : '0));
 
       // chunks in the pool pipeline belong to an open group
-      assert (!u_dut.u_pool.s2_valid_q || (group_active[u_dut.u_pool.s2_tag_q] &&
-              in_run(u_dut.u_pool.s2_col_q, u_dut.first_cols[u_dut.u_pool.s2_tag_q],
-                     COUNT_W'(u_dut.stored_q))));
-      assert (!u_dut.u_pool.s3_valid_q || (group_active[u_dut.u_pool.s3_tag_q] &&
-              in_run(u_dut.u_pool.s3_col_q, u_dut.first_cols[u_dut.u_pool.s3_tag_q],
-                     COUNT_W'(u_dut.stored_q))));
-      assert (!u_dut.u_pool.s4_valid_q || (group_active[u_dut.u_pool.s4_tag_q] &&
-              in_run(u_dut.u_pool.s4_col_q, u_dut.first_cols[u_dut.u_pool.s4_tag_q],
-                     COUNT_W'(u_dut.stored_q))));
+      assert (!u_dut.u_pool.s2_valid_q || (group_active[u_dut.u_pool.s2_tag_q] && in_run(
+          u_dut.u_pool.s2_col_q, u_dut.first_cols[u_dut.u_pool.s2_tag_q], COUNT_W'(u_dut.stored_q)
+      )));
+      assert (!u_dut.u_pool.s3_valid_q || (group_active[u_dut.u_pool.s3_tag_q] && in_run(
+          u_dut.u_pool.s3_col_q, u_dut.first_cols[u_dut.u_pool.s3_tag_q], COUNT_W'(u_dut.stored_q)
+      )));
+      assert (!u_dut.u_pool.s4_valid_q || (group_active[u_dut.u_pool.s4_tag_q] && in_run(
+          u_dut.u_pool.s4_col_q, u_dut.first_cols[u_dut.u_pool.s4_tag_q], COUNT_W'(u_dut.stored_q)
+      )));
     end
   end
 `endif
