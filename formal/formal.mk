@@ -17,7 +17,9 @@ FORMAL_TASKS := \
   fifo_ram/fifo_ram.sby:prove_d6 \
   fifo_ram/fifo_ram.sby:prove_d3 \
   fifo_ram/fifo_ram.sby:prove_d2 \
-  fifo_ram/fifo_ram.sby:cover
+  fifo_ram/fifo_ram.sby:cover \
+  deint_pool/deint_pool.sby:bmc \
+  deint_pool/deint_pool.sby:cover
 
 .PHONY: formal
 
