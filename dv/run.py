@@ -2,13 +2,17 @@
 """Runs the testbenches listed in dv/*/tests.txt in both simulators."""
 
 import argparse
-import concurrent.futures as futures
+import heapq
+import json
 import os
 import pathlib
 import re
 import shlex
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -16,6 +20,14 @@ SIMULATORS = ("sim", "verilator")
 SCRIPTED = "python"
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "ASSERTION FAILED")
+DURATIONS = ROOT / "dv" / "durations.txt"
+COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
+COVERAGE_FILE = "coverage.dat"
+
+# A Verilator build compiles with four jobs, so it takes two run slots
+BUILD_SLOTS = 2
+BUILD_TIMEOUT = 1800
+GEN_TIMEOUT = 900
 
 
 def load_tests():
@@ -54,21 +66,72 @@ def load_known():
     return known
 
 
-def run(cmd, cwd, log, timeout, env=None):
-    start = time.monotonic()
-    with open(log, "w") as handle:
-        try:
-            proc = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=env, check=False)
+def load_durations():
+    """CPU seconds per task from the last full pass, to start the longest first."""
+    costs = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2:
+                costs[words[0]] = float(words[1])
+    return costs
+
+
+class Runner:
+    """Starts commands in their own process group and keeps their CPU time."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.groups = set()
+        self.stopping = False
+
+    def run(self, cmd, cwd, log, timeout, env=None):
+        start = time.monotonic()
+        with open(log, "w") as handle:
+            with self.lock:
+                if self.stopping:
+                    handle.write("\nRUNNER: stopped before start\n")
+                    return 125, 0.0, 0.0
+                proc = subprocess.Popen(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                        env=env, start_new_session=True)
+                self.groups.add(proc.pid)
+            expired = threading.Event()
+
+            def expire():
+                expired.set()
+                self.kill(proc.pid)
+
+            timer = threading.Timer(timeout, expire)
+            timer.start()
+            # wait4 gives the CPU time of the command and of every child it waited for
+            _, status, usage = os.wait4(proc.pid, 0)
+            timer.cancel()
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            with self.lock:
+                self.groups.discard(proc.pid)
             code = proc.returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
-            code = 124
-    return code, time.monotonic() - start
+            if expired.is_set():
+                handle.write(f"\nRUNNER: wall-clock limit of {timeout} s reached\n")
+                code = 124
+        return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+    @staticmethod
+    def kill(pid):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except (ProcessLookupError, PermissionError):
+            pass
+
+    def stop(self):
+        with self.lock:
+            self.stopping = True
+            groups = list(self.groups)
+        for pid in groups:
+            self.kill(pid)
 
 
-def build_key(test):
-    return (test.get("top"), test.get("flist"), test["vlt"], test["params"])
+def build_key(test, coverage):
+    return (test.get("top"), test.get("flist"), test["vlt"], test["params"], coverage)
 
 
 def param_args(test):
@@ -76,55 +139,327 @@ def param_args(test):
     return [f"-G{word}" for word in test["params"].split()]
 
 
-def build_verilator(test, build):
-    obj = build / "verilator" / test["name"] / "obj"
-    log = obj.parent / "build.log"
-    obj.parent.mkdir(parents=True, exist_ok=True)
-    cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "build", str(obj), test["top"],
-           str(ROOT / test["flist"])] + shlex.split(test["vlt"]) + param_args(test)
-    code, _ = run(cmd, ROOT, log, 1800)
-    return code == 0, obj, log
+def verilator_options(test, coverage):
+    options = shlex.split(test["vlt"])
+    if coverage:
+        options += [option for option in COVERAGE_OPTIONS if option not in options]
+    return options
 
 
-def run_one(test, sim, seed, build, obj):
-    run_dir = build / sim / test["name"] / f"seed{seed}"
-    run_dir.mkdir(parents=True, exist_ok=True)
-    log = run_dir / "run.log"
-    env = dict(os.environ, SSN_ROOT=str(ROOT), SSN_SEED=str(seed), SSN_RUN_DIR=str(run_dir))
-    if test.get("random_state"):
-        env["SIM_RANDOM_STATE_MODULE"] = test["random_state"]
-    if test["gen"]:
-        gen_cmd = test["gen"].replace("{seed}", str(seed))
-        code, _ = run(["bash", "-c", gen_cmd], run_dir, run_dir / "gen.log", 900, env)
-        if code != 0:
-            return False, f"generator exited {code}", run_dir / "gen.log"
-    if sim == SCRIPTED:
-        cmd_text = test["cmd"].replace("{seed}", str(seed))
-        code, elapsed = run(["bash", "-c", cmd_text], run_dir, log, int(test["timeout"]), env)
+class Task:
+    def __init__(self, kind, name, cost, slots=1, deps=()):
+        self.kind = kind
+        self.name = name
+        self.cost = cost
+        self.slots = slots
+        self.deps = list(deps)
+        self.users = []
+        self.priority = cost
+        self.result = None
+        self.wall = 0.0
+        self.cpu = 0.0
+        self.why = None
+        self.log = None
+        self.code = None
+        self.dir = None
+        for dep in self.deps:
+            dep.users.append(self)
+
+
+class Suite:
+    def __init__(self, tests, sims, build, opts):
+        self.tests = tests
+        self.sims = sims
+        self.build = build
+        self.coverage = opts.coverage
+        self.stop_on_fail = opts.stop_on_fail
+        self.known = load_known()
+        self.costs = load_durations()
+        self.runner = Runner()
+        self.tasks = []
+        self.failed_blocking = False
+        self.print_lock = threading.Lock()
+
+    def estimate(self, key, test):
+        return self.costs.get(key, float(test["timeout"]) / 10)
+
+    def plan(self):
+        builds = {}
+        gens = {}
+        for test in self.tests:
+            for sim in self.sims:
+                if sim not in test["sims"].split(","):
+                    continue
+                for seed in test["seeds"].split(","):
+                    deps = []
+                    if sim == "verilator":
+                        key = build_key(test, self.coverage)
+                        if key not in builds:
+                            name = f"build:{test['name']}"
+                            builds[key] = Task("build", name, self.estimate(name, test), BUILD_SLOTS)
+                            builds[key].test = test
+                            self.tasks.append(builds[key])
+                        deps.append(builds[key])
+                    if test["gen"]:
+                        gen_name = f"gen:{test['name']}:{seed}"
+                        if gen_name not in gens:
+                            gens[gen_name] = Task("gen", gen_name, self.estimate(gen_name, test))
+                            gens[gen_name].test = test
+                            gens[gen_name].seed = seed
+                            self.tasks.append(gens[gen_name])
+                        deps.append(gens[gen_name])
+                    name = f"{sim}:{test['name']}:{seed}"
+                    task = Task("run", name, self.estimate(name, test), 1, deps)
+                    task.test = test
+                    task.sim = sim
+                    task.seed = seed
+                    self.tasks.append(task)
+        # A build or generator is worth its own time plus its longest user
+        for task in self.tasks:
+            if task.kind != "run":
+                task.priority = task.cost + max((user.cost for user in task.users), default=0)
+
+    def say(self, text):
+        with self.print_lock:
+            print(text, flush=True)
+
+    def do_build(self, task):
+        test = task.test
+        obj = self.build / "verilator" / test["name"] / "obj"
+        log = obj.parent / "build.log"
+        obj.parent.mkdir(parents=True, exist_ok=True)
+        cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "build", str(obj), test["top"],
+               str(ROOT / test["flist"])] + verilator_options(test, self.coverage) + param_args(test)
+        code, task.wall, task.cpu = self.runner.run(cmd, ROOT, log, BUILD_TIMEOUT)
+        task.obj = obj
+        task.log = log
+        if code != 0 and not self.runner.stopping:
+            self.say(f"BUILD FAILED verilator {test['name']}: {log}")
+        return code == 0
+
+    def env(self, seed, run_dir, test):
+        env = dict(os.environ, SSN_ROOT=str(ROOT), SSN_SEED=str(seed), SSN_RUN_DIR=str(run_dir))
+        if test.get("random_state"):
+            env["SIM_RANDOM_STATE_MODULE"] = test["random_state"]
+        return env
+
+    def do_gen(self, task):
+        test = task.test
+        gen_dir = self.build / "gen" / test["name"] / f"seed{task.seed}"
+        if gen_dir.exists():
+            shutil.rmtree(gen_dir)
+        gen_dir.mkdir(parents=True)
+        task.dir = gen_dir
+        cmd = ["bash", "-c", test["gen"].replace("{seed}", task.seed)]
+        code, task.wall, task.cpu = self.runner.run(cmd, gen_dir, gen_dir / "gen.log", GEN_TIMEOUT,
+                                                    self.env(task.seed, gen_dir, test))
+        task.code = code
+        return code == 0
+
+    def do_run(self, task):
+        test, sim, seed = task.test, task.sim, task.seed
+        run_dir = self.build / sim / test["name"] / f"seed{seed}"
+        if run_dir.exists():
+            shutil.rmtree(run_dir)
+        task.run_dir = run_dir
+        gen = next((dep for dep in task.deps if dep.kind == "gen"), None)
+        build = next((dep for dep in task.deps if dep.kind == "build"), None)
+        if gen is not None:
+            # Both simulators read the same generated files
+            if not gen.result:
+                run_dir.mkdir(parents=True)
+                if gen.dir is None:
+                    return False, gen.why, None
+                return False, f"generator exited {gen.code}", gen.dir / "gen.log"
+            shutil.copytree(gen.dir, run_dir)
+        run_dir.mkdir(parents=True, exist_ok=True)
+        if build is not None and not build.result:
+            if self.runner.stopping:
+                return False, "stopped after an earlier failure", build.log
+            return False, "build failed", build.log
+        log = run_dir / "run.log"
+        env = self.env(seed, run_dir, test)
+        timeout = int(test["timeout"])
+        if sim == SCRIPTED:
+            cmd = ["bash", "-c", test["cmd"].replace("{seed}", seed)]
+            code, task.wall, task.cpu = self.runner.run(cmd, run_dir, log, timeout, env)
+            text = log.read_text(errors="replace")
+            if code != 0:
+                return False, f"exit {code} after {task.wall:.0f} s", log
+            if PASS_MARK not in text:
+                return False, "no pass line", log
+            return True, f"{task.wall:.0f} s", log
+        args = shlex.split(test["args"].replace("{seed}", seed)) + [f"+data={run_dir}"]
+        if sim == "sim":
+            cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(run_dir), test["top"], seed,
+                   str(ROOT / test["flist"])] + param_args(test) + args
+        else:
+            if self.coverage:
+                args.append(f"+verilator+coverage+file+{run_dir / COVERAGE_FILE}")
+            cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "run", str(build.obj), test["top"], seed,
+                   str(run_dir)] + args
+        code, task.wall, task.cpu = self.runner.run(cmd, run_dir, log, timeout, env)
+        if code != 0 and self.runner.stopping:
+            return False, "stopped after an earlier failure", log
         text = log.read_text(errors="replace")
+        failed_mark = next((mark for mark in FAIL_MARKS if mark in text), None)
         if code != 0:
-            return False, f"exit {code} after {elapsed:.0f} s", log
+            return False, f"exit {code} after {task.wall:.0f} s", log
+        if failed_mark:
+            return False, f"log contains '{failed_mark}'", log
         if PASS_MARK not in text:
             return False, "no pass line", log
-        return True, f"{elapsed:.0f} s", log
-    args = shlex.split(test["args"].replace("{seed}", str(seed)))
-    args += [f"+data={run_dir}"]
-    if sim == "sim":
-        cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(run_dir), test["top"], str(seed),
-               str(ROOT / test["flist"])] + param_args(test) + args
-    else:
-        cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "run", str(obj), test["top"], str(seed),
-               str(run_dir)] + args
-    code, elapsed = run(cmd, run_dir, log, int(test["timeout"]), env)
-    text = log.read_text(errors="replace")
-    failed_mark = next((mark for mark in FAIL_MARKS if mark in text), None)
-    if code != 0:
-        return False, f"exit {code} after {elapsed:.0f} s", log
-    if failed_mark:
-        return False, f"log contains '{failed_mark}'", log
-    if PASS_MARK not in text:
-        return False, "no pass line", log
-    return True, f"{elapsed:.0f} s", log
+        if sim == "verilator" and self.coverage and not (run_dir / COVERAGE_FILE).exists():
+            return False, "no coverage data", log
+        return True, f"{task.wall:.0f} s", log
+
+    def execute(self, task):
+        try:
+            if task.kind == "build":
+                task.result = self.do_build(task)
+            elif task.kind == "gen":
+                task.result = self.do_gen(task)
+            else:
+                ok, why, log = self.do_run(task)
+                task.result = ok
+                task.why = why
+                task.log = log
+                self.report(task)
+        except Exception as error:  # noqa: BLE001, a crash is a failure of that task
+            task.result = False
+            task.why = f"runner error: {error!r}"
+            task.log = None
+            if task.kind == "run":
+                self.report(task)
+            else:
+                self.say(f"FAILED {task.name}: {task.why}")
+
+    def is_known(self, key):
+        return any(pattern.search(key) for pattern in self.known)
+
+    def report(self, task):
+        if task.result:
+            self.say(f"PASS {task.name} ({task.why})")
+            return
+        if self.runner.stopping and not self.is_known(task.name) and task.why.startswith("stopped"):
+            self.say(f"STOPPED {task.name}")
+            return
+        self.say(f"FAIL {task.name}: {task.why} [{task.log}]")
+        if not self.is_known(task.name):
+            self.failed_blocking = True
+            if self.stop_on_fail:
+                self.runner.stop()
+
+    def schedule(self, jobs):
+        """Runs every task on at most jobs slots, longest first once its inputs exist."""
+        waiting = {task: len(task.deps) for task in self.tasks}
+        ready = []
+        order = 0
+        for task in self.tasks:
+            if not task.deps:
+                heapq.heappush(ready, (-task.priority, order, task))
+                order += 1
+        busy = 0
+        done = threading.Condition()
+        finished = []
+
+        def work(task):
+            self.execute(task)
+            with done:
+                finished.append(task)
+                done.notify()
+
+        remaining = len(self.tasks)
+        with done:
+            while remaining:
+                while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
+                    _, _, task = heapq.heappop(ready)
+                    if self.stop_on_fail and self.failed_blocking:
+                        task.result = False
+                        task.why = "not run, an earlier run failed"
+                        task.log = None
+                        task.code = None
+                        task.dir = None
+                        finished.append(task)
+                        continue
+                    task.slots_taken = min(task.slots, jobs)
+                    busy += task.slots_taken
+                    threading.Thread(target=work, args=(task,), daemon=True).start()
+                while not finished:
+                    done.wait()
+                while finished:
+                    task = finished.pop()
+                    remaining -= 1
+                    busy -= getattr(task, "slots_taken", 0)
+                    for user in task.users:
+                        waiting[user] -= 1
+                        if waiting[user] == 0:
+                            heapq.heappush(ready, (-user.priority, order, user))
+                            order += 1
+
+    def estimate_wall(self, jobs):
+        """Wall time of the plan on jobs idle cores, from the CPU times of dv/durations.txt.
+
+        Every task is taken to keep its slots busy for its CPU time divided by its slots."""
+        waiting = {task: len(task.deps) for task in self.tasks}
+        ready = [(-task.priority, order, task) for order, task in enumerate(self.tasks)
+                 if not task.deps]
+        heapq.heapify(ready)
+        order = len(self.tasks)
+        running = []
+        now = 0.0
+        busy = 0
+        while ready or running:
+            while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
+                _, _, task = heapq.heappop(ready)
+                slots = min(task.slots, jobs)
+                busy += slots
+                heapq.heappush(running, (now + task.cost / slots, order, task, slots))
+                order += 1
+            now, _, task, slots = heapq.heappop(running)
+            busy -= slots
+            for user in task.users:
+                waiting[user] -= 1
+                if waiting[user] == 0:
+                    heapq.heappush(ready, (-user.priority, order, user))
+                    order += 1
+        unknown = sum(1 for task in self.tasks if task.name not in self.costs)
+        total = sum(task.cost for task in self.tasks)
+        print(f"{len(self.tasks)} tasks ({unknown} without a measured time), {total / 60:.1f} CPU "
+              f"minutes, about {now / 60:.1f} minutes on {jobs} idle cores")
+
+    def records(self):
+        rows = []
+        for task in self.tasks:
+            row = {"task": task.name, "kind": task.kind, "ok": bool(task.result),
+                   "wall": round(task.wall, 2), "cpu": round(task.cpu, 2)}
+            if task.kind == "run":
+                row.update(sim=task.sim, test=task.test["name"], seed=task.seed,
+                           top=task.test.get("top"), why=task.why,
+                           known=not task.result and self.is_known(task.name),
+                           log=str(task.log) if task.log else None)
+                if task.sim == "verilator" and self.coverage and task.result is not None:
+                    data = task.run_dir / COVERAGE_FILE if hasattr(task, "run_dir") else None
+                    row["coverage"] = str(data) if data and data.exists() else None
+            rows.append(row)
+        return rows
+
+    def summary(self, wall):
+        groups = {}
+        for task in self.tasks:
+            group = task.kind if task.kind != "run" else task.sim
+            groups[group] = groups.get(group, 0.0) + task.cpu
+        parts = ", ".join(f"{name} {seconds / 60:.1f}" for name, seconds in sorted(groups.items()))
+        total = sum(groups.values()) / 60
+        print(f"CPU minutes: {parts}, total {total:.1f}; wall {wall / 60:.1f} minutes")
+
+
+def save_durations(path, rows):
+    lines = ["# CPU seconds per task from the last full pass, written by dv/run.py --save-durations"]
+    for row in sorted(rows, key=lambda r: -r["cpu"]):
+        if row["cpu"] > 0:
+            lines.append(f"{row['task']} {row['cpu']:.0f}")
+    path.write_text("\n".join(lines) + "\n")
 
 
 def main():
@@ -137,6 +472,14 @@ def main():
     parser.add_argument("--tier", default="ci",
                         help="tests of this tier (tier= in tests.txt, ci when absent), or all")
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator models with line and branch coverage and keep each run's data")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="stop at the first failure that is not a known issue")
+    parser.add_argument("--estimate", action="store_true",
+                        help="print the wall time the selection takes on --jobs idle cores, and run nothing")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write every task's CPU time to dv/durations.txt")
     opts = parser.parse_args()
 
     build = pathlib.Path(opts.build).resolve()
@@ -150,57 +493,42 @@ def main():
     if not tests:
         print("no test matched")
         return 1
-    known = load_known()
 
-    objects = {}
-    failures = []
-    passed = 0
-    with futures.ThreadPoolExecutor(max_workers=max(1, opts.jobs // 2)) as pool:
-        # One build serves every test with the same top, file list and options
-        first = {}
-        for t in tests:
-            if "verilator" in sims and "verilator" in t["sims"].split(","):
-                first.setdefault(build_key(t), t)
-        builds = {pool.submit(build_verilator, t, build): key for key, t in first.items()}
-        built = {}
-        for job in futures.as_completed(builds):
-            key = builds[job]
-            ok, obj, log = job.result()
-            built[key] = obj if ok else None
-            if not ok:
-                print(f"BUILD FAILED verilator {first[key]['name']}: {log}", flush=True)
-        for t in tests:
-            if build_key(t) in built:
-                objects[t["name"]] = built[build_key(t)]
+    suite = Suite(tests, sims, build, opts)
+    suite.plan()
+    if opts.estimate:
+        suite.estimate_wall(max(1, opts.jobs))
+        return 0
 
-    jobs = {}
-    with futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for test in tests:
-            for sim in sims:
-                if sim not in test["sims"].split(","):
-                    continue
-                for seed in test["seeds"].split(","):
-                    key = f"{sim}:{test['name']}:{seed}"
-                    if sim == "verilator" and objects.get(test["name"]) is None:
-                        failures.append((key, "build failed", None))
-                        print(f"FAIL {key}: build failed", flush=True)
-                        continue
-                    jobs[pool.submit(run_one, test, sim, seed, build, objects.get(test["name"]))] = key
-        for job in futures.as_completed(jobs):
-            key = jobs[job]
-            ok, why, log = job.result()
-            if ok:
-                passed += 1
-                print(f"PASS {key} ({why})", flush=True)
-            else:
-                failures.append((key, why, log))
-                print(f"FAIL {key}: {why} [{log}]", flush=True)
+    # Commands run in process groups of their own, so take them down on the way out
+    def interrupted(number, _frame):
+        suite.runner.stop()
+        sys.exit(128 + number)
 
-    blocking = [f for f in failures if not any(k.search(f[0]) for k in known)]
-    for key, why, log in failures:
-        tag = "known issue" if (key, why, log) not in blocking else "FAILED"
-        print(f"  {tag}: {key}: {why}")
-    print(f"{passed} passed, {len(failures)} failed")
+    signal.signal(signal.SIGTERM, interrupted)
+    signal.signal(signal.SIGINT, interrupted)
+    build.mkdir(parents=True, exist_ok=True)
+    results = build / "results.json"
+    if results.exists():
+        results.unlink()
+    start = time.monotonic()
+    suite.schedule(max(1, opts.jobs))
+    wall = time.monotonic() - start
+    rows = suite.records()
+    results.write_text(json.dumps({"coverage": opts.coverage, "filter": opts.filter,
+                                   "tier": opts.tier, "sims": list(sims), "wall": round(wall, 1),
+                                   "tasks": rows}, indent=1) + "\n")
+    if opts.save_durations:
+        save_durations(DURATIONS, rows)
+
+    runs = [row for row in rows if row["kind"] == "run"]
+    failures = [row for row in runs if not row["ok"]]
+    blocking = [row for row in failures if not row["known"]]
+    for row in failures:
+        tag = "known issue" if row["known"] else "FAILED"
+        print(f"  {tag}: {row['task']}: {row['why']}")
+    suite.summary(wall)
+    print(f"{len(runs) - len(failures)} passed, {len(failures)} failed")
     if failures and not blocking:
         print(f"all {len(failures)} failures are listed known issues")
     return 1 if blocking else 0
