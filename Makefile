@@ -24,35 +24,51 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test regress elab mutants fer synth clean check-tools
+.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth clean check-tools
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+# Per-build checks, run in parallel: lint-verilator-default, elab-ant4, ...
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+ELAB_BUILDS := $(addprefix elab-,$(BUILDS))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
+
+lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_VERILATOR) $(LINT_SLANG)
 
 lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) --top-module $(TOP) \
-	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G$$p; done); \
-	done
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_VERILATOR)
 
 lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang lint: $$b"; \
-	  slang --quiet -Werror -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) \
-	    $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done); \
-	done
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "verilator lint: $*"
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_LIST) -F $(MACRO_LIST) --top-module $(TOP) \
+	  $(addprefix -G,$(PARAMS_$*))
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "slang lint: $*"
+	@slang --quiet -Werror -F $(RTL_LIST) -F $(MACRO_LIST) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
 
 elab:
-	@set -e; for b in $(BUILDS); do \
-	  echo "elaboration: $$b"; \
-	  $(ELAB_CMD) $(ELAB_MACROS) $$(for p in $$(make -s --no-print-directory print-params B=$$b); do echo -G $$p; done) \
-	    -F $(RTL_LIST); \
-	done
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(ELAB_BUILDS)
+
+$(ELAB_BUILDS): elab-%:
+	@echo "elaboration: $*"
+	@$(ELAB_CMD) $(ELAB_MACROS) $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_LIST)
+
+# Verilator models are built with coverage unless COVERAGE=0, for make coverage
+COVERAGE ?= 1
+TEST_OPTIONS := $(if $(filter 1,$(COVERAGE)),--coverage)
 
 test:
-	$(PYTHON) dv/run.py -j $(JOBS)
+	$(PYTHON) dv/run.py -j $(JOBS) $(TEST_OPTIONS) --build $(abspath $(BUILD))/test
+
+# Line, branch and cover-point coverage of the last make test
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(abspath $(BUILD))/test
 
 # Long constrained-random seeds on every shipped build, outside CI
 regress:
@@ -81,9 +97,6 @@ synth:
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done
-
-print-params:
-	@echo $(PARAMS_$(B))
 
 clean:
 	rm -rf $(BUILD)

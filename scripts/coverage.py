@@ -1,0 +1,335 @@
+#!/usr/bin/env python3
+"""Merges the line, branch and cover-point data of the last make test and checks it."""
+
+import argparse
+import json
+import pathlib
+import re
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+RTL_LIST = ROOT / "rtl" / "ssn.f"
+MACROS = ROOT / "rtl" / "common" / "macros"
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+KNOWN = ROOT / "dv" / "known_failures.txt"
+TARGET = 90.0
+METRICS = ("line", "branch")
+TOP_BENCHES = ("tb_top", "tb_top_ctl")
+
+# Cover points of the test plan whose bins the testbench does not list itself
+PLAN_BINS = {
+    "status": [f"status{s}" for s in range(7)],
+    "stream": [f"stream/{w}" for w in ("short", "equal", "once", "more")],
+    "abort": [f"abort/{a}" for a in ("none", "queue", "chain")],
+    "antennas": [f"antennas{a}" for a in range(1, 5)],
+}
+HITS_LINE = re.compile(r"^coverage:((?: \S+=\d+)*)\s*$")
+TALLY_LINE = re.compile(r"^coverage ([a-z ]+): (\d+) of (\d+) bins hit(?:, missing((?: \S+)+))?\s*$")
+SUMMARY_LINE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)\s*$")
+
+
+class Failure(Exception):
+    pass
+
+
+def rtl_files(listing):
+    """Files of a .f list and the lists it includes with -F, relative to the root."""
+    files = []
+    for line in listing.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-F") or line.startswith("-f"):
+            files += rtl_files((listing.parent / line[2:].strip()).resolve())
+        elif not line.startswith(("+", "-")):
+            files.append((listing.parent / line).resolve())
+    return files
+
+
+def unit_of(path):
+    return path.relative_to(ROOT / "rtl").parts[0]
+
+
+def parse_key(key):
+    fields = {}
+    for item in key.split("\x01")[1:]:
+        name, _, value = item.partition("\x02")
+        fields[name] = value
+    return fields
+
+
+def format_key(fields):
+    return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+
+
+def read_points(path, wanted, points):
+    """Adds a coverage file's RTL points, keyed without their instance, to points."""
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    text = path.read_text(encoding="utf-8", errors="strict")
+    lines = text.splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise Failure(f"{path}: not a coverage file")
+    for number, line in enumerate(lines[1:], 2):
+        match = pattern.match(line)
+        if not match:
+            raise Failure(f"{path}:{number}: unparsed line")
+        fields = parse_key(match.group(1))
+        if "f" not in fields or "l" not in fields or "t" not in fields:
+            raise Failure(f"{path}:{number}: point without file, line or type")
+        if fields["t"] not in METRICS:
+            continue
+        source = pathlib.Path(fields["f"]).resolve()
+        if source not in wanted:
+            continue
+        # A line counts once over every instance and every parameter set
+        fields["f"] = source.relative_to(ROOT).as_posix()
+        fields.pop("h", None)
+        kind, _, module = fields.get("page", "").partition("/")
+        fields["page"] = f"{kind}/{module.split('__', 1)[0]}"
+        key = format_key(fields)
+        points[key] = points.get(key, 0) + int(match.group(2))
+
+
+def load_exclusions():
+    rules = []
+    if not EXCLUSIONS.exists():
+        return rules
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        words = line.split(None, 2)
+        if len(words) < 3:
+            raise Failure(f"{EXCLUSIONS.name}:{number}: needs a file, a scope and a reason")
+        path, scope, reason = words
+        source = ROOT / path
+        if not source.exists():
+            raise Failure(f"{EXCLUSIONS.name}:{number}: no file {path}")
+        lines = excluded_lines(source, scope)
+        if not lines:
+            raise Failure(f"{EXCLUSIONS.name}:{number}: scope {scope} matches no line of {path}")
+        rules.append({"number": number, "file": path, "scope": scope, "reason": reason,
+                      "lines": lines, "points": 0})
+    return rules
+
+
+def excluded_lines(source, scope):
+    """Line numbers of a scope: function:NAME (the whole function) or match:REGEX."""
+    text = source.read_text().splitlines()
+    kind, _, value = scope.partition(":")
+    lines = set()
+    if kind == "function":
+        start = re.compile(rf"^\s*function\b.*\b{re.escape(value)}\s*\(")
+        inside = False
+        for number, line in enumerate(text, 1):
+            if not inside and start.search(line):
+                inside = True
+            if inside:
+                lines.add(number)
+                if re.match(r"^\s*endfunction\b", line):
+                    inside = False
+    elif kind == "match":
+        pattern = re.compile(value)
+        lines = {number for number, line in enumerate(text, 1) if pattern.search(line)}
+    else:
+        raise Failure(f"unknown exclusion scope {scope}")
+    return lines
+
+
+def apply_exclusions(points, rules):
+    kept = {}
+    for key, count in points.items():
+        fields = parse_key(key)
+        rule = next((r for r in rules if r["file"] == fields["f"] and int(fields["l"]) in r["lines"]),
+                    None)
+        if rule:
+            rule["points"] += 1
+        else:
+            kept[key] = count
+    return kept
+
+
+def summarize(points, folder, name):
+    """Line and branch figures of a set of points, as verilator_coverage reports them."""
+    data = folder / f"{name}.dat"
+    with open(data, "w", encoding="utf-8") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(points.items()):
+            handle.write(f"C '{key}' {count}\n")
+    proc = subprocess.run(["verilator_coverage", "--report", "summary", str(data)],
+                          capture_output=True, text=True, check=False)
+    if proc.returncode != 0:
+        raise Failure(f"verilator_coverage failed on {data}: {proc.stderr.strip()}")
+    figures = {}
+    for line in proc.stdout.splitlines():
+        match = SUMMARY_LINE.match(line)
+        if match:
+            figures[match.group(1)] = (int(match.group(3)), int(match.group(4)))
+    for metric in METRICS:
+        if metric not in figures:
+            raise Failure(f"verilator_coverage gave no {metric} figure for {name}")
+    return figures
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def known_patterns():
+    patterns = []
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                patterns.append(re.compile(line.split()[0]))
+    return patterns
+
+
+def cover_points(rows):
+    """Bins hit over every top-level run in either simulator, by cover point."""
+    groups = {}
+    hits = {}
+    runs = [row for row in rows if row["kind"] == "run" and row.get("top") in TOP_BENCHES]
+    if not runs:
+        raise Failure("no top-level run in this pass")
+    for row in runs:
+        log = pathlib.Path(row["log"]) if row.get("log") else None
+        if log is None or not log.exists():
+            raise Failure(f"{row['task']}: no log")
+        seen_hits = False
+        for line in log.read_text(errors="replace").splitlines():
+            if not line.startswith("coverage"):
+                continue
+            match = HITS_LINE.match(line)
+            if match:
+                seen_hits = True
+                for item in match.group(1).split():
+                    name, _, count = item.partition("=")
+                    hits[name] = hits.get(name, 0) + int(count)
+                continue
+            match = TALLY_LINE.match(line)
+            if not match:
+                raise Failure(f"{log}: unparsed line: {line}")
+            names = groups.setdefault(match.group(1), set())
+            names.update((match.group(4) or "").split())
+        if not seen_hits:
+            raise Failure(f"{row['task']}: run printed no cover-point hits ({row['why']})")
+    # The testbench names its missing bins, so the hit bins of a group are the rest
+    tallied = {}
+    for group, missing in groups.items():
+        tallied[group] = set(missing)
+    for name in hits:
+        for group in tallied:
+            if group_of(name) == group:
+                tallied[group].add(name)
+    for group, names in PLAN_BINS.items():
+        tallied[group] = set(names)
+    unknown = [name for name in hits if not any(name in names for names in tallied.values())]
+    if unknown:
+        raise Failure(f"hits on bins of no cover point: {' '.join(sorted(unknown))}")
+    return tallied, hits, len(runs)
+
+
+def group_of(name):
+    if re.match(r"^qam\d+/nfft\d+$", name):
+        return "format"
+    if re.match(r"^z\d+/kb\d+$", name):
+        return "lifting size"
+    if name.startswith("cp1/"):
+        return "prefix"
+    if name.startswith("channel/"):
+        return "channel"
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"),
+                        help="the --build folder of the make test run")
+    opts = parser.parse_args()
+    build = pathlib.Path(opts.build).resolve()
+    results = build / "results.json"
+    try:
+        if not results.exists():
+            raise Failure(f"{results} is missing: run make test first")
+        record = json.loads(results.read_text())
+        if not record.get("coverage"):
+            raise Failure("make test ran without coverage")
+        if record.get("filter") or record.get("tier") != "ci" or "verilator" not in record["sims"]:
+            raise Failure("the last make test ran part of the suite")
+        rows = record["tasks"]
+        return check(rows, build)
+    except Failure as failure:
+        print(f"coverage FAILED: {failure}")
+        return 1
+
+
+def check(rows, build):
+    wanted = {path for path in rtl_files(RTL_LIST) if MACROS not in path.parents}
+    units = sorted({unit_of(path) for path in wanted})
+    runs = [row for row in rows if row["kind"] == "run" and row["sim"] == "verilator"]
+    missing = [row["task"] for row in runs if not row.get("coverage")]
+    if missing:
+        raise Failure(f"no coverage data from {len(missing)} runs: {' '.join(missing)}")
+    points = {}
+    for row in runs:
+        read_points(pathlib.Path(row["coverage"]), wanted, points)
+    rules = load_exclusions()
+    kept = apply_exclusions(points, rules)
+    for rule in rules:
+        if rule["points"] == 0:
+            raise Failure(f"exclusion on line {rule['number']} ({rule['file']} {rule['scope']}) "
+                          "matches no coverage point")
+
+    known = known_patterns()
+    shortfalls = []
+    folder = build / "coverage"
+    folder.mkdir(exist_ok=True)
+    print(f"Line and branch coverage of the RTL, {len(runs)} Verilator runs merged, "
+          f"{sum(r['points'] for r in rules)} points excluded by {len(rules)} rules")
+    print(f"{'unit':<10} {'lines':>16} {'branches':>16}")
+    for unit in units + ["all"]:
+        subset = {key: count for key, count in kept.items()
+                  if unit == "all" or parse_key(key)["f"].startswith(f"rtl/{unit}/")}
+        if not subset:
+            raise Failure(f"no coverage point in rtl/{unit}")
+        figures = summarize(subset, folder, unit)
+        cells = []
+        for metric in METRICS:
+            hit, total = figures[metric]
+            value = percent(hit, total)
+            mark = ""
+            if value < TARGET:
+                mark = "*"
+                shortfalls.append((f"coverage:{unit}:{metric}", f"{value:.1f}% ({hit}/{total})"))
+            cells.append(f"{value:5.1f}% {hit:>4}/{total:<4}{mark}")
+        print(f"{unit:<10} {cells[0]:>16} {cells[1]:>16}")
+    print(f"* below {TARGET:.0f}%; uncovered lines by file: verilator_coverage --annotate DIR "
+          f"{folder}/all.dat")
+
+    groups, hits, top_runs = cover_points(rows)
+    print(f"\nCover points of the test plan, {top_runs} top-level runs merged")
+    for group in sorted(groups):
+        names = sorted(groups[group])
+        missed = [name for name in names if name not in hits]
+        print(f"{group:<14} {len(names) - len(missed):>3} of {len(names):<3} bins hit"
+              + (f", missed: {' '.join(missed)}" if missed else ""))
+        for name in missed:
+            shortfalls.append((f"coverage:bin:{name}", "not hit"))
+
+    blocking = []
+    for key, figure in shortfalls:
+        listed = any(pattern.search(key) for pattern in known)
+        print(f"  {'known issue' if listed else 'BELOW TARGET'}: {key} {figure}")
+        if not listed:
+            blocking.append(key)
+    if blocking:
+        print(f"coverage FAILED: {len(blocking)} figures below target that are not known issues")
+        return 1
+    print("coverage passed" + (f", with {len(shortfalls)} known shortfalls" if shortfalls else ""))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
