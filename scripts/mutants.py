@@ -156,9 +156,17 @@ def run(rows, build, jobs, only=None):
     chosen = [row for row in rows if row["unit"] in active]
     if only:
         chosen = [row for row in rows if row["id"] in only]
+    # Mutants with an equivalence proof first, then the longest tests. Each
+    # mutant gets three slots, so that its short runs go beside the Verilator
+    # build and usually kill the mutant before the build is needed.
+    costs = test_costs()
+    proofs = {row["id"] for row in chosen if (EQUIVALENCE / f"m{row['id']}.eqy").exists()}
+    order = sorted(chosen, key=lambda row: (row["id"] not in proofs, -costs.get(row["test"], 0)))
     workers = max(1, jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        outcomes = list(pool.map(lambda row: run_one(row, build, 2), chosen))
+        outcome = dict(zip((row["id"] for row in order),
+                           pool.map(lambda row: run_one(row, build, min(3, jobs)), order)))
+    outcomes = [outcome[row["id"]] for row in chosen]
     results = list(zip(chosen, outcomes))
     handled = sum(1 for _, r in results if r in ("killed", "equivalent"))
     for row, result in results:
@@ -180,6 +188,19 @@ def run(rows, build, jobs, only=None):
         print("more than two mutants are waived")
         return 1
     return 1 if blocking else 0
+
+
+def test_costs():
+    """CPU seconds of each test's builds and runs in the last full pass."""
+    costs = {}
+    path = ROOT / "dv" / "durations.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split()
+            if len(words) >= 2 and words[0].count(":") >= 1:
+                test = words[0].split(":")[1]
+                costs[test] = costs.get(test, 0.0) + float(words[1])
+    return costs
 
 
 def listed(name):
@@ -239,7 +260,8 @@ def run_one(row, build, jobs):
     copy = make_copy(row, build)
     if copy is None:
         return "line-gone"
-    proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "both", "--filter",
+    # The first failing run kills the mutant, so the rest are stopped
+    proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "both", "--stop-on-fail", "--filter",
                            f"^{re.escape(row['test'])}$", "-j", str(jobs),
                            "--build", str(copy / "build")],
                           cwd=copy, capture_output=True, text=True, check=False)
