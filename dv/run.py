@@ -24,9 +24,11 @@ DURATIONS = ROOT / "dv" / "durations.txt"
 COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
 COVERAGE_FILE = "coverage.dat"
 
-# A Verilator build compiles with four jobs, so it takes two run slots
+# A Verilator build compiles with four jobs, so it takes two run slots. Its
+# time limit is generous because a coverage build of the top level can take
+# most of an hour on a loaded machine.
 BUILD_SLOTS = 2
-BUILD_TIMEOUT = 1800
+BUILD_TIMEOUT = 10800
 GEN_TIMEOUT = 900
 
 
@@ -214,9 +216,12 @@ class Suite:
                     task.sim = sim
                     task.seed = seed
                     self.tasks.append(task)
-        # A build or generator is worth its own time plus its longest user
+        # A build or generator is worth its own time plus its longest user. When
+        # the first failure ends the pass, the shortest go first to find it soon.
         for task in self.tasks:
-            if task.kind != "run":
+            if self.stop_on_fail:
+                task.priority = -task.cost
+            elif task.kind != "run":
                 task.priority = task.cost + max((user.cost for user in task.users), default=0)
 
     def say(self, text):
