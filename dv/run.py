@@ -181,6 +181,8 @@ class Suite:
         self.tasks = []
         self.failed_blocking = False
         self.print_lock = threading.Lock()
+        self.on_progress = None
+        self.next_save = 0.0
 
     def estimate(self, key, test):
         return self.costs.get(key, float(test["timeout"]) / 10)
@@ -392,6 +394,9 @@ class Suite:
                     threading.Thread(target=work, args=(task,), daemon=True).start()
                 while not finished:
                     done.wait()
+                if self.on_progress and time.monotonic() > self.next_save:
+                    self.next_save = time.monotonic() + 30
+                    self.on_progress()
                 while finished:
                     task = finished.pop()
                     remaining -= 1
@@ -436,7 +441,8 @@ class Suite:
     def records(self):
         rows = []
         for task in self.tasks:
-            row = {"task": task.name, "kind": task.kind, "ok": bool(task.result),
+            row = {"task": task.name, "kind": task.kind, "done": task.result is not None,
+                   "ok": bool(task.result),
                    "wall": round(task.wall, 2), "cpu": round(task.cpu, 2)}
             if task.kind == "run":
                 row.update(sim=task.sim, test=task.test["name"], seed=task.seed,
@@ -517,12 +523,21 @@ def main():
     if results.exists():
         results.unlink()
     start = time.monotonic()
+
+    # The record is rewritten as tasks finish, so an interrupted pass leaves its times
+    def save(complete):
+        record = {"complete": complete, "coverage": opts.coverage, "filter": opts.filter,
+                  "tier": opts.tier, "sims": list(sims), "wall": round(time.monotonic() - start, 1),
+                  "tasks": suite.records()}
+        partial = results.with_suffix(".tmp")
+        partial.write_text(json.dumps(record, indent=1) + "\n")
+        partial.replace(results)
+
+    suite.on_progress = lambda: save(False)
     suite.schedule(max(1, opts.jobs))
     wall = time.monotonic() - start
+    save(True)
     rows = suite.records()
-    results.write_text(json.dumps({"coverage": opts.coverage, "filter": opts.filter,
-                                   "tier": opts.tier, "sims": list(sims), "wall": round(wall, 1),
-                                   "tasks": rows}, indent=1) + "\n")
     if opts.save_durations:
         save_durations(DURATIONS, rows)
 

@@ -254,6 +254,8 @@ def main():
         if not results.exists():
             raise Failure(f"{results} is missing: run make test first")
         record = json.loads(results.read_text())
+        if not record.get("complete"):
+            raise Failure("the last make test did not finish")
         if not record.get("coverage"):
             raise Failure("make test ran without coverage")
         if record.get("filter") or record.get("tier") != "ci" or "verilator" not in record["sims"]:
