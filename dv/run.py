@@ -219,10 +219,11 @@ class Suite:
                     task.seed = seed
                     self.tasks.append(task)
         # A build or generator is worth its own time plus its longest user. When
-        # the first failure ends the pass, the shortest go first to find it soon.
+        # the first failure ends the pass, the shortest go first to find it soon,
+        # and a Verilator build waits until nothing else can run.
         for task in self.tasks:
             if self.stop_on_fail:
-                task.priority = -task.cost
+                task.priority = -task.cost - (1e9 if task.kind == "build" else 0)
             elif task.kind != "run":
                 task.priority = task.cost + max((user.cost for user in task.users), default=0)
 
