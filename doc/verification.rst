@@ -847,15 +847,51 @@ Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists only
 ``model_snr_accuracy`` (the bias of the pilot-residual SNR above).
 
+Coverage
+--------
+
+``make test`` builds every Verilator model with line and branch coverage and
+keeps one ``coverage.dat`` per run. The points sit on the RTL only, because
+``dv/coverage.vlt`` turns them off in the testbenches, the bound checkers and
+the macro models. It also leaves out the decoder's rotator
+(``ssn_ldpc_rotate``), whose case statement is generated once per lane and
+level. Its points made the top-level model five times larger there, and
+every decoder test checks its output bit for bit.
+
+``make coverage`` then reads ``results.json`` of that pass and fails when the
+pass did not finish, ran only part of the suite, was built without coverage,
+or has a Verilator run without its data. It merges the points of
+every run with a script of ours, which drops the instance path and the
+parameter set from each point, so a line counts as covered when any instance
+in any build executed it. ``verilator_coverage --report summary`` gives the
+figures per unit (the folders under ``rtl/``) and for the whole RTL. A
+branch is one arm of an ``if`` or ``case``, and a line is a statement block.
+
+Points that no test can reach go into ``dv/coverage_exclusions.txt``, one line
+each with the file, a scope and the reason. A scope is ``function:NAME`` (every
+line of a function) or ``match:REGEX`` (every line whose text matches). An
+exclusion that matches no point fails the target, so stale lines do not pile
+up. For example, the RAM wrapper's shape functions run only at elaboration,
+where Verilator counts nothing, so their lines are excluded.
+
+The target is 90 % of lines and of branches, for the whole RTL and for every
+unit. A figure below it fails ``make coverage`` unless ``dv/known_failures.txt``
+lists it (as ``coverage:UNIT:line`` or ``coverage:UNIT:branch``, ``all`` for
+the whole RTL) with the figure and its reason. To see the uncovered lines,
+``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
+sources with a count on every line.
+
 Cover points
-------------
+~~~~~~~~~~~~
 
 ``top_coverage`` samples every completed burst of a ``tb_top`` or
 ``tb_top_ctl`` test and prints the hits per bin at the end of the test, with
-the bins of format, lifting size, prefix and channel counted from its own
-table because Verilator reports ``get_coverage()`` as 0. Coverage is not
-merged across tests, and no test fails on a bin that was not hit, so the table
-gives the tests whose stimulus reaches each bin, not a measured result.
+the bins of format, lifting size, prefix and channel also counted from its own
+table because Verilator reports ``get_coverage()`` as 0. ``make coverage``
+adds up the hit lines of every top-level run in both simulators and fails on a
+run that printed none or on a line it cannot read. Every bin of the table
+below must be hit, and a missed bin fails the target unless
+``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -896,6 +932,84 @@ gives the tests whose stimulus reaches each bin, not a measured result.
      - 1 to 4 in the burst's mask
      - 1, 2 and 4: ``top_nant1``, ``top_qpsk``, ``top_nant4``. 3 only in the
        random tests.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs what the checks need and runs ``make lint``, ``make
+elab``, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``
+with ``JOBS`` set to the machine's cores. The proofs run on one core each, so
+they start in the background beside lint, elaboration and the tests. Every
+step prints its wall time, and ``make test`` also prints the CPU minutes of
+its builds, generators and runs per simulator.
+
+The aim is half an hour on an idle 8-core machine. These points keep it
+there:
+
+* Lint and elaboration run every shipped build as a job of its own.
+* ``dv/run.py`` puts every Verilator build, vector generator and run in one
+  task graph and starts the longest first, as ``dv/durations.txt`` gives
+  their CPU time from the last full pass. A Verilator build takes two slots
+  and serves every test with the same top, file list, options and
+  parameters. A generator runs once per test and seed, and both simulators
+  read copies of its files.
+* ``make mutants`` runs the mutants with an equivalence proof first, then
+  the longest. Within a mutant the shortest runs go first and the first
+  failure stops the rest, because it already kills the mutant.
+
+``python3 dv/run.py --estimate -j 8`` prints the wall time of the CI tier on
+8 idle cores from ``dv/durations.txt``, and ``--save-durations`` rewrites
+that file after a full pass (``make test TEST_OPTIONS="--coverage
+--save-durations"``). A task without a measured time counts a tenth of its
+test's time limit. No full pass has written the file yet, so today every task
+counts that way and the Verilator builds start first.
+
+The times below are CPU minutes, measured while other jobs loaded the
+machine, so the idle wall times are estimates: the CPU time spread over 8
+cores, or the longest single job where that is longer. The proofs are the
+only step that was not timed again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - CPU before
+     - Wall before
+     - CPU now
+     - Idle wall now
+   * - ``make lint``
+     - 5.2
+     - 5.6
+     - 5.8
+     - about 1.5 (one Verilator lint takes up to 45 s)
+   * - ``make elab``
+     - 0.4
+     - 0.4
+     - 0.5
+     - under 0.2
+   * - ``make test``
+     - 124
+     - 28.6 (with eight more Verilator runs, 171 CPU minutes)
+     - not measured in full
+     - not known
+   * - ``make formal``
+     - about 4
+     - 4
+     - about 4
+     - none, beside lint, elaboration and the tests
+   * - ``make mutants``
+     - 46
+     - 15
+     - 21.6 (9.5 of them in the proof of mutant 19)
+     - about 6, set by that proof
+
+Coverage makes the Verilator builds slower. The unit builds measured so far
+took 13 % (``deint_l384``) to 60 % (``fft``) more CPU than without it, and a
+top-level build took over 30 CPU minutes against about 13. The rotator's
+exclusion in ``dv/coverage.vlt`` came after that measurement. A full pass of
+``make test`` with coverage has not been timed, so the half-hour aim is not
+shown to be met, and the eight long-tier Verilator runs stay in the long
+tier until it is.
 
 Corner cases of the requirements
 --------------------------------
