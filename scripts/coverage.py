@@ -287,7 +287,7 @@ def check(rows, build):
     known = known_patterns()
     shortfalls = []
     folder = build / "coverage"
-    folder.mkdir(exist_ok=True)
+    folder.mkdir(parents=True, exist_ok=True)
     print(f"Line and branch coverage of the RTL, {len(runs)} Verilator runs merged, "
           f"{sum(r['points'] for r in rules)} points excluded by {len(rules)} rules")
     print(f"{'unit':<10} {'lines':>16} {'branches':>16}")
