@@ -855,8 +855,8 @@ keeps one ``coverage.dat`` per run. The points sit on the RTL only, because
 ``dv/coverage.vlt`` turns them off in the testbenches, the bound checkers and
 the macro models. It also leaves out the decoder's rotator
 (``ssn_ldpc_rotate``), whose case statement is generated once per lane and
-level. Its points made the top-level model five times larger there, and
-every decoder test checks its output bit for bit.
+level. Its points made its share of the top-level model's C++ five times
+larger (42 of 105 MB), and every decoder test checks its output bit for bit.
 
 ``make coverage`` then reads ``results.json`` of that pass and fails when the
 pass did not finish, ran only part of the suite, was built without coverage,
@@ -1003,13 +1003,15 @@ only step that was not timed again.
      - 21.6 (9.5 of them in the proof of mutant 19)
      - about 6, set by that proof
 
-Coverage makes the Verilator builds slower. The unit builds measured so far
-took 13 % (``deint_l384``) to 60 % (``fft``) more CPU than without it, and a
-top-level build took over 30 CPU minutes against about 13. The rotator's
-exclusion in ``dv/coverage.vlt`` came after that measurement. A full pass of
-``make test`` with coverage has not been timed, so the half-hour aim is not
-shown to be met, and the eight long-tier Verilator runs stay in the long
-tier until it is.
+Coverage makes the Verilator builds slower. The unit builds measured took 13 %
+(``deint_l384``) to 60 % (``fft``) more CPU than without it. The decoder's
+rotator was the worst part: with its points, the ``ldpc_l96`` build took 19
+CPU minutes against 2 without coverage, and a top-level build had used 40
+CPU minutes without finishing, against about 13. The rotator's exclusion in
+``dv/coverage.vlt`` came after those builds. A full pass of ``make test``
+with coverage has not been timed, so the half-hour aim is not shown to be
+met, and the eight long-tier Verilator runs stay in the long tier until it
+is.
 
 Corner cases of the requirements
 --------------------------------
