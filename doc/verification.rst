@@ -1004,14 +1004,15 @@ only step that was not timed again.
      - about 6, set by that proof
 
 Coverage makes the Verilator builds slower. The unit builds measured took 13 %
-(``deint_l384``) to 60 % (``fft``) more CPU than without it. The decoder's
-rotator was the worst part: with its points, the ``ldpc_l96`` build took 19
-CPU minutes against 2 without coverage, and a top-level build had used 40
-CPU minutes without finishing, against about 13. The rotator's exclusion in
-``dv/coverage.vlt`` came after those builds. A full pass of ``make test``
-with coverage has not been timed, so the half-hour aim is not shown to be
-met, and the eight long-tier Verilator runs stay in the long tier until it
-is.
+(``deint_l384``) to 60 % (``fft``) more CPU than without it. The decoder is
+the worst case: with the rotator's points, the ``ldpc_l96`` build took 19
+CPU minutes against 2 without coverage, and a top-level build had used 46
+CPU minutes without finishing, against about 13. Without them, the
+``ldpc_l384`` build had still used 14 CPU minutes without finishing, because
+the decoder's other per-lane logic carries points in every lane. A full pass
+of ``make test`` with coverage has not been timed, so the half-hour aim is
+not shown to be met, and the eight long-tier Verilator runs stay in the long
+tier until it is.
 
 Corner cases of the requirements
 --------------------------------
