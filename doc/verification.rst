@@ -1008,11 +1008,10 @@ Coverage makes the Verilator builds slower. The unit builds measured took 13 %
 the worst case: with the rotator's points, the ``ldpc_l96`` build took 19
 CPU minutes against 2 without coverage, and a top-level build had used 46
 CPU minutes without finishing, against about 13. Without them, the
-``ldpc_l384`` build had still used 14 CPU minutes without finishing, because
-the decoder's other per-lane logic carries points in every lane. A full pass
-of ``make test`` with coverage has not been timed, so the half-hour aim is
-not shown to be met, and the eight long-tier Verilator runs stay in the long
-tier until it is.
+``ldpc_l384`` build had still used 14 CPU minutes without finishing, and
+where the rest goes has not been looked at. A full pass of ``make test`` with
+coverage has not been timed, so the half-hour aim is not shown to be met, and
+the eight long-tier Verilator runs stay in the long tier until it is.
 
 Corner cases of the requirements
 --------------------------------
