@@ -132,7 +132,14 @@ class Runner:
             self.kill(pid)
 
 
+def covered(test, coverage):
+    """Coverage goes on the unit testbenches' Verilator builds only. An instrumented top-level
+    model took more than three times as long to build, which CI's half hour cannot hold."""
+    return coverage and not test["flist"].startswith("dv/top/")
+
+
 def build_key(test, coverage):
+    coverage = covered(test, coverage)
     return (test.get("top"), test.get("flist"), test["vlt"], test["params"], coverage)
 
 
@@ -143,7 +150,7 @@ def param_args(test):
 
 def verilator_options(test, coverage):
     options = shlex.split(test["vlt"])
-    if coverage:
+    if covered(test, coverage):
         options += [option for option in COVERAGE_OPTIONS if option not in options]
     return options
 
@@ -302,7 +309,7 @@ class Suite:
             cmd = ["bash", str(ROOT / "tools" / "sim.sh"), str(run_dir), test["top"], seed,
                    str(ROOT / test["flist"])] + param_args(test) + args
         else:
-            if self.coverage:
+            if covered(test, self.coverage):
                 args.append(f"+verilator+coverage+file+{run_dir / COVERAGE_FILE}")
             cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "run", str(build.obj), test["top"], seed,
                    str(run_dir)] + args
@@ -317,7 +324,7 @@ class Suite:
             return False, f"log contains '{failed_mark}'", log
         if PASS_MARK not in text:
             return False, "no pass line", log
-        if sim == "verilator" and self.coverage and not (run_dir / COVERAGE_FILE).exists():
+        if sim == "verilator" and covered(test, self.coverage) and not (run_dir / COVERAGE_FILE).exists():
             return False, "no coverage data", log
         return True, f"{task.wall:.0f} s", log
 
@@ -450,7 +457,8 @@ class Suite:
                            top=task.test.get("top"), why=task.why,
                            known=not task.result and self.is_known(task.name),
                            log=str(task.log) if task.log else None)
-                if task.sim == "verilator" and self.coverage and task.result is not None:
+                row["covered"] = task.sim == "verilator" and covered(task.test, self.coverage)
+                if row["covered"] and task.result is not None:
                     data = task.run_dir / COVERAGE_FILE if hasattr(task, "run_dir") else None
                     row["coverage"] = str(data) if data and data.exists() else None
             rows.append(row)

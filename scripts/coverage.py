@@ -270,7 +270,10 @@ def main():
 def check(rows, build):
     wanted = {path for path in rtl_files(RTL_LIST) if MACROS not in path.parents}
     units = sorted({unit_of(path) for path in wanted})
-    runs = [row for row in rows if row["kind"] == "run" and row["sim"] == "verilator"]
+    runs = [row for row in rows
+            if row["kind"] == "run" and row["sim"] == "verilator" and row.get("covered")]
+    if not runs:
+        raise Failure("no Verilator run was built with coverage")
     missing = [row["task"] for row in runs if not row.get("coverage")]
     if missing:
         raise Failure(f"no coverage data from {len(missing)} runs: {' '.join(missing)}")
@@ -295,7 +298,10 @@ def check(rows, build):
         subset = {key: count for key, count in kept.items()
                   if unit == "all" or parse_key(key)["f"].startswith(f"rtl/{unit}/")}
         if not subset:
-            raise Failure(f"no coverage point in rtl/{unit}")
+            # A unit that no instrumented testbench reaches counts as 0%
+            shortfalls.append((f"coverage:{unit}:lines", "no point measured"))
+            print(f"{unit:<10} {'no point measured':>33}*")
+            continue
         figures = summarize(subset, folder, unit)
         cells = []
         for metric in METRICS:
