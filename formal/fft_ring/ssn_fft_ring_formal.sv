@@ -93,7 +93,7 @@ module ssn_fft_ring_formal
   // between a frame's start and its last bin.
   always_comb begin
     if (rst_ni) begin
-      if (u_dut.fire) assume (u_dut.pend_q && !u_dut.out_done_q);
+      if (u_dut.fire) assume (u_dut.pend_q && !u_dut.read_active_q && !u_dut.sym_due_q);
       if (u_dut.fire_last) assume (u_dut.fire);
     end
   end

@@ -40,3 +40,21 @@ bind ssn_fft ssn_fft_ring_sva #(
     .eq_fft_ring_free_valid_i(eq_fft_ring_free_valid_i),
     .eq_fft_ring_free_slot_i (eq_fft_ring_free_slot_i)
 );
+
+bind ssn_fft_pipe ssn_fft_pipe_chk u_pipe_chk (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .n1024        (n1024),
+    .l2_q         (l2_q),
+    .chain_tag    (chain_tag),
+    .core_tag     (core_tag),
+    .restart      (restart),
+    .pend_q       (pend_q),
+    .fire         (fire),
+    .fire_last    (fire_last),
+    .read_active_q(read_active_q),
+    .read_pend_q  (read_pend_q),
+    .sym_due_q    (sym_due_q),
+    .bin_push     (bin_push),
+    .evt_in_ready (evt_in_ready)
+);

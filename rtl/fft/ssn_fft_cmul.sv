@@ -1,7 +1,9 @@
 // Twiddle multiply after the second butterfly of a radix-2^2 pair. The
 // exponent comes from the sample's position, the factor from a quarter-wave
 // table, and the product is split into high and low halves of the data so
-// that no cycle holds more than one multiply or one add. Five ticks deep.
+// that no cycle holds more than one multiply or one add. Five stages deep,
+// with no enable: a sample's tag travels beside it and only the position
+// counter moves on the input valid.
 module ssn_fft_cmul
   import ssn_pkg::*;
   import ssn_fft_pkg::*;
@@ -13,12 +15,12 @@ module ssn_fft_cmul
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic                    adv_i,
-    input  logic                    restart_i,
     input  logic                    n1024_i,
     input  logic                    l2_i,
+    input  fft_tag_t                x_tag_i,
     input  logic signed [ W_IN-1:0] x_re_i,
     input  logic signed [ W_IN-1:0] x_im_i,
+    output fft_tag_t                y_tag_o,
     output logic signed [W_OUT-1:0] y_re_o,
     output logic signed [W_OUT-1:0] y_im_o
 );
@@ -34,6 +36,7 @@ module ssn_fft_cmul
   localparam int unsigned ROUND = 1 << (TW_FRAC - 1);
 
   logic [OUT_POS_W-1:0] pos_q;
+  logic [OUT_POS_W-1:0] pos;
   logic [OUT_POS_W-1:0] init_pos;
   logic [OUT_POS_W-1:0] lane_pos;
   logic k1;
@@ -41,41 +44,51 @@ module ssn_fft_cmul
   logic [N3_W-1:0] n3;
   logic [EXP_W-1:0] exponent;
 
-  assign init_pos = unit_init(
-      int'(bf_delay_before(STAGE + 1)), int'(cmul_regs_before(STAGE)), n1024_i, l2_i
-  );
+  assign init_pos = unit_init(int'(bf_delay_before(STAGE + 1)), n1024_i, l2_i);
+  assign pos = x_tag_i.first ? init_pos : pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q <= '0;
-    end else if (adv_i) begin
-      pos_q <= restart_i ? init_pos : pos_q + 1'b1;
+    end else if (x_tag_i.valid) begin
+      pos_q <= pos + 1'b1;
     end
   end
 
+  // Tags
+  fft_tag_t [CMUL_LAT-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[CMUL_LAT-2:0], x_tag_i};
+    end
+  end
+
+  assign y_tag_o = tag_q[CMUL_LAT-1];
+
   // Exponent n3*(k1 + 2*k2) in steps of 1024/M
-  assign lane_pos = l2_i ? (pos_q >> 1) : pos_q;
+  assign lane_pos = l2_i ? (pos >> 1) : pos;
   assign k1 = (HIGH_BIT == STAGES - 1) ? (lane_pos[HIGH_BIT] && n1024_i) : lane_pos[HIGH_BIT];
   assign k2 = lane_pos[LOW_BIT];
   assign n3 = lane_pos[N3_W-1:0];
   assign exponent = EXP_W'(((k1 ? EXP_W'(n3) : '0) + (k2 ? EXP_W'(n3) << 1 : '0)) << (STAGE - 1));
 
-  // Tick 1: table lookup
+  // Stage 1: table lookup
   logic signed [W_IN-1:0] a1_re_q;
   logic signed [W_IN-1:0] a1_im_q;
   tw_entry_t entry_q;
   logic [1:0] quadrant_q;
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      a1_re_q <= x_re_i;
-      a1_im_q <= x_im_i;
-      entry_q <= twiddle(exponent[TW_INDEX_W-1:0]);
-      quadrant_q <= exponent[EXP_W-1:TW_INDEX_W];
-    end
+    a1_re_q <= x_re_i;
+    a1_im_q <= x_im_i;
+    entry_q <= twiddle(exponent[TW_INDEX_W-1:0]);
+    quadrant_q <= exponent[EXP_W-1:TW_INDEX_W];
   end
 
-  // Tick 2: quadrant, exp(-j*theta) times (-j)^quadrant
+  // Stage 2: quadrant, exp(-j*theta) times (-j)^quadrant
   logic signed [W_IN-1:0] a2_re_q;
   logic signed [W_IN-1:0] a2_im_q;
   logic signed [TW_W-1:0] w_re_q;
@@ -87,27 +100,25 @@ module ssn_fft_cmul
   assign sin_s = TW_W'(entry_q.sin);
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      a2_re_q <= a1_re_q;
-      a2_im_q <= a1_im_q;
-      case (quadrant_q)
-        2'd1: begin
-          w_re_q <= -sin_s;
-          w_im_q <= -cos_s;
-        end
-        2'd2: begin
-          w_re_q <= -cos_s;
-          w_im_q <= sin_s;
-        end
-        default: begin
-          w_re_q <= cos_s;
-          w_im_q <= -sin_s;
-        end
-      endcase
-    end
+    a2_re_q <= a1_re_q;
+    a2_im_q <= a1_im_q;
+    case (quadrant_q)
+      2'd1: begin
+        w_re_q <= -sin_s;
+        w_im_q <= -cos_s;
+      end
+      2'd2: begin
+        w_re_q <= -cos_s;
+        w_im_q <= sin_s;
+      end
+      default: begin
+        w_re_q <= cos_s;
+        w_im_q <= -sin_s;
+      end
+    endcase
   end
 
-  // Tick 3: partial products of the high and low data halves
+  // Stage 3: partial products of the high and low data halves
   logic signed [HI_W-1:0] re_hi;
   logic signed [HI_W-1:0] im_hi;
   logic signed [SPLIT_W:0] re_lo;
@@ -127,35 +138,31 @@ module ssn_fft_cmul
   assign im_lo = $signed({1'b0, a2_im_q[SPLIT_W-1:0]});
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      rr_hi_q <= PROD_HI_W'(re_hi * w_re_q);
-      ii_hi_q <= PROD_HI_W'(im_hi * w_im_q);
-      ri_hi_q <= PROD_HI_W'(re_hi * w_im_q);
-      ir_hi_q <= PROD_HI_W'(im_hi * w_re_q);
-      // The rounding constant rides in the low products
-      rr_lo_q <= PROD_LO_W'(re_lo * w_re_q) + PROD_LO_W'(ROUND);
-      ii_lo_q <= PROD_LO_W'(im_lo * w_im_q);
-      ri_lo_q <= PROD_LO_W'(re_lo * w_im_q) + PROD_LO_W'(ROUND);
-      ir_lo_q <= PROD_LO_W'(im_lo * w_re_q);
-    end
+    rr_hi_q <= PROD_HI_W'(re_hi * w_re_q);
+    ii_hi_q <= PROD_HI_W'(im_hi * w_im_q);
+    ri_hi_q <= PROD_HI_W'(re_hi * w_im_q);
+    ir_hi_q <= PROD_HI_W'(im_hi * w_re_q);
+    // The rounding constant rides in the low products
+    rr_lo_q <= PROD_LO_W'(re_lo * w_re_q) + PROD_LO_W'(ROUND);
+    ii_lo_q <= PROD_LO_W'(im_lo * w_im_q);
+    ri_lo_q <= PROD_LO_W'(re_lo * w_im_q) + PROD_LO_W'(ROUND);
+    ir_lo_q <= PROD_LO_W'(im_lo * w_re_q);
   end
 
-  // Tick 4: real and imaginary sums of each half
+  // Stage 4: real and imaginary sums of each half
   logic signed [  ACC_W-1:0] sum_re_hi_q;
   logic signed [  ACC_W-1:0] sum_im_hi_q;
   logic signed [PROD_LO_W:0] sum_re_lo_q;
   logic signed [PROD_LO_W:0] sum_im_lo_q;
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      sum_re_hi_q <= ACC_W'(rr_hi_q) - ACC_W'(ii_hi_q);
-      sum_im_hi_q <= ACC_W'(ri_hi_q) + ACC_W'(ir_hi_q);
-      sum_re_lo_q <= (PROD_LO_W + 1)'(rr_lo_q) - (PROD_LO_W + 1)'(ii_lo_q);
-      sum_im_lo_q <= (PROD_LO_W + 1)'(ri_lo_q) + (PROD_LO_W + 1)'(ir_lo_q);
-    end
+    sum_re_hi_q <= ACC_W'(rr_hi_q) - ACC_W'(ii_hi_q);
+    sum_im_hi_q <= ACC_W'(ri_hi_q) + ACC_W'(ir_hi_q);
+    sum_re_lo_q <= (PROD_LO_W + 1)'(rr_lo_q) - (PROD_LO_W + 1)'(ii_lo_q);
+    sum_im_lo_q <= (PROD_LO_W + 1)'(ri_lo_q) + (PROD_LO_W + 1)'(ir_lo_q);
   end
 
-  // Tick 5: combine and drop the fraction
+  // Stage 5: combine and drop the fraction
   localparam int unsigned FULL_W = ACC_W + 1;
   logic signed [FULL_W-1:0] full_re;
   logic signed [FULL_W-1:0] full_im;
@@ -164,10 +171,8 @@ module ssn_fft_cmul
   assign full_im = FULL_W'(sum_im_hi_q) + FULL_W'(sum_im_lo_q >>> SPLIT_W);
 
   always_ff @(posedge clk_i) begin
-    if (adv_i) begin
-      y_re_o <= W_OUT'(full_re >>> (TW_FRAC - SPLIT_W));
-      y_im_o <= W_OUT'(full_im >>> (TW_FRAC - SPLIT_W));
-    end
+    y_re_o <= W_OUT'(full_re >>> (TW_FRAC - SPLIT_W));
+    y_im_o <= W_OUT'(full_im >>> (TW_FRAC - SPLIT_W));
   end
 
 endmodule

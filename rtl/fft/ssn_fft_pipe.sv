@@ -1,8 +1,10 @@
 // One FFT pipeline shared by the antenna pair 2*PIPE and 2*PIPE+1. It drops
 // the cyclic prefix, starts a frame on a symbol's first windowed sample once
 // the previous frame is out and the symbol's ring slot is free, then flushes
-// with zeros at full rate after the last sample. Bins go to the ring of their
-// antenna. Once a frame is written, its pilot bins (the preamble's even bins,
+// with zeros at full rate after the last sample. The chain itself never
+// stalls, because its bins go only to the ring slot taken at the frame's
+// start, and the frame's events follow only once the chain is empty. Bins go
+// to the ring of their antenna. Once a frame is written, its pilot bins (the preamble's even bins,
 // which borrow the last slot) are read back in carrier order into the event
 // queue, followed by a SYM event. A killed burst's open frame is padded with
 // zeros so that it completes and its slot is handed back.
@@ -166,7 +168,8 @@ module ssn_fft_pipe
   logic [POS_W-1:0] frame_pos_q;
   logic [POS_W-1:0] frame_last;
   logic pend_q;
-  logic out_done_q;
+  logic [POS_W-1:0] flush_left_q;
+  logic [POS_W-1:0] flush_count;
   logic sym_due_q;
   logic frame_pre_q;
   logic [SYM_W-1:0] frame_sym_q;
@@ -181,7 +184,7 @@ module ssn_fft_pipe
   logic tick_real;
   logic tick_pad;
   logic tick_flush;
-  logic adv;
+  logic tick;
   logic restart;
   logic frame_end;
   logic sym_push;
@@ -202,10 +205,14 @@ module ssn_fft_pipe
   assign head_slot = head.pre ? RING_SLOT_W'(PRE_SLOT) : head.sym[RING_SLOT_W-1:0];
   assign can_start = !pend_q && !busy_q[head_slot];
 
-  assign tick_real = is_data && windowed && !killed_q && !hdr_wait_q && room && (frame_q || can_start);
-  assign tick_pad = frame_q && killed_q && room;
-  assign tick_flush = pend_q && !frame_q && !out_done_q && room;
-  assign adv = tick_real || tick_pad || tick_flush;
+  // Zeros that push the last bin of a frame out of the delay lines
+  assign flush_count = n1024 ? (l2_q ? POS_W'(2 * (NFFT_MAX - 1)) : POS_W'(NFFT_MAX - 1))
+                             : (l2_q ? POS_W'(NFFT_MAX - 2) : POS_W'(NFFT_MAX / 2 - 1));
+
+  assign tick_real = is_data && windowed && !killed_q && !hdr_wait_q && (frame_q || can_start);
+  assign tick_pad = frame_q && killed_q;
+  assign tick_flush = pend_q && !frame_q && (flush_left_q != '0);
+  assign tick = tick_real || tick_pad || tick_flush;
   assign restart = tick_real && !frame_q;
   assign frame_end = (tick_real || tick_pad) && frame_q && (frame_pos_q == frame_last);
 
@@ -250,7 +257,7 @@ module ssn_fft_pipe
       frame_q <= 1'b0;
       frame_pos_q <= '0;
       pend_q <= 1'b0;
-      out_done_q <= 1'b0;
+      flush_left_q <= '0;
       sym_due_q <= 1'b0;
       frame_pre_q <= 1'b0;
       frame_sym_q <= '0;
@@ -283,10 +290,10 @@ module ssn_fft_pipe
         pend_q <= 1'b0;
       end
 
-      if (restart) begin
-        out_done_q <= 1'b0;
-      end else if (fire && fire_last) begin
-        out_done_q <= 1'b1;
+      if (frame_end) begin
+        flush_left_q <= flush_count;
+      end else if (tick_flush) begin
+        flush_left_q <= flush_left_q - 1'b1;
       end
 
       // Read back lane by lane, then announce the symbol
@@ -345,30 +352,34 @@ module ssn_fft_pipe
   end
 
   // Datapath
+  fft_tag_t chain_tag;
+  fft_tag_t core_tag;
   logic signed [OUT_W-1:0] core_re;
   logic signed [OUT_W-1:0] core_im;
 
+  assign chain_tag.valid = tick;
+  assign chain_tag.first = restart;
+
   ssn_fft_core u_core (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .adv_i    (adv),
-      .restart_i(restart),
-      .n1024_i  (n1024),
-      .l2_i     (l2_q),
-      .scale_i  (scale_q),
-      .x_re_i   (tick_real ? head.iq.i : '0),
-      .x_im_i   (tick_real ? head.iq.q : '0),
-      .y_re_o   (core_re),
-      .y_im_o   (core_im)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .n1024_i(n1024),
+      .l2_i   (l2_q),
+      .scale_i(scale_q),
+      .x_tag_i(chain_tag),
+      .x_re_i (tick_real ? head.iq.i : '0),
+      .x_im_i (tick_real ? head.iq.q : '0),
+      .y_tag_o(core_tag),
+      .y_re_o (core_re),
+      .y_im_o (core_im)
   );
 
   ssn_fft_out u_out (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .adv_i    (adv),
-      .restart_i(restart),
       .n1024_i  (n1024),
       .l2_i     (l2_q),
+      .y_tag_i  (core_tag),
       .y_re_i   (core_re),
       .y_im_i   (core_im),
       .fire_o   (fire),

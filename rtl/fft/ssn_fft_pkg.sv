@@ -38,9 +38,8 @@ package ssn_fft_pkg;
     return FIRST_DELAY >> stage;
   endfunction
 
-  // Sum of the per-lane delays and the register count from the input
-  // register to the input of a unit, at 1024 points. At 512 points the first
-  // stage is bypassed, which removes FIRST_DELAY and one register.
+  // Sum of the per-lane delays ahead of a butterfly at 1024 points. At 512
+  // points the first stage is bypassed, which removes FIRST_DELAY.
   function automatic int unsigned bf_delay_before(int unsigned stage);
     int unsigned sum;
     sum = 0;
@@ -48,32 +47,23 @@ package ssn_fft_pkg;
     return sum;
   endfunction
 
-  function automatic int unsigned odd_below(int unsigned stage);
-    return stage / 2;
-  endfunction
-
-  function automatic int unsigned bf_regs_before(int unsigned stage);
-    return stage + ((stage + 1) / 2) + CMUL_LAT * odd_below(stage);
-  endfunction
-
-  function automatic int unsigned rot_regs_before(int unsigned stage);
-    return stage + odd_below(stage) + CMUL_LAT * odd_below(stage);
-  endfunction
-
-  function automatic int unsigned cmul_regs_before(int unsigned stage);
-    return stage + 1 + ((stage + 1) / 2) + CMUL_LAT * odd_below(stage);
-  endfunction
-
-  localparam int unsigned OUT_REGS = bf_regs_before(STAGES - 1) + 1;
-  localparam int unsigned OUT_DELAY = bf_delay_before(STAGES);
-
-  // Position of the sample in a unit's input register right after a restart
-  function automatic logic [OUT_POS_W-1:0] unit_init(int delay, int regs, logic n1024, logic l2);
+  // Position of a frame's first sample at a unit's input. A unit counts the
+  // samples that reach it, and the frame's real data arrives there only after
+  // the delays ahead of it have been filled.
+  function automatic logic [OUT_POS_W-1:0] unit_init(int delay, logic n1024, logic l2);
     int lead;
     lead = n1024 ? delay : delay - int'(FIRST_DELAY);
-    lead = (l2 ? 2 * lead : lead) + (n1024 ? regs : regs - 1);
+    lead = l2 ? 2 * lead : lead;
     return OUT_POS_W'(-lead);
   endfunction
+
+  localparam int unsigned OUT_DELAY = bf_delay_before(STAGES);
+
+  // Tag that travels with every sample of the chain
+  typedef struct packed {
+    logic valid;
+    logic first;
+  } fft_tag_t;
 
   // Event queue entry between a pipeline and the pilot merge
   typedef struct packed {
