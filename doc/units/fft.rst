@@ -28,9 +28,10 @@ the rest of the chain a 512-point transform with its own twiddles.
 The outputs leave in bit-reversed order, interleaved by antenna.
 
 Delays of 16 samples per antenna and more (butterflies 0 to 5) are held in
-two single-port RAMs that take turns: the bank is address bit 1, the pipeline
-reads two ticks ahead, so a read and a write never meet in one bank. The
-shorter delays are shift registers in flops.
+two single-port RAMs that take turns: the bank is address bit 1, the butterfly
+reads two samples ahead, so a read and a write never meet in one bank. The
+shorter delays are rings of flops, addressed like the RAMs, with one word
+written per sample.
 
 .. list-table:: Delay memories per pipeline
    :header-rows: 1
@@ -68,10 +69,34 @@ shorter delays are shift registers in flops.
      - 48 to 54
      - flops, 1,484 bits in all
 
-Every register of the chain moves only on one enable (``adv``), so the
-pipeline accepts input at any rate and stalls as one. A tick happens when a
-windowed sample is taken from the feeder, when a zero is inserted to flush or
-pad a frame, and never while the pipeline's event queue is nearly full.
+Flow control
+------------
+
+The chain never stalls. Every sample carries a tag (``fft_tag_t``) with a valid
+bit and a first bit, set on the first sample of a frame. A sample enters the
+chain when a windowed sample is taken from the feeder or when a zero is
+inserted to flush or pad a frame. Gaps in the input travel down the chain as
+samples with the valid bit clear. Each unit moves on its own input valid: a
+butterfly writes its delay line, captures its RAM read data and advances its
+position counter only then, and the first bit loads the counter with the
+position that the frame's first sample has at that unit. The rotations, the
+twiddle multipliers and the output stages are plain pipelines with no enable,
+and their tags ride in a parallel shift register.
+
+We chose this over one enable for the whole chain because that enable was
+decided late in the cycle from the feeder's head and reached about 5,500
+register pins. Now every enable comes straight from a tag register. The
+largest one is the input valid of butterfly 5, which reaches 60 register bits
+(its RAM read data, bank select and counter). A flop ring writes one word per
+sample, so each word has an enable of its own.
+
+Nothing downstream can refuse a bin, so there is no back-pressure inside the
+chain. The chain writes only the ring slot that the frame took before its
+first sample entered, and a pipeline's ring writes always win. The frame's
+events (pilot bins and SYM) are queued by the read-back, which starts after
+the last bin and waits for room in the event queue on its own. The next frame
+starts only after that SYM event is queued, so the chain is empty whenever a
+frame starts and the read-back never runs beside it.
 
 Frames, flush and cyclic prefix
 -------------------------------
@@ -80,16 +105,19 @@ Each feed beat carries its index ``idx`` within the symbol, prefix included.
 The FFT window of a burst is ``idx`` from ``CP - b`` to ``CP - b + N - 1``
 with ``b = min(BACKOFF, CP)``. ``BACKOFF`` is taken from ``ctl_cfg_i`` when
 the burst's header is accepted and holds for the whole burst. Samples outside
-the window are dropped without a tick.
+the window are dropped before the chain.
 
-A symbol's first windowed sample starts a frame. It restarts every position
-counter of the chain, so a frame never depends on the timing of the previous
-one, and it needs the previous frame's last bin to be written and, for a data
-symbol, its ring slot to be free. Until then the feeder is held. After the
-frame's last sample, the pipeline is flushed with zeros at one tick per cycle
-until the last bin of the frame has left the chain, which takes
-``(N - 1)·L + 35`` ticks, ``L`` being the number of antennas in the pipeline.
-The next symbol's prefix meanwhile waits in the feeder.
+A symbol's first windowed sample starts a frame. Its first bit restarts every
+position counter of the chain, so a frame never depends on the timing of the
+previous one. The frame needs the previous frame's SYM event to be queued and,
+for a data symbol, its ring slot to be free. Until then the feeder is held.
+After the frame's last sample, exactly ``(N - 1)·L`` zeros are inserted at one
+per cycle, ``L`` being the number of antennas in the pipeline. They push the
+frame's last bin out of the delay lines, and the 36 registers of the chain
+(35 at 512 points) then drain by themselves, so the last bin is also the last
+sample in the chain. For example, a two-antenna frame at 1024 points puts
+2,048 samples and 2,046 zeros into the chain. The next symbol's prefix
+meanwhile waits in the feeder.
 
 Word widths and fixed-point error
 ---------------------------------
@@ -198,8 +226,10 @@ are read back from the ring after the frame: one antenna in ascending carrier
 order, then the other, one bin per cycle. With four antennas the two
 pipelines' bins are merged in turns, so antennas interleave, but the bins of
 each antenna stay in ascending carrier order. A burst without data passes as
-HDR and TRL. Back-pressure on the stream stalls the pipeline once its
-eight-entry event queue fills.
+HDR and TRL. Back-pressure on the stream holds the read-back once the
+pipeline's eight-entry event queue is nearly full. A read is issued only while
+two entries are free, because its bin is queued in the next cycle without a
+further check, possibly behind the bin of the read before.
 
 Kill
 ----
@@ -225,8 +255,8 @@ Latency budget
 --------------
 
 From the last windowed sample at the FFT input to the last bin in the ring,
-a symbol takes ``(N - 1)·L + 35`` ticks of flush, two output stages and one
-write cycle. The testbench measures 2,085 cycles at 1024 points with two
+a symbol takes ``(N - 1)·L`` cycles of flush and 39 more, which the feed
+register, the 36 registers of the chain and the two output stages take. The testbench measures 2,085 cycles at 1024 points with two
 antennas, from the cycle in which the last windowed feed beat is accepted to
 the last ring write. With 40 cycles assumed from the port to the FFT input
 this is within the 2·N + 100 = 2,148 cycles that the architecture allows. The
@@ -327,3 +357,10 @@ model: a slot is taken only when free, written only while being filled,
 announced only after exactly ``L·Nu`` writes, and freed or read by the
 equalizer only while it holds it. The testbench also checks that each
 antenna's pilot bins arrive in ascending carrier order.
+
+``ssn_fft_pipe_chk``, bound to every pipeline, counts the samples in the
+chain. No sample leaves the chain that did not enter it, and at most 36 are in
+it. A frame starts only in an empty chain. At a frame's last bin the chain is
+empty, and exactly ``(2·N - 1)·L`` samples have entered and left it since the
+frame's first sample. The chain never runs while the read-back is active, and
+a read-back bin never meets a full event queue.

@@ -1,9 +1,9 @@
 // Radix-2^2 single-path delay-feedback FFT datapath: ten butterflies, a -j
-// rotation ahead of every odd one and a twiddle multiply after it. Nothing in
-// the chain stalls. Every sample carries a valid tag, and each unit moves on
-// its own input valid, so that gaps in the input simply travel down the
-// chain. The tag of a frame's first sample sets every unit's position
-// counter. At 512 points the first butterfly is bypassed.
+// rotation ahead of every odd one and a twiddle multiply after it. Every
+// sample carries a valid tag and each unit moves on its own input valid, so
+// gaps in the input travel down the chain and nothing stalls. The tag of a
+// frame's first sample sets each unit's position counter, and at 512 points
+// the first butterfly is bypassed.
 module ssn_fft_core
   import ssn_fft_pkg::*;
 (

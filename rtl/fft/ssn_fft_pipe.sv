@@ -1,13 +1,11 @@
 // One FFT pipeline shared by the antenna pair 2*PIPE and 2*PIPE+1. It drops
-// the cyclic prefix, starts a frame on a symbol's first windowed sample once
-// the previous frame is out and the symbol's ring slot is free, then flushes
-// with zeros at full rate after the last sample. The chain itself never
-// stalls, because its bins go only to the ring slot taken at the frame's
-// start, and the frame's events follow only once the chain is empty. Bins go
-// to the ring of their antenna. Once a frame is written, its pilot bins (the preamble's even bins,
-// which borrow the last slot) are read back in carrier order into the event
-// queue, followed by a SYM event. A killed burst's open frame is padded with
-// zeros so that it completes and its slot is handed back.
+// the cyclic prefix and starts a frame on a symbol's first windowed sample
+// once the previous frame is out and the symbol's ring slot is free, so the
+// chain never has to stall. After the last sample it flushes with zeros at
+// full rate, then reads the pilot bins (the preamble's even bins, which borrow
+// the last slot) back in carrier order into the event queue, followed by a
+// SYM event. A killed burst's open frame is padded with zeros so that it
+// completes and its slot is handed back.
 module ssn_fft_pipe
   import ssn_pkg::*;
   import ssn_fft_pkg::*;
