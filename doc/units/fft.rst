@@ -76,19 +76,20 @@ The chain never stalls. Every sample carries a tag (``fft_tag_t``) with a valid
 bit and a first bit, set on the first sample of a frame. A sample enters the
 chain when a windowed sample is taken from the feeder or when a zero is
 inserted to flush or pad a frame. Gaps in the input travel down the chain as
-samples with the valid bit clear. Each unit moves on its own input valid: a
+samples with the valid bit clear. Each unit moves on its own input valid. A
 butterfly writes its delay line, captures its RAM read data and advances its
 position counter only then, and the first bit loads the counter with the
 position that the frame's first sample has at that unit. The rotations, the
 twiddle multipliers and the output stages are plain pipelines with no enable,
-and their tags ride in a parallel shift register.
+and the tags travel in registers beside the data.
 
-We chose this over one enable for the whole chain because that enable was
-decided late in the cycle from the feeder's head and reached about 5,500
-register pins. Now every enable comes straight from a tag register. The
-largest one is the input valid of butterfly 5, which reaches 60 register bits
-(its RAM read data, bank select and counter). A flop ring writes one word per
-sample, so each word has an enable of its own.
+We use tags rather than one enable for the whole chain, because such an
+enable is decided late in the cycle from the feeder's head and would reach
+every register of the chain, about 5,500 pins. Every enable now comes
+straight from a tag register. The largest one is the input valid of
+butterfly 5, which reaches 60 register bits (its RAM read data, bank select
+and counter). A flop ring writes one word per sample, so each word has an
+enable of its own.
 
 Nothing downstream can refuse a bin, so there is no back-pressure inside the
 chain. The chain writes only the ring slot that the frame took before its
