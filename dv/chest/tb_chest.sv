@@ -228,6 +228,8 @@ module tb_chest;
   int exp_code = -1;
   int exp_field[6];
   real exp_tol;
+  real exp_gain;
+  real exp_gain_tol;
   real exp_h[NANT][2][2];
   bit burst_killed;
   bit out_in_burst = 1'b0;
@@ -260,7 +262,10 @@ module tb_chest;
           end
         end
       end
-      3: void'($fscanf(efd, "%d %d %d %d", exp_field[0], exp_field[1], exp_field[2], exp_field[3]));
+      3: begin
+        void'($fscanf(efd, "%d %d %d %d", exp_field[0], exp_field[1], exp_field[2], exp_field[3]));
+        void'($fscanf(efd, "%f %f", exp_gain, exp_gain_tol));
+      end
       default: ;
     endcase
   endtask
@@ -381,6 +386,14 @@ module tb_chest;
           if (eq_beat.kind != BEAT_TRL || eq_beat.burst.seq != SEQ_W'(exp_field[0])
               || eq_beat.burst.crc_pass != 12'h5a5) begin
             fail($sformatf("expected TRL of %0d, got kind %0d", exp_field[0], eq_beat.kind));
+          end
+          if (exp_gain_tol >= 0.0) begin
+            checks++;
+            if (real'(eq_beat.gain) > exp_gain + exp_gain_tol
+                || real'(eq_beat.gain) < exp_gain - exp_gain_tol) begin
+              fail($sformatf("TRL of %0d: noise gain %0d, expected %.1f +- %.1f", exp_field[0],
+                             eq_beat.gain, exp_gain, exp_gain_tol));
+            end
           end
           checks++;
           if (trl_syms.size() == 0) begin

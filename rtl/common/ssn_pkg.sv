@@ -96,6 +96,10 @@ package ssn_pkg;
   localparam int unsigned COEF_ADDR_W = 10;
   localparam int unsigned COEF_FRAC = 14;
 
+  // Pilot residual noise gain, summed over a burst's pilots and antennas
+  localparam int unsigned NOISE_GAIN_W = 32;
+  localparam int unsigned NOISE_GAIN_FRAC = 12;
+
   // Descriptor fields
   typedef enum logic [0:0] {
     NFFT_512  = 1'b0,
@@ -254,6 +258,7 @@ package ssn_pkg;
     logic                      last;
     logic signed [PHASE_W-1:0] cpe;
     logic signed [SLOPE_W-1:0] slope;
+    logic [NOISE_GAIN_W-1:0]         gain;
   } ssn_chest_t;
 
   typedef struct packed {
