@@ -6,18 +6,18 @@
 module ssn_chest_gain
   import ssn_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  clear_i,
-    input  logic                  chain_valid_i,
-    input  logic    [        1:0] chain_i,
-    input  logic    [        2:0] count_i,
-    input  ssn_iq_t               time_taps_i[COEF_TIME_TAPS],
-    input  logic                  freq_valid_i,
-    input  logic    [        1:0] own_chain_i,
-    input  ssn_iq_t               freq_taps_i[COEF_FREQ_TAPS],
-    input  logic    [        8:0] weight_i,
-    output logic    [ NOISE_GAIN_W-1:0] sum_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  logic                       chain_valid_i,
+    input  logic    [             1:0] chain_i,
+    input  logic    [             2:0] count_i,
+    input  ssn_iq_t                    time_taps_i  [COEF_TIME_TAPS],
+    input  logic                       freq_valid_i,
+    input  logic    [             1:0] own_chain_i,
+    input  ssn_iq_t                    freq_taps_i  [COEF_FREQ_TAPS],
+    input  logic    [             8:0] weight_i,
+    output logic    [NOISE_GAIN_W-1:0] sum_o
 );
 
   localparam int unsigned SQ_W = 17;
@@ -159,6 +159,7 @@ module ssn_chest_gain
   logic signed [2*IQ_W-1:0] own_re_q;
   logic signed [2*IQ_W-1:0] own_im_q;
   logic signed [OWN_W-1:0] own_part_q;
+  logic signed [G_W:0] base_q;
   logic signed [G_W:0] gain_sum;
   logic [G_W-1:0] gain_q;
   logic [MAG_W+CHAIN_POWER_W-1:0] product;
@@ -190,6 +191,9 @@ module ssn_chest_gain
     if (x2_valid_q) begin
       x3_prod_q <= PROD_W'(product >> COEF_FRAC);
     end
+    if (x2_valid_q && x2_last_q) begin
+      base_q <= $signed({1'b0, UNITY}) - ($signed((G_W + 1)'(own_part_q)) <<< 1);
+    end
     if (freq_valid_i) begin
       acc_q <= '0;
     end else if (x3_valid_q) begin
@@ -202,11 +206,10 @@ module ssn_chest_gain
 
   // |1 - w_own|^2 plus the power of every other weight, which is
   // 1 - 2·Re(w_own) plus the power of all weights
-  assign gain_sum = $signed({1'b0, UNITY}) - ($signed((G_W + 1)'(own_part_q)) <<< 1)
-      + $signed({1'b0, G_W'(acc_q)});
+  assign gain_sum = base_q + $signed({1'b0, G_W'(acc_q)});
 
   // Burst sum in units of 2^-NOISE_GAIN_FRAC
-  logic [CONTRIB_W-1:0] contribution_q;
+  logic [ CONTRIB_W-1:0] contribution_q;
   logic [NOISE_GAIN_W:0] sum_next;
 
   always_ff @(posedge clk_i) begin
