@@ -792,9 +792,40 @@ is within ±0.005 subcarrier of the true offset at 10 dB SNR or more at 1024
 points. At 512 points the half-preamble is half as long, and the error on one
 antenna is within ±0.025 subcarrier.
 
-``snr_db`` is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` and ``N``
-the mean of ``|Y_a(k) - H_a(k)·X(k)|^2`` over the burst's pilots and active
-antennas, within ±1 dB from 0 to 30 dB. ``noise`` is ``N``.
+``snr_db`` is ``10·log10(S/N)`` and ``noise`` is ``N``, both taken over the
+burst's pilots on its active antennas. ``S`` is the mean of ``|H_a(k)|^2``.
+``N`` comes from the pilot residuals ``Y_a(k) - H_a(k)·X(k)``, but a residual
+holds only part of its pilot's noise, because that pilot is one of the inputs
+of its own estimate. With weights ``w_pj`` on the pilots ``j`` of the estimate
+at pilot ``p``, a white noise of power ``σ²`` leaves
+``σ²·(|1 - w_pp|^2 + sum_{j≠p} |w_pj|^2)`` in the residual. ``N`` is
+therefore the residual power divided by this gain, summed over the same terms:
+
+.. math::
+
+   N = \frac{\sum_{n,k,a} |Y_a(k) - H_a(k)\,X(k)|^2}{A \cdot \sum_{n,k} G(n)}
+
+with ``A`` the number of active antennas and both sums over the pilots ``k``
+of data symbols ``n``. Every pilot of symbol ``n`` takes the gain of an
+interior pilot, whose estimate uses frequency vector ``u = w[0]`` with its own
+grid point at tap 5:
+
+.. math::
+
+   G(n) = 1 - 2\,\mathrm{Re}\left(u_5 \cdot t_{n \bmod 4}[0]\right)
+        + \sum_{i=0}^{11} |u_i|^2 \, T_{(n+i+3) \bmod 4},
+   \qquad T_c = \sum_{j<v_c} |t_c[j]|^2
+
+Here ``t_c`` is the time vector that the grid points ``g`` with
+``g mod 4 = c`` use in symbol ``n`` and ``v_c`` its pilot count, as defined in
+`Coefficients`_. The pilots at the band edges and across DC have gains of
+their own, but for the delay-window sets at every prefix, both FFT sizes, 0
+to 30 dB and 4 to 14 symbols the burst's mean gain stays within 0.5 dB of the
+exact mean, and within 0.1 dB with prefix 1/16 or 1/8 at 1024 points.
+``snr_db`` is within ±1 dB from 0 to 30 dB. A burst without pilots reports
+0 for both. A residual sum of zero reports ``noise`` 0 and ``snr_db`` 32767,
+a gain sum of zero ``noise`` 65535 and ``snr_db`` -32768, and a channel sum
+of zero ``snr_db`` -32768.
 
 Reset
 -----

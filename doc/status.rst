@@ -100,13 +100,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   line and branch coverage is not measured. The covergroups are sampled and
   each top-level run prints its hits, but hits are not merged across runs and
   a missed bin fails nothing.
-* The pilot-residual SNR that the Interface specification defines reads 1 to
-  10 dB above the true SNR when the Wiener sets cover the whole delay window
-  (+1.8 dB at 20 dB with prefix 1/8, +4.5 dB with 1/4, about +9 dB at 512
-  points with 1/4), because each pilot's estimate holds part of that pilot's
-  own noise. The block matches the floating-point receiver to about 0.1 dB,
-  and the top-level tests compare with that receiver. ``model_snr_accuracy``
-  fails.
+* The SNR report divides the pilot residual by its noise gain, which removes
+  the bias above the true SNR that the plain residual shows with delay-window
+  sets (up to 3 dB on the model's scenarios, about 9 dB at 512 points with
+  prefix 1/4). The residual still holds the channel estimator's own
+  error, so the report reads 1.0 to 7.2 dB below the true SNR where that error
+  is not small against the noise (two-path Rayleigh at 30 dB, prefix 1/4 at
+  20 dB, 300 Hz Doppler with causal sets at 25 dB), and
+  ``model_snr_accuracy`` fails on 7 of its 21 scenarios.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98

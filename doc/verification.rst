@@ -109,8 +109,10 @@ through its error at the band edges.
 Time and frequency filtering follow the Coefficients section exactly, with
 taps read back from the quantized words. MRC divides by ``sum |H|^2``, and
 the max-log LLRs are weighted by ``sum |H|^2 / N`` with ``N`` the pilot
-residual. The SNR it reports is the pilot-residual figure of the
-specification.
+residual divided by its noise gain. The noise gain of each symbol comes from
+the taps read back from the words, as the Measurements section of the
+specification defines it, so the noise and SNR it reports are the figures of
+the specification.
 
 Coefficient sets
 ~~~~~~~~~~~~~~~~
@@ -206,10 +208,11 @@ Lines are plain text, fields separated by one space.
 
 The expected ``snr_db`` is the floating-point receiver's own figure on the
 same waveform, checked to ±1 dB where the burst's SNR lies between 0 and
-30 dB. The pilot-residual SNR reads above the true SNR with delay-window
-sets, because each pilot's estimate holds part of that pilot's own noise,
-and that bias is checked on the model alone (``model_snr_accuracy``). Where the
-model has no figure, the true SNR is expected, and not with a faded antenna.
+30 dB. The residual also holds the estimator's own error, which the noise gain
+does not remove, so the figure can read below the true SNR on fading channels,
+and its distance from the true SNR is checked on the model alone
+(``model_snr_accuracy``). Where the model has no figure, the true SNR is
+expected, and not with a faded antenna.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
 frequency. ``gen_rand.py`` expects the true SNR and CFO and leaves a field
 unchecked on a burst where the model's own receiver misses it (SNR by more
@@ -366,8 +369,8 @@ These run in CI, as scripts (``sims=python``).
        within tolerance, decodes every decodable burst and fails on the
        undecodable one.
    * - ``model_snr_accuracy``
-     - The model's pilot-residual SNR within 1 dB of the true SNR on every
-       scenario but ``fade``. This fails today (see `Known failures`_).
+     - The model's SNR report within 1 dB of the true SNR on every scenario
+       but ``fade``. This fails today (see `Known failures`_).
 
 Note that py3gpp derives the shift set from the information length and picks
 set 7 at Z=48, so at that size the check drives py3gpp's encoder core with
@@ -845,7 +848,8 @@ Known failures
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists only
-``model_snr_accuracy`` (the bias of the pilot-residual SNR above).
+``model_snr_accuracy``, whose report reads more than 1 dB below the true SNR
+where the estimator's own error is not small against the noise.
 
 Cover points
 ------------

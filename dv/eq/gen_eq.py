@@ -192,6 +192,8 @@ def main():
         dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
         dict(nfft=1, nsym=4, ant=full, qm=4, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
              outliers=True),
+        dict(nfft=0, nsym=4, ant=full, qm=2, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
+             gain=0.0),
     ]
     out = pathlib.Path(opts.out)
     stim = [f"NB {len(specs)}"]
@@ -204,9 +206,12 @@ def main():
             spec["sigma2"] = spec["amp"] ** 2 / 1000.0
         burst = make_burst(rng, nant, spec, pilots)
         seq = (17 * index + opts.seed) & 0xFF
-        stim.append(f"B {seq} {spec['nfft']} {spec['nsym']} {spec['ant']} {spec['kill']} "
-                    f"{spec['reset']} {spec['evm']}")
         xf, den, n_sum, s_sum, count, x_true = float_model(burst)
+        # noise gain of the trailer, a random mean gain per term in units of 2^-12
+        mean_gain = spec.get("gain", 0.3 + 1.2 * rng.random())
+        gain = int(round(count * mean_gain * 2 ** 12))
+        stim.append(f"B {seq} {spec['nfft']} {spec['nsym']} {spec['ant']} {spec['kill']} "
+                    f"{spec['reset']} {spec['evm']} {gain}")
         for n in range(burst["nsym"]):
             stim.append(f"S {burst['cpe'][n]} {burst['slope'][n]}")
             for k in range(burst["nu"]):
@@ -245,20 +250,24 @@ def main():
             # A burst without data, as a missed or late burst passes the chain
             exp.append("T 0 0 0 0 0")
             continue
-        noise = min(65535.0, n_sum / count / 2 ** NOISE_SHIFT)
-        known_noise = spec["sigma2"] / 2 ** NOISE_SHIFT
+        # The residuals hold the plain noise, so the report reads it divided by the mean gain
+        gain_terms = gain / 2 ** 12
+        known_noise = spec["sigma2"] * count / max(gain_terms, 1e-9) / 2 ** NOISE_SHIFT
         tol_db = 4 * 10 * math.log10(1 + 1 / math.sqrt(count)) + 0.1
         if n_sum == 0:
-            snr = 32767.0
+            noise, snr = 0.0, 32767.0
+        elif gain == 0:
+            noise, snr = 65535.0, -32768.0
         elif s_sum == 0:
-            snr = -32768.0
+            noise, snr = min(65535.0, n_sum / gain_terms / 2 ** NOISE_SHIFT), -32768.0
         else:
-            snr = 160 * math.log10(s_sum / n_sum)
-        if s_sum == 0 or n_sum == 0 or known_noise * 1.5 > 65535 or spec.get("outliers"):
+            noise = min(65535.0, n_sum / gain_terms / 2 ** NOISE_SHIFT)
+            snr = 160 * math.log10(s_sum * gain_terms / (n_sum * count))
+        if s_sum == 0 or n_sum == 0 or gain == 0 or known_noise * 1.5 > 65535 or spec.get("outliers"):
             # Degenerate or saturated report: only the exact values are checked
             known_noise = known_snr = tol_db = -1.0
         else:
-            known_snr = 160 * math.log10((s_sum / count) / spec["sigma2"])
+            known_snr = 160 * math.log10((s_sum / count) * (gain_terms / count) / spec["sigma2"])
         exp.append(f"T {noise:.6f} {snr:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
     (out / "eq_stim.txt").write_text("\n".join(stim) + "\n")
     (out / "eq_exp.txt").write_text("\n".join(exp) + "\n")

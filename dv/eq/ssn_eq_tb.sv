@@ -49,7 +49,7 @@ module ssn_eq_tb
   );
 
   // Stimulus and expected values
-  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_sym_base[$];
+  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_gain[$], b_sym_base[$];
   int s_cpe[$], s_slope[$], s_base[$];
   int carrier_data[$];
   int e_base[$], e_count[$];
@@ -67,8 +67,9 @@ module ssn_eq_tb
     if (fd == 0) $fatal(1, "cannot open %s/eq_stim.txt", path);
     code = $fscanf(fd, "%s %d", tag, nbursts);
     for (int b = 0; b < nbursts; b++) begin
-      int f[7];
-      code = $fscanf(fd, "%s %d %d %d %d %d %d %d", tag, f[0], f[1], f[2], f[3], f[4], f[5], f[6]);
+      int f[8];
+      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", tag, f[0], f[1], f[2], f[3], f[4], f[5], f[6],
+                     f[7]);
       b_seq.push_back(f[0]);
       b_nfft.push_back(f[1]);
       b_nsym.push_back(f[2]);
@@ -76,6 +77,7 @@ module ssn_eq_tb
       b_kill.push_back(f[4]);
       b_reset.push_back(f[5]);
       b_evm.push_back(f[6]);
+      b_gain.push_back(f[7]);
       b_sym_base.push_back(s_cpe.size());
       nu = f[1] ? 840 : 420;
       for (int n = 0; n < f[2]; n++) begin
@@ -314,6 +316,7 @@ module ssn_eq_tb
             end
             if (b_kill[chest_b] == chest_n && chest_p == 0) kill[b_seq[chest_b]] <= 1'b1;
           end
+          if (chest_phase == 2) beat.gain = NOISE_GAIN_W'(b_gain[chest_b]);
           chest_beat <= beat;
         end
       end

@@ -368,10 +368,10 @@ def main():
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
         # the SNR bound from 0 to 30 dB. The block reports the pilot-residual SNR of the
         # specification, so we expect the floating-point receiver's figure on the same
-        # waveform. With coefficient sets for the whole delay window the residual misses
-        # part of the noise, and that bias against the true SNR is checked on the model.
-        # Without the model's figure, a faded third of the band leaves estimation error in
-        # the residual, so the true SNR is only checked on unfaded channels.
+        # waveform. The residual also holds the estimator's own error, and the distance of
+        # that figure from the true SNR is checked on the model. Without the model's
+        # figure, a faded third of the band leaves estimation error in the residual, so
+        # the true SNR is only checked on unfaded channels.
         if "snr_db" in model:
             snr_expected = model["snr_db"]
             snr_tol = 16 if 0 <= ch.snr_db <= 30 else -1

@@ -259,9 +259,18 @@ module ssn_eq
     end
   end
 
-  // Burst statistics
+  // Burst statistics. The trailer's noise gain is held from the input until
+  // the trailer reaches the statistics, which it does before the next trailer
+  // can be taken because at most two context beats are in flight.
   logic result_valid;
   eq_result_t result;
+  logic [NOISE_GAIN_W-1:0] gain_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept && (chest_eq_beat_i.kind == BEAT_TRL)) begin
+      gain_q <= chest_eq_beat_i.gain;
+    end
+  end
 
   ssn_eq_stats u_stats (
       .clk_i         (clk_i),
@@ -272,6 +281,7 @@ module ssn_eq
       .r2_i          (lane_r2),
       .h2_i          (lane_h2),
       .active_i      (active_q[STAT_STAGE-RING_STAGE-1]),
+      .gain_i        (gain_q),
       .result_valid_o(result_valid),
       .result_o      (result)
   );

@@ -55,6 +55,23 @@ ssn_eqout_t
   a_result_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> result_ready);
 
+  // One register holds the trailer's noise gain until the statistics take it
+  logic trl_accept;
+  logic [ssn_eq_pkg::STAT_STAGE-1:0] trl_recent_q;
+
+  assign trl_accept = chest_eq_valid_i && chest_eq_ready_o && (chest_eq_beat_i.kind == BEAT_TRL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trl_recent_q <= '0;
+    end else begin
+      trl_recent_q <= {trl_recent_q[ssn_eq_pkg::STAT_STAGE-2:0], trl_accept};
+    end
+  end
+
+  a_gain_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trl_accept |-> (trl_recent_q == '0));
+
   // Output beat order: header, data, trailer
   logic out_in_burst_q;
   logic [SYM_W-1:0] out_sym_q;

@@ -203,13 +203,14 @@ def estimate(y, desc, time_taps, freq_taps, lookahead=0, tracking="latest"):
     power = (np.abs(h) ** 2).sum(axis=0)
     eq = (np.conj(h) * yc).sum(axis=0) / np.maximum(power, 1e-30)
 
-    # pilot residuals for noise and SNR
-    resid, sig = [], []
+    # pilot residuals for noise and SNR, the noise divided by the residual's noise gain
+    resid, sig, gain = [], [], 0.0
     for n in range(desc.nsym):
         k = np.flatnonzero(tx.pilot_mask(n_fft, n))
         resid.append(np.abs(yc[:, n, k] - h[:, n, k] * pilots[k][None, :]) ** 2)
         sig.append(np.abs(h[:, n, k]) ** 2)
-    noise = float(np.mean(np.concatenate([r.reshape(-1) for r in resid])))
+        gain += k.size * nant * wiener.pass_noise_gain(time_taps, freq_taps, n, desc.nsym, lookahead)
+    noise = float(np.sum([r.sum() for r in resid]) / gain)
     signal = float(np.mean(np.concatenate([s.reshape(-1) for s in sig])))
     return Result(equalized=eq, weight=power / noise, channel=h, noise=noise, signal=signal,
                   cpe=cpe, slope=slope)
