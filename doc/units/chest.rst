@@ -181,7 +181,8 @@ beat carries as ``gain``, in units of 2^-12.
 
 The walk ends about 30 cycles after pair 9 leaves the issue stage, long
 before the pass's last pair and before the next pass copies new chain powers,
-so neither wait on it. Squares and products are truncated to 14 fraction bits,
+so nothing waits for it. The checker asserts that the walk copies only the
+interior vector and that no TRL leaves within 19 cycles of a copy. Squares and products are truncated to 14 fraction bits,
 which keeps the sum about 0.1% below the exact value.
 
 Fixed point
