@@ -28,6 +28,16 @@ SNR_TOP = 30.0
 TRIES = 4
 MARGIN = 2
 
+# Caps up to this one need an exact iteration count from the model
+SHORT_CAP = 3
+
+# The block's LLRs differ from the model's by their rounding, so an iteration
+# count is expected only where it holds with the LLRs this much smaller and larger
+SPREAD_DB = 1.5
+
+# Range of TIMEOUT values drawn for bursts ended by the register
+TIMEOUT_RANGE = (2, 3000)
+
 # Kinds written into plan.txt
 KINDS = ("awgn", "rayleigh", "cfo", "sfo")
 
@@ -55,7 +65,7 @@ def draw_e(rng, qm, z, kb, cap):
     return -(-value // qm) * qm
 
 
-def draw_descriptor(rng, fmt, nant, lanes, max_sym):
+def draw_descriptor(rng, fmt, nant, lanes, max_sym, caps):
     """A legal descriptor of one (nfft, cp) format."""
     nfft, cp = fmt
     carriers = 770 if nfft == 1024 else 385
@@ -73,9 +83,7 @@ def draw_descriptor(rng, fmt, nant, lanes, max_sym):
     need = -(-ncw * per_cw // carriers)
     nsym = int(min(255, max(4, need) + rng.integers(0, 3)))
     mask = int(rng.integers(1, 1 << nant))
-    # The block's LLRs are not the model's, so the model must converge two
-    # iterations inside the cap, and it needs at least two
-    iters = int(rng.integers(4, 17))
+    iters = int(rng.integers(caps[0], caps[1] + 1))
     win = int(rng.integers(SLOT_LEN, 600))
     d = regs.Descriptor(win=win, ant=mask, nfft=nfft, cp=cp, nsym=nsym, qam=qam, z=z, kb=kb,
                         ncw=ncw, e=e, iters=iters, coef=0)
@@ -147,7 +155,7 @@ def plan_bursts(rng, opts):
     plan = []
     for n in range(opts.bursts):
         fmt = formats[int(rng.integers(0, 2))]
-        d = draw_descriptor(rng, fmt, opts.nant, opts.lanes, opts.max_sym)
+        d = draw_descriptor(rng, fmt, opts.nant, opts.lanes, opts.max_sym, opts.caps)
         d.coef = sorted(set(formats)).index(fmt)
         kind = KINDS[int(rng.integers(0, len(KINDS)))] if opts.channels == "all" else "awgn"
         snr = float(rng.uniform(SNR_FLOOR[d.qam], SNR_TOP))
@@ -159,6 +167,30 @@ def plan_bursts(rng, opts):
         plan.append({"desc": d, "kind": kind, "snr": snr, "abort": abort, "pos": pos,
                      "guard": int(rng.integers(1, 4))})
     return plan
+
+
+def plan_timeouts(plan, opts):
+    """Bursts ended by the TIMEOUT register. The testbench holds the payload from
+    the burst's last sample until its timeout must have fired, so its last
+    codeword must reach into the last data symbol: then that codeword's packet
+    cannot leave before the hold begins. The draws use a generator of their own,
+    so a run without timeouts keeps its bursts."""
+    if opts.timeouts <= 0:
+        return
+    trng = np.random.default_rng([opts.seed, 7])
+    for p in plan:
+        if p["abort"] or trng.random() >= opts.timeouts:
+            continue
+        d = p["desc"]
+        carriers = 770 if d.nfft == 1024 else 385
+        used = d.ncw * (d.e // d.qm)
+        nsym = max(4, -(-used // carriers))
+        if used <= (nsym - 1) * carriers:
+            continue
+        d.nsym = nsym
+        small = int(trng.integers(TIMEOUT_RANGE[0], 200))
+        large = int(trng.integers(200, TIMEOUT_RANGE[1] + 1))
+        p["timeout"] = small if trng.random() < 0.25 else large
 
 
 def synthesize(rng, plan, opts, seed):
@@ -197,9 +229,28 @@ def synthesize(rng, plan, opts, seed):
     return spans, sent, length, (i_part, q_part), received, first_slot
 
 
+def iteration_counts(out, d, llr_w):
+    """Per codeword, the model's iteration count and convergence, and whether both
+    stay the same with the LLRs SPREAD_DB smaller and larger."""
+    layers = ldpc.layers_run(d.z, d.kb, d.e)
+    counts, converged, stable = [], [], []
+    for c, (_, count, conv) in enumerate(out["fixed"]):
+        stream = rx.codeword_llrs(out["llr"], d, c)
+        runs = [rx.decode_codeword(stream, d, layers, 2.0 * 10 ** (sign * SPREAD_DB / 20), llr_w)
+                for sign in (-1, 1)]
+        counts.append(int(count))
+        converged.append(bool(conv))
+        stable.append(all(int(n) == int(count) and bool(v) == bool(conv) for _, n, v in runs))
+    return counts, converged, stable
+
+
 def model_check(plan, spans, sent, received, sets, llr_w):
-    """The model's own receiver on every burst: found at its start, every codeword
-    decoded and converged. Returns the bursts that failed and the model's figures."""
+    """The model's own receiver on every burst: found at its start and every
+    codeword decoded. Under a cap of 4 or more every codeword must converge two
+    iterations inside the cap. Under a smaller cap a codeword must either
+    converge or run to the cap, the same way over the LLR spread; one that runs
+    to the cap is checked for framing and its converged bit only. Returns the
+    bursts that failed and the model's figures."""
     bad, figures = [], []
     for n, (p, (window, start), (b, _)) in enumerate(zip(plan, spans, sent)):
         d = p["desc"]
@@ -212,12 +263,18 @@ def model_check(plan, spans, sent, received, sets, llr_w):
             bad.append(n)
             figures.append({"start": out.get("start")})
             continue
-        ok = [bool(np.array_equal(h[:d.kb * d.z], i) and conv and count <= d.iters - MARGIN)
-              for (h, count, conv), i in zip(out["fixed"], b.info)]
+        counts, converged, stable = iteration_counts(out, d, llr_w)
+        right = [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i in zip(out["fixed"], b.info)]
+        if d.iters <= SHORT_CAP:
+            ok = [held and (not conv or good) for good, conv, held in zip(right, converged, stable)]
+        else:
+            ok = [good and conv and count <= d.iters - MARGIN
+                  for good, conv, count in zip(right, converged, counts)]
         if not all(ok):
             bad.append(n)
-        figures.append({"start": int(out["start"]), "fixed_ok": ok,
-                        "fixed_iters": [int(c) for _, c, _ in out["fixed"]],
+        figures.append({"start": int(out["start"]), "fixed_ok": right,
+                        "fixed_iters": counts, "fixed_converged": converged, "iters_stable": stable,
+                        "iters_max": max(counts) if all(stable) else -1,
                         "snr_db": round(float(out["result"].snr_db), 2),
                         "cfo": regs.cfo_field(out["cfo"])})
     return bad, figures
@@ -238,13 +295,20 @@ def main():
     parser.add_argument("--keep", default="",
                         help="comma-separated bursts of the seed to keep, to shrink a failing case")
     parser.add_argument("--drop-aborts", action="store_true", help="the seed's bursts without aborts")
+    parser.add_argument("--caps", default="1-16", help="range of iteration caps drawn, for example 1-3")
+    parser.add_argument("--timeouts", type=float, default=0.0,
+                        help="share of the bursts without an abort that the TIMEOUT register ends")
     opts = parser.parse_args()
+    opts.caps = tuple(int(x) for x in opts.caps.split("-"))
+    if not 1 <= opts.caps[0] <= opts.caps[1] <= 16:
+        parser.error("caps must lie in 1-16")
 
     rng = np.random.default_rng(opts.seed)
     plan = plan_bursts(rng, opts)
     if opts.drop_aborts:
         for p in plan:
             p["abort"] = None
+    plan_timeouts(plan, opts)
     for p in plan:
         p["ch"] = draw_channel(rng, p["kind"], p["desc"], p["snr"])
     if opts.keep:
@@ -296,7 +360,7 @@ def main():
     for number, s in sets.items():
         np.savetxt(os.path.join(opts.out, f"coef_{number}.hex"), s["words"], fmt="%08x")
 
-    payload_lines, cpl_lines, entries = [], [], []
+    payload_lines, cpl_lines, iters_lines, entries = [], [], [], []
     for seq, (p, (window, start), (b, info), model) in enumerate(zip(plan, spans, sent, figures)):
         d, ch = p["desc"], p["ch"]
         entry = {"seq": seq, "descriptor": d.as_dict(), "text": describe(d), "channel": p["kind"],
@@ -305,6 +369,7 @@ def main():
                  "doppler_hz": ch.doppler_hz, "model": model}
         if aborted.get(seq) == "queue":
             cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} 0 0 0 -1 0 -1")
+            iters_lines.append(f"{seq} 0")
             entry.update({"status": "ABORTED", "preamble_start": None})
             entries.append(entry)
             continue
@@ -328,16 +393,29 @@ def main():
         if abs(model["cfo"] - cfo_field) > cfo_tol // 2:
             cfo_tol = -1
 
+        # A codeword that runs to a small cap has hard decisions and a CRC result
+        # that depend on the exact LLRs, so only its framing and converged bit are
+        # checked (4), and crc_pass is counted from its packets (-1)
+        converged = model["fixed_converged"]
         for c, payload in enumerate(b.payloads):
-            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, 1, 1)
+            user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, int(converged[c]), int(converged[c]))
+            code = 1 if converged[c] else 4
             for tuser_value, keep, last, data in beats(payload, user):
-                payload_lines.append(f"{seq} {c} 1 {tuser_value:010x} {keep:04x} {last} {data:032x}")
+                payload_lines.append(f"{seq} {c} {code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         if aborted.get(seq) == "chain":
             cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} -1 -1 0 -1 0 -1")
+            iters_lines.append(f"{seq} -1")
             entry["status"] = "ABORTED"
+        elif p.get("timeout"):
+            # Packets, crc_pass and cw_done depend on where the kill lands
+            cpl_lines.append(f"{seq} {regs.TIMEOUT_STATUS} {regs.FLAG_TIMEOUT} -1 -1 0 -1 0 -1")
+            iters_lines.append(f"{seq} -1")
+            entry.update({"status": "TIMEOUT", "timeout": p["timeout"]})
         else:
-            cpl_lines.append(f"{seq} {regs.OK} 0 {d.ncw} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
+            crc_pass = d.ncw if all(converged) else -1
+            cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
                              f"{cfo_field} {cfo_tol}")
+            iters_lines.append(f"{seq} {model['iters_max']}")
             entry["status"] = "OK"
         entry.update({"last_sample": start + b.samples.size - 1, "snr_true_db": round(snr_true, 2),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16})
@@ -347,6 +425,9 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    # iters_max where the model's count holds over the LLR spread, -1 elsewhere
+    with open(os.path.join(opts.out, "iters.txt"), "w") as f:
+        f.write("\n".join(iters_lines) + "\n")
     # EVM is compared on the directed front-end tests only, so no burst here has an
     # expected figure and the monitor checks none
     with open(os.path.join(opts.out, "evm.txt"), "w") as f:
@@ -374,13 +455,21 @@ def main():
         out.append(line)
     for n, mode, at in aborts:
         out.append(f"abort {n} {mode} {at}")
+    for n, p in enumerate(plan):
+        if p.get("timeout"):
+            out.append(f"timeout {n} {p['timeout']}")
     with open(path, "w") as f:
         f.write("\n".join(out) + "\n")
 
     for e in entries:
-        print(f"burst {e['seq']}: {e['text']} on {e['channel']} at {e['snr_db']:.1f} dB, {e['status']}")
+        iters = e.get("model", {}).get("iters_max", -1)
+        print(f"burst {e['seq']}: {e['text']} on {e['channel']} at {e['snr_db']:.1f} dB, {e['status']}"
+              f"{f', iters_max {iters}' if e['status'] == 'OK' and iters >= 0 else ''}")
     for n, mode, at in aborts:
         print(f"abort of burst {n} in the {mode} at sample {at}")
+    for n, p in enumerate(plan):
+        if p.get("timeout"):
+            print(f"burst {n} ended by TIMEOUT {p['timeout']}")
     return 0
 
 
