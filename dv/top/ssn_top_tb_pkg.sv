@@ -13,6 +13,12 @@ package ssn_top_tb_pkg;
   // samples of timing error are accepted
   localparam int unsigned T_DONE_TIMING = 38;
 
+  // A burst ended by TIMEOUT is held until its deadline has surely passed: its
+  // t_done may start up to 64 samples after the true last sample (a later path
+  // on a Rayleigh channel), and the kill needs time to reach the payload
+  localparam int unsigned TIMEOUT_START_SLACK = 64 * 19;
+  localparam int unsigned TIMEOUT_KILL_SLACK = 500;
+
   // Sample period of 575/30.72 cycles as a fractional accumulator
   localparam int unsigned SAMPLE_STEP = 3072;
   localparam int unsigned SAMPLE_WRAP = 57500;
@@ -61,6 +67,7 @@ package ssn_top_tb_pkg;
     int            nsym;
     longint        last_sample;
     bit            cpl_bounded;
+    bit            llr_bounded = 1;
     int            llr_seen = 0;
     int            llr_worst = -1000000;
     bit            cpl_seen = 0;
@@ -211,6 +218,7 @@ package ssn_top_tb_pkg;
     bit         check_data;
     bit         check_flags;
     bit         check_converged = 1'b1;
+    bit         check_crc = 1'b1;
     bit [39:0]  tuser;
     bit [15:0]  keep[$];
     bit         last[$];
@@ -249,7 +257,32 @@ package ssn_top_tb_pkg;
     longint    abort_at = -1;
     int        sent_whole = 0;
     int        sent_cut = 0;
+    int        crc_seen = 0;
+    int        timeout_cycles = 0;
   endclass
+
+  localparam int CPL_FLAG_ABORTED = 8;
+  localparam int CPL_FLAG_TIMEOUT = 16;
+
+  // Record of a burst whose payload is held from before its last packet until
+  // TIMEOUT must have fired: it cannot complete first, so it ends as TIMEOUT, or
+  // as ABORTED with both flags when firmware aborts it after the timeout.
+  // Packets, crc_pass, cw_done and iters_max depend on where the kill lands.
+  function automatic void expect_timeout(exp_burst eb, int timeout_cycles, bit aborted_after = 0);
+    eb.timeout_cycles = timeout_cycles;
+    eb.status = aborted_after ? int'(ST_ABORTED) : int'(ST_TIMEOUT);
+    eb.flags = CPL_FLAG_TIMEOUT | (aborted_after ? CPL_FLAG_ABORTED : 0);
+    eb.crc_pass = -1;
+    eb.cw_done = -1;
+    eb.iters_max = -1;
+    eb.snr_tol = -1;
+    eb.cfo_tol = -1;
+  endfunction
+
+  // Killed in the chain by an abort or by TIMEOUT: packets may be cut or missing
+  function automatic bit killed(exp_burst eb);
+    return eb != null && (eb.abort == ABORT_CHAIN || eb.timeout_cycles > 0);
+  endfunction
 
   // Stimulus and expected results of one scenario, from the model's files
   class top_plan;
@@ -315,6 +348,11 @@ package ssn_top_tb_pkg;
             eb.last_sample = lc;
             bursts.push_back(eb);
           end
+          "timeout": begin
+            void'($sscanf(line, "%s %d %d", key, a, b));
+            if (a >= bursts.size()) $fatal(1, "timeout of burst %0d before its burst line", a);
+            bursts[a].timeout_cycles = b;
+          end
           "abort": begin
             void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
             if (a >= bursts.size()) $fatal(1, "abort of burst %0d before its burst line", a);
@@ -361,10 +399,12 @@ package ssn_top_tb_pkg;
           p = new();
           p.model_seq = seq;
           p.cw = cw;
-          // 0 framing only, 1 everything, 2 all but the converged bit, 3 flags but not data
+          // 0 framing only, 1 everything, 2 all but the converged bit, 3 flags but not data,
+          // 4 framing and the converged bit
           p.check_data = chk == 1 || chk == 2;
           p.check_flags = chk != 0;
           p.check_converged = chk != 2;
+          p.check_crc = chk != 4;
           p.tuser = user;
           eb.packets.push_back(p);
         end
@@ -696,11 +736,15 @@ package ssn_top_tb_pkg;
       mask = e.check_flags ? 40'hFF_FFFF_FFFF : 40'h1F_FFFF_FFFF;
       mask[39] = 1'b1;
       if (!e.check_converged) mask[38] = 1'b0;
-      if (eb != null && eb.abort == ABORT_CHAIN && p.tuser[39]) begin
+      if (!e.check_crc) mask[37] = 1'b0;
+      if (killed(eb) && p.tuser[39]) begin
         cut_packet(eb, e, p);
         return;
       end
-      if (eb != null) eb.sent_whole++;
+      if (eb != null) begin
+        eb.sent_whole++;
+        if (p.tuser[37]) eb.crc_seen++;
+      end
       check((p.tuser & mask) == (want & mask),
             $sformatf("packet of burst %0d codeword %0d: tuser 0x%010h, expected 0x%010h", e.model_seq,
                       e.cw, p.tuser, want));
@@ -725,7 +769,7 @@ package ssn_top_tb_pkg;
     function void skip_unsent(bit [7:0] seq);
       while (packets.size() > 0) begin
         exp_burst eb = find_model(packets[0].model_seq);
-        if (eb == null || eb.abort != ABORT_CHAIN || 8'(eb.dut_seq) == seq) break;
+        if (!killed(eb) || 8'(eb.dut_seq) == seq) break;
         void'(packets.pop_front());
       end
     endfunction
@@ -741,7 +785,7 @@ package ssn_top_tb_pkg;
             $sformatf("cut packet of burst %0d codeword %0d: %0d beats of %0d", e.model_seq, e.cw, n,
                       e.data.size()));
       for (int i = 0; i + 1 < n && i < e.data.size(); i++)
-        check(p.keep[i] == '1 && p.data[i] == e.data[i],
+        check(p.keep[i] == '1 && (!e.check_data || p.data[i] == e.data[i]),
               $sformatf("cut packet of burst %0d codeword %0d beat %0d: data %032h, expected %032h",
                         e.model_seq, e.cw, i, p.data[i], e.data[i]));
       while (packets.size() > 0 && packets[0].model_seq == eb.model_seq) void'(packets.pop_front());
@@ -766,14 +810,19 @@ package ssn_top_tb_pkg;
       end
       eb = pending.pop_front();
       eb.done = 1'b1;
-      if (eb.abort == ABORT_CHAIN) begin
+      if (killed(eb)) begin
         for (int i = packets.size() - 1; i >= 0; i--)
           if (packets[i].model_seq == eb.model_seq) packets.delete(i);
         eb.crc_pass = crc_pass <= eb.sent_whole + eb.sent_cut ? crc_pass : -1;
         eb.cw_done = cw_done == eb.sent_whole || cw_done == eb.sent_whole + eb.sent_cut ? cw_done : -1;
         check(eb.crc_pass >= 0 && eb.cw_done >= 0,
-              $sformatf("burst %0d aborted in the chain: crc %0d/%0d with %0d whole and %0d cut packets",
+              $sformatf("burst %0d killed in the chain: crc %0d/%0d with %0d whole and %0d cut packets",
                         eb.model_seq, crc_pass, cw_done, eb.sent_whole, eb.sent_cut));
+      end else if (eb.crc_pass < 0) begin
+        // Codewords run to a small cap: crc_pass counts the packets with crc_ok
+        check(crc_pass == eb.crc_seen, $sformatf("burst %0d crc_pass %0d, %0d packets with crc_ok",
+                                                 eb.model_seq, crc_pass, eb.crc_seen));
+        eb.crc_pass = eb.crc_seen;
       end
       $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d",
                $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done);
@@ -793,7 +842,11 @@ package ssn_top_tb_pkg;
       if (eb.iters_max >= 0)
         check(iters_max == eb.iters_max, $sformatf("burst %0d iters_max %0d, expected %0d",
                                                    eb.model_seq, iters_max, eb.iters_max));
-      if (eb.cw_done > 0)
+      // A burst killed by TIMEOUT may have decoded codewords whose packets never left
+      if (eb.timeout_cycles > 0)
+        check(iters_max <= eb.desc.iters, $sformatf("burst %0d iters_max %0d above the cap %0d",
+                                                    eb.model_seq, iters_max, eb.desc.iters));
+      else if (eb.cw_done > 0)
         check(iters_max >= 1 && iters_max <= eb.desc.iters,
               $sformatf("burst %0d iters_max %0d outside 1 to %0d", eb.model_seq, iters_max,
                         eb.desc.iters));
@@ -815,6 +868,13 @@ package ssn_top_tb_pkg;
       // Drop them, so that the packets of later bursts are still compared
       for (int i = packets.size() - 1; i >= 0; i--)
         if (packets[i].model_seq == eb.model_seq) packets.delete(i);
+
+      // The timeout fires no earlier than TIMEOUT cycles after t_done starts,
+      // and the record follows the kill
+      if (eb.timeout_cycles > 0)
+        check(t_done > longint'(eb.timeout_cycles) && t_done >= 2, $sformatf(
+              "burst %0d ended by TIMEOUT %0d with t_done %0d", eb.model_seq, eb.timeout_cycles,
+              t_done));
 
       // Latency measured by the bound monitor; a burst aborted in the chain
       // has no figure, and t_done 0 when killed before its last sample
@@ -853,6 +913,12 @@ package ssn_top_tb_pkg;
     int stall = 0;
     obs_packet current;
 
+    // Hold of tready for a burst ended by TIMEOUT: armed at its last sample,
+    // taken once every packet of the bursts before it has arrived
+    exp_burst hold_for;
+    bit hold_ready = 0;
+    longint hold_cycle = 0;
+
     function new(virtual ssn_top_tb_if vif, top_scoreboard sb);
       this.vif = vif;
       this.sb = sb;
@@ -869,6 +935,10 @@ package ssn_top_tb_pkg;
             current = new();
             current.tuser = vif.m_tuser;
           end
+          // A cut packet raises aborted on its last beat only
+          if (vif.m_tlast && vif.m_tuser[39] && !current.tuser[39] &&
+              vif.m_tuser[38:0] == current.tuser[38:0])
+            current.tuser = vif.m_tuser;
           check(vif.m_tuser == current.tuser,
                 $sformatf("tuser changed inside a packet: 0x%010h after 0x%010h", vif.m_tuser,
                           current.tuser));
@@ -886,8 +956,16 @@ package ssn_top_tb_pkg;
           end
         end
 
+        if (hold_for != null && !hold_ready && earlier_done()) begin
+          hold_ready = 1'b1;
+          hold_cycle = vif.cycle;
+          $display("[%0t] payload held for burst %0d", $time, hold_for.model_seq);
+        end
+
         // Random ready with occasional long stalls
-        if (stall > 0) begin
+        if (hold_ready) begin
+          vif.m_tready <= 1'b0;
+        end else if (stall > 0) begin
           stall--;
           vif.m_tready <= 1'b0;
         end else if ($urandom_range(0, 999) == 0) begin
@@ -898,6 +976,14 @@ package ssn_top_tb_pkg;
         end
       end
     endtask
+
+    // Every packet of the bursts before the held one has arrived, and no
+    // packet of another burst is half received
+    function bit earlier_done();
+      if (current != null && int'(current.tuser[7:0]) != hold_for.dut_seq) return 1'b0;
+      foreach (sb.packets[i]) if (sb.packets[i].model_seq < hold_for.model_seq) return 1'b0;
+      return 1'b1;
+    endfunction
   endclass
 
   // Pops completions when the interrupt asks, or every few thousand cycles
@@ -921,8 +1007,14 @@ package ssn_top_tb_pkg;
       forever begin
         axil.read_ok(REG_CPL0, w[0]);
         if (!w[0][31]) begin
+          bit [31:0] cpl2;
+          bit [31:0] again;
           check(w[0] == '0, $sformatf("CPL0 0x%08h while the queue is empty", w[0]));
-          axil.read_check(REG_CPL2, '0, '1, "while the completion queue is empty");
+          // A record written between the two reads is popped on the next pass
+          axil.read_ok(REG_CPL2, cpl2);
+          axil.read_ok(REG_CPL0, again);
+          if (again[31]) continue;
+          check(cpl2 == '0, $sformatf("CPL2 0x%08h while the completion queue is empty", cpl2));
           break;
         end
         for (int i = 1; i < 6; i++) axil.read_ok(REG_CPL0 + 13'(4 * i), w[i]);
@@ -1077,6 +1169,7 @@ package ssn_top_tb_pkg;
     int slot_len_override = 0;
     int timeout_cycles = 0;
     longint watchdog_cycles = 0;
+    int timeouts_done = 0;
     exp_burst all[$];
 
     function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
@@ -1202,8 +1295,10 @@ package ssn_top_tb_pkg;
         t.sym_len = eb.desc.sym_len();
         t.nsym = eb.desc.nsym;
         t.last_sample = eb.last_sample;
-        t.cpl_bounded = (eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10) ||
-            (cpl_bound_every && eb.desc.iters <= 10);
+        t.cpl_bounded = ((eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10) ||
+                         (cpl_bound_every && eb.desc.iters <= 10)) && eb.timeout_cycles == 0;
+        // The hold of a burst ended by TIMEOUT backs up the chain behind it
+        t.llr_bounded = eb.timeout_cycles == 0;
         timing_by_seq[eb.dut_seq] = t;
       end
       sb.posted(eb);
@@ -1265,6 +1360,57 @@ package ssn_top_tb_pkg;
           join_none
         end
       end
+    endtask
+
+    // A burst ended by TIMEOUT: from its last sample the payload is held until
+    // every earlier burst has completed and its deadline has passed with
+    // margin. Its last packet cannot have left before the hold, so its record
+    // cannot be written first. TIMEOUT is nonzero only while this burst is the
+    // oldest in the chain, and is cleared before the next burst's last sample.
+    task timeout_in_chain(exp_burst eb);
+      longint last_cycle;
+      longint done_cycle;
+      longint write_cycle;
+      longint fire_by;
+      bit [31:0] completed;
+      int earlier = 0;
+      bit last_left = 1'b1;
+
+      while (drivers[0].index <= eb.last_sample) @(posedge vif.clk);
+      last_cycle = longint'(vif.cycle);
+      pmon.hold_for = eb;
+      while (!pmon.hold_ready) @(posedge vif.clk);
+      foreach (sb.packets[i])
+        if (sb.packets[i].model_seq == eb.model_seq && sb.packets[i].cw == int'(eb.desc.ncw) - 1)
+          last_left = 1'b0;
+      check(!last_left, $sformatf("burst %0d: its last packet left before its last sample",
+                                  eb.model_seq));
+
+      foreach (all[i]) if (all[i].model_seq < eb.model_seq && !all[i].dropped) earlier++;
+      do begin
+        repeat (50) @(posedge vif.clk);
+        axil.read_ok(REG_CNT_COMPLETED, completed);
+      end while (int'(completed) < earlier);
+      done_cycle = longint'(vif.cycle);
+      axil.write_ok(REG_TIMEOUT, 32'(eb.timeout_cycles));
+      write_cycle = longint'(vif.cycle);
+
+      fire_by = last_cycle + longint'(TIMEOUT_START_SLACK) + longint'(eb.timeout_cycles);
+      if (fire_by < done_cycle + 2) fire_by = done_cycle + 2;
+      if (fire_by < write_cycle + 1) fire_by = write_cycle + 1;
+      while (longint'(vif.cycle) < fire_by + longint'(TIMEOUT_KILL_SLACK)) @(posedge vif.clk);
+      axil.write_ok(REG_TIMEOUT, 32'd0);
+      $display("[%0t] burst %0d: TIMEOUT %0d from cycle %0d to %0d, payload held from cycle %0d to %0d",
+               $time, eb.model_seq, eb.timeout_cycles, write_cycle, vif.cycle, pmon.hold_cycle,
+               vif.cycle);
+      pmon.hold_ready = 1'b0;
+      pmon.hold_for = null;
+      timeouts_done++;
+    endtask
+
+    // One burst at a time, in post order
+    task run_timeouts();
+      foreach (descs.items[i]) if (descs.items[i].timeout_cycles > 0) timeout_in_chain(descs.items[i]);
     endtask
 
     task watchdog();
@@ -1332,6 +1478,15 @@ package ssn_top_tb_pkg;
       check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
       check(evm_measured == evm_expected, $sformatf("EVM compared on %0d bursts, expected %0d",
                                                     evm_measured, evm_expected));
+      begin
+        int timeouts = 0;
+        foreach (all[i]) if (all[i].timeout_cycles > 0 && !all[i].dropped) timeouts++;
+        check(timeouts_done == timeouts, $sformatf("%0d of %0d timeouts were driven", timeouts_done,
+                                                   timeouts));
+        axil.read_check(REG_CNT_TIMEOUT, 32'(timeouts), '1, "CNT_TIMEOUT");
+        axil.read_check(REG_IRQ_STATUS, 32'(timeouts > 0) << IRQ_TIMEOUT, 32'(1) << IRQ_TIMEOUT,
+                        "IRQ_STATUS.TIMEOUT");
+      end
       foreach (all[i])
         if (!all[i].dropped) begin
           check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));
@@ -1399,6 +1554,11 @@ package ssn_top_tb_pkg;
             abort_in_chain(eb);
           join_none
         end
+      if (reset_burst < 0) begin
+        fork
+          run_timeouts();
+        join_none
+      end
       if (descs.items.size() > depth) begin
         fork
           post_rest(depth);
