@@ -186,6 +186,10 @@ package ssn_top_ctl_pkg;
         forget_packets(eb.model_seq);
       end
       if (cw_done > 0) check(iters_max >= 1, "iters_max 0 with codewords delivered");
+      if (eb.timeout_cycles > 0)
+        check(t_done > longint'(eb.timeout_cycles), $sformatf(
+              "burst %0d ended by TIMEOUT %0d with t_done %0d", eb.model_seq, eb.timeout_cycles,
+              t_done));
 
       // t_done against the record's cycle as seen by the probe
       if (!trailer_cycle.exists(seq)) begin
@@ -624,10 +628,12 @@ package ssn_top_ctl_pkg;
     endtask
 
     // Hold the payload over a burst's end until TIMEOUT kills it, optionally abort it then
-    task timeout_kill(exp_burst eb, int timeout_cycles, bit abort_after, bit hold = 1);
+    task timeout_kill(exp_burst eb, int timeout_cycles, bit abort_after);
       int seq = eb.dut_seq;
+      expect_timeout(eb, timeout_cycles, abort_after);
+      void'(csb.expect_status(eb, eb.status, eb.flags));
       axil.write_ok(REG_TIMEOUT, 32'(timeout_cycles));
-      cpmon.hold = hold;
+      cpmon.hold = 1'b1;
       wait_index(eb.last_sample + 1);
       while (!kill_cycle.exists(seq) &&
              top_cycle < port_cycle(eb.last_sample) + timeout_cycles + 5000)
@@ -744,13 +750,11 @@ package ssn_top_ctl_pkg;
       while (!trailer_cycle.exists(b[2].dut_seq)) @(posedge vif.clk);
       post(b[3]);
       post(b[4]);
-      void'(csb.expect_status(b[3], ST_TIMEOUT, FLAG_TIMEOUT));
       timeout_kill(b[3], 3000, 0);
 
       // Burst 4 times out, then firmware aborts it as well
       while (!trailer_cycle.exists(b[3].dut_seq)) @(posedge vif.clk);
       post(b[5]);
-      void'(csb.expect_status(b[4], ST_ABORTED, FLAG_ABORTED | FLAG_TIMEOUT));
       timeout_kill(b[4], 3000, 1);
 
       while (!sb.finished()) @(posedge vif.clk);
@@ -766,7 +770,8 @@ package ssn_top_ctl_pkg;
       finish();
     endtask
 
-    // Timeouts that land in deinterleaving and decoding, without back-pressure
+    // Timeouts that land in deinterleaving and decoding. The payload is held
+    // until each kill, so no burst can complete before its deadline.
     task case_timeout_decode();
       exp_burst b[$];
       int deadline[3] = '{1500, 2000, 2500};
@@ -776,8 +781,7 @@ package ssn_top_ctl_pkg;
       post(b[1]);
       start_traffic();
       for (int i = 0; i < 3; i++) begin
-        void'(csb.expect_status(b[i], ST_TIMEOUT, FLAG_TIMEOUT));
-        timeout_kill(b[i], deadline[i], 0, 0);
+        timeout_kill(b[i], deadline[i], 0);
         while (!trailer_cycle.exists(b[i].dut_seq)) @(posedge vif.clk);
         if (i < 2) post(b[i + 2]);
       end
@@ -904,6 +908,96 @@ package ssn_top_ctl_pkg;
       smon.busy.get();
       check_counter(REG_CNT_LATE, late, "CNT_LATE");
       check_counter(REG_CNT_REFUSED, 2 + rounds, "CNT_REFUSED");
+      smon.busy.put();
+      finish();
+    endtask
+
+    // Descriptor queue full: burst 0 is taken and waits for its window while late
+    // fillers queue behind it, then it is aborted and its record popped, so that
+    // every outstanding descriptor sits in the queue
+    task case_full();
+      exp_burst b[$];
+      exp_burst spare;
+      ctl_expect x;
+      bit [31:0] queue_word;
+      bit [31:0] value;
+      int late = 0;
+      int refused = 0;
+      int waited = 0;
+
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 2) $fatal(1, "case full needs 2 bursts");
+      smon.busy.get();
+      axil.write_ok(REG_IRQ_ENABLE, 0);
+      axil.write_ok(REG_IRQ_STATUS, 32'h3F);
+
+      // Burst 0 and DESC_DEPTH - 1 fillers: DESC_DEPTH outstanding
+      post(b[0]);
+      for (int i = 0; i < depth - 1; i++) begin
+        post(filler(b[1]));
+        late++;
+      end
+      axil.read_ok(REG_QUEUE, queue_word);
+      $display("queue after %0d posts: %0d queued, %0d outstanding", depth, queue_word[5:0],
+               queue_word[13:8]);
+      check(int'(queue_word[13:8]) == depth, "outstanding is not DESC_DEPTH");
+      spare = filler(b[1]);
+      post_expect_refused(spare, int'(queue_word[5:0]) == depth, "with DESC_DEPTH outstanding");
+      refused++;
+
+      // Burst 0 leaves the chain as ABORTED and its record is popped
+      x = csb.expect_status(b[0], ST_ABORTED, FLAG_ABORTED);
+      x.t_rule = T_SINCE;
+      x.abort_cycle = top_cycle;
+      axil.write_ok(REG_ABORT, 32'(b[0].dut_seq));
+      axil.read_ok(REG_ABORT_RESULT, value);
+      $display("[%0t] abort of burst 0 before its window: result %0d", $time, value[1:0]);
+      check(value[15:8] == 8'(b[0].dut_seq) && value[1:0] inside {2'd1, 2'd2}, $sformatf(
+            "ABORT_RESULT 0x%04h after the abort of burst 0, expected result 1 or 2", value[15:0]));
+      do begin
+        wait_cycles(100);
+        waited += 100;
+        axil.read_ok(REG_CPL0, value);
+      end while (!value[31] && waited < 40000);
+      check(value[31], "no record for burst 0 within 40,000 cycles of its abort");
+      pop_one();
+
+      // One more post fills the last entry, and the next finds the queue full
+      axil.read_ok(REG_QUEUE, queue_word);
+      $display("after the pop: %0d queued, %0d outstanding, %0d completions waiting",
+               queue_word[5:0], queue_word[13:8], queue_word[21:16]);
+      check(int'(queue_word[13:8]) == depth - 1, "outstanding after the pop of burst 0");
+      post(filler(b[1]));
+      late++;
+      axil.read_ok(REG_QUEUE, queue_word);
+      $display("after one more post: %0d queued, %0d outstanding", queue_word[5:0],
+               queue_word[13:8]);
+      check(int'(queue_word[13:8]) == depth, "outstanding after the post that fills the queue");
+      check(int'(queue_word[5:0]) == depth, $sformatf(
+            "the queue holds %0d of %0d descriptors, so ERROR.FULL cannot be reached",
+            queue_word[5:0], depth));
+      post_expect_refused(spare, int'(queue_word[5:0]) == depth, "with the queue full");
+      refused++;
+
+      // Interrupt of the refusals
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR, 32'h02, "after the refused posts");
+      check_irq_pin(0, "with IRQ_ENABLE 0");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_ERROR);
+      check_irq_pin(1, "with ERROR enabled");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      check_irq_pin(0, "ERROR cleared");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      foreach (timing_by_seq[s]) timing_by_seq[s].record_seen = 1'b0;
+
+      // Everything drains in order, then burst 1 completes
+      smon.busy.put();
+      start_traffic();
+      post(b[1]);
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_LATE, late, "CNT_LATE");
+      check_counter(REG_CNT_ABORTED, 1, "CNT_ABORTED");
+      check_counter(REG_CNT_REFUSED, refused, "CNT_REFUSED");
       smon.busy.put();
       finish();
     endtask
@@ -1111,6 +1205,7 @@ package ssn_top_ctl_pkg;
         "coef_timeout": case_coef_timeout();
         "timeout_decode": case_timeout_decode();
         "credit": case_credit();
+        "full": case_full();
         "drop": case_drop();
         "reset": case_reset();
         default: $fatal(1, "unknown case %s", case_name);
