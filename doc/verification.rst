@@ -139,8 +139,8 @@ saturated, and the number of saturated taps is written to ``summary.json``.
 Test vectors
 ------------
 
-``gen_burst.py`` writes these files, and ``gen_rand.py`` all but ``evm.txt``
-and ``iters.txt``. Sample index 0 is the first sample the testbench drives.
+``gen_burst.py`` writes these files, and ``gen_rand.py`` writes them too, with
+an empty ``evm.txt``. Sample index 0 is the first sample the testbench drives.
 Lines are plain text, fields separated by one space.
 
 .. list-table::
@@ -168,13 +168,16 @@ Lines are plain text, fields separated by one space.
      - One line per descriptor: ``seq status flags crc_pass cw_done snr16
        snr_tol16 cfo cfo_tol``, ``snr16`` in 1/16 dB and ``cfo`` in 2^-24
        cycles per sample. A tolerance of -1 means that field is not checked.
+       A ``crc_pass`` of -1 is counted from the packets with ``crc_ok`` set.
    * - ``evm.txt``
      - Per burst the model's EVM in 1/100 dB and the allowed difference (-1
        where it is not checked), then the sent data symbols in burst order,
        scaled by 2^20.
    * - ``iters.txt``
      - Per burst the expected ``iters_max``: the cap for a burst sent as
-       random bits, 0 without a preamble, and -1 (not predicted) elsewhere.
+       random bits, 0 without a preamble or data, the model's count where
+       ``gen_rand.py`` finds it stable (below), and -1 (not predicted)
+       elsewhere.
    * - ``summary.json``
      - Settings (``slot_len``, ``first_slot``, ``detect``, ``backoff``,
        coefficient banks), and per burst the window, the preamble start, the
@@ -203,6 +206,10 @@ Lines are plain text, fields separated by one space.
      - Framing and every flag, not the data
      - Bursts sent as random bits (``--corrupt``), whose codewords must come
        out with ``converged`` and ``crc_ok`` low
+   * - 4
+     - Framing and ``converged``, not ``crc_ok`` or the data
+     - Codewords of ``gen_rand.py`` that run to a cap of 1 to 3 without
+       converging
 
 The expected ``snr_db`` is the floating-point receiver's own figure on the
 same waveform, checked to ±1 dB where the burst's SNR lies between 0 and
@@ -392,8 +399,8 @@ calls.
    * - ``top_plan``
      - Reads ``plan.txt``, ``desc.hex``, ``coef_<set>.hex``, ``ant<a>.hex``,
        ``marks.txt``, ``payload.txt``, ``cpl.txt`` and ``iters.txt`` into
-       expected bursts, with the aborts that ``gen_rand.py`` adds to
-       ``plan.txt``
+       expected bursts, with the aborts and ``TIMEOUT`` values that
+       ``gen_rand.py`` adds to ``plan.txt``
    * - ``top_desc``
      - A descriptor, with constraints for every legal range of the
        specification, its register words and its firmware notation
@@ -412,8 +419,10 @@ calls.
        ends the ports carry zeros.
    * - ``payload_monitor``
      - Drives ``m_axis_tready`` (70 % high by default, with a random stall of
-       20 to 400 cycles about once in 1,000 cycles), collects packets and
-       checks ``tkeep``, ``tlast`` and a constant ``tuser`` within a packet
+       20 to 400 cycles about once in 1,000 cycles, and the hold of a burst
+       ended by ``TIMEOUT``), collects packets and checks ``tkeep``,
+       ``tlast`` and a constant ``tuser`` within a packet, except
+       ``aborted`` on the last beat of a cut packet
    * - ``status_monitor``
      - Waits for ``irq_o`` (with only ``IRQ_ENABLE.CPL`` set) or 4,000 cycles,
        clears ``IRQ_STATUS.CPL``, then reads and pops records until
@@ -466,17 +475,20 @@ Completion records are compared with ``cpl.txt`` in post order.
      - Rule
    * - ``valid``, ``seq``, ``status``, ``flags``, ``slot``, ``crc_pass``,
        ``cw_done``
-     - Exact. After an abort in the chain, ``crc_pass`` and ``cw_done`` must
-       agree with the whole and cut packets seen.
+     - Exact. After an abort in the chain or a ``TIMEOUT`` kill,
+       ``crc_pass`` and ``cw_done`` must agree with the whole and cut packets
+       seen. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
    * - ``snr_db``, ``cfo``
      - Within the tolerance of ``cpl.txt``, unless it is -1
    * - ``iters_max``
      - Equal to ``iters.txt`` where it gives a value, otherwise 1 to the
-       descriptor's cap for a burst with data and 0 without
+       descriptor's cap for a burst with data and 0 without. At most the cap
+       for a burst ended by ``TIMEOUT``.
    * - ``t_done``
      - Within 38 cycles (two samples) of the cycles from the last sample to
        the record's write, as the bound monitor measures them at the ports.
-       0 for a burst killed before its last sample.
+       0 for a burst killed before its last sample, and above the register
+       value for a burst ended by ``TIMEOUT``.
    * - Packets of the burst
      - All received before its record is read
 
@@ -738,13 +750,23 @@ bursts at Z=96, prefix 1/16.
        timeout flag, interrupt, counters
    * - ``top_ctl_timeout_decode``
      - Three timeouts (1,500, 2,000 and 2,500 cycles) that land in
-       deinterleaving and decoding
-     - ``TIMEOUT`` records, ``CNT_TIMEOUT``
+       deinterleaving and decoding, with the payload held until each kill
+     - ``TIMEOUT`` records as predicted from the register value,
+       ``t_done`` above it, ``CNT_TIMEOUT``
    * - ``top_ctl_credit4``, ``top_ctl_credit32``
      - Builds with ``DESC_DEPTH`` 4 and 32. Queue filled with late fillers
        to the depth, posts past it, records left unpopped, pops between posts
      - Refusals with ``ERROR.FULL`` and ``ERROR.CREDIT``, outstanding count,
        ``irq_o`` under every mask, ``CNT_LATE`` and ``CNT_REFUSED``
+   * - ``top_ctl_full``, ``top_ctl_full4``
+     - ``DESC_DEPTH`` 16 and 4. Burst 0 is taken and waits for its window
+       while late fillers queue behind it up to ``DESC_DEPTH`` outstanding.
+       Burst 0 is aborted and its record popped, one more filler is posted,
+       and the next post must find the queue full.
+     - Credit refusals, ``ERROR.FULL`` with ``ERROR.CREDIT``, the abort
+       result, every record once and in order, ``irq_o`` under the
+       ``ERROR`` mask, ``CNT_LATE``, ``CNT_ABORTED`` and ``CNT_REFUSED``.
+       Both fail today (see `Known failures`_).
    * - ``top_ctl_drop``
      - Long random stalls of ``m_axis_tready`` (10 % high) over a 4-codeword
        burst, then ready held low over a 192-codeword burst until it ends
@@ -762,13 +784,60 @@ Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
 ``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
 and 32). ``gen_rand.py`` draws two formats of FFT size and prefix, and for
 each burst a legal descriptor (every QAM order, Z up to ``LANES``, every
-``kb``, E short of, equal to or wrapping the buffer, cap 4 to 16, random
+``kb``, E short of, equal to or wrapping the buffer, cap 1 to 16, random
 antenna mask), a channel (AWGN, two-path Rayleigh with the second path inside
 the prefix, CFO up to ±0.45 subcarrier, or a sampling offset of at most one
 sample over the burst), an SNR from a floor per QAM order up to 30 dB, and
-aborts in the queue or in the chain. A burst that the model's receiver does
-not find at its start, or does not decode two iterations inside the cap, is
-drawn again 4 dB higher, and the generator fails after four tries.
+aborts in the queue or in the chain. ``--caps`` narrows the range of caps,
+and ``--timeouts`` picks a share of the bursts without an abort to be ended
+by ``TIMEOUT`` (below).
+
+The model's receiver must find every burst at its start. Under a cap of 4 or
+more it must decode every codeword two iterations inside the cap. Under a cap
+of 1 to 3 each codeword must either converge with the right data or run to the
+cap, and do the same, in the same number of iterations, when its LLRs are
+decoded 1.5 dB smaller and larger. At high SNR the model needs two iterations,
+so a cap of 1 always runs to the cap. A codeword that runs to the cap is
+checked for framing and ``converged`` (check code 4), and the record's
+``crc_pass`` must equal the packets with ``crc_ok``. Wherever every codeword's
+count is stable in this way, at any cap, ``iters.txt`` expects the largest
+count exactly, and elsewhere the testbench checks 1 to the cap. A burst that
+fails these rules is drawn again 4 dB higher, and the generator fails after
+four tries.
+
+A burst ended by ``TIMEOUT`` gets a register value of 2 to 3,000 cycles and
+as many data symbols as its codewords need, so that its last codeword reaches
+into its last symbol. The testbench holds ``m_axis_tready`` low from that
+burst's last sample, once every packet of the bursts before it has arrived.
+The last codeword's packet cannot leave before the last sample, so the record
+cannot be written while the hold lasts. The testbench then waits until
+``CNT_COMPLETED`` shows every earlier burst complete, so that the held burst
+is the oldest in the chain, writes ``TIMEOUT``, and keeps the hold until the
+deadline has passed by the slack below. It then writes ``TIMEOUT`` back to 0,
+long before the next burst's last sample, and releases the payload. The
+specification makes the outcome exact: the record has status ``TIMEOUT``
+and flags ``timeout`` alone, and ``t_done`` is above the register value.
+
+.. list-table:: Slack of the timeout hold
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Reason
+   * - Start of ``t_done``
+     - 1,216 after the port cycle of the last sample
+     - 64 samples, for fine timing on a later path of a Rayleigh channel
+   * - Kill reaching the payload
+     - 500
+     - The packet under way is cut at its next beat after the release
+
+Which packets of the held burst left, and whether a cut packet counts, is
+left open, so ``cw_done`` and ``crc_pass`` are compared with the whole and cut
+packets seen, as after an abort in the chain. ``iters_max`` must not exceed
+the cap, ``snr_db`` and ``cfo`` are not checked, and the LLR latency of that
+burst is not bounded because the hold backs up the chain. At the end
+``CNT_TIMEOUT`` must equal the bursts ended this way, and
+``IRQ_STATUS.TIMEOUT`` must be set exactly when there was one.
 
 .. list-table::
    :header-rows: 1
@@ -780,6 +849,14 @@ drawn again 4 dB higher, and the generator fails after four tries.
      - One seed each, 2 bursts of at most 6 data symbols, a quarter aborted
      - CI. ``rand_default`` in both simulators, the others in the simulator
        only.
+   * - ``rand_short_caps``
+     - Seed 21, 3 bursts of at most 6 data symbols at caps 1 to 3, a
+       quarter aborted
+     - CI, both simulators
+   * - ``rand_timeout``
+     - Seed 7, 3 bursts of at most 6 data symbols, the second ended by
+       ``TIMEOUT`` 1,465
+     - CI, both simulators
    * - ``rand_long_<build>``
      - Four seeds each, 8 bursts (7 at ``DESC_DEPTH`` 4) of at most 16 data
        symbols, 15 % aborted
@@ -800,8 +877,9 @@ Tiers and simulators of the other tests:
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
        ``top_qam256_rayleigh``, ``top_formats``, ``top_missed``,
        ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
-       ``dec_nonconv_switch``, ``rand_default``, ``top_ctl_abort``,
-       ``top_ctl_abort_head``, ``top_ctl_reset``
+       ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
+       ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
+       ``top_ctl_reset``, ``top_ctl_full``, ``top_ctl_full4``
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
@@ -844,8 +922,13 @@ Known failures
 --------------
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
-CI. Each line there gives its reason. Today it lists only
-``model_snr_accuracy`` (the bias of the pilot-residual SNR above).
+CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``
+(the bias of the pilot-residual SNR above) and ``top_ctl_full`` and
+``top_ctl_full4``. The queue never holds more than ``DESC_DEPTH`` - 1
+descriptors at the ports, because the block takes the next descriptor as soon
+as sync is free, also after a burst killed before its window opens, and a
+burst stays outstanding until its record is popped. The credit rule then
+refuses every post before the queue is full, so ``ERROR.FULL`` is never set.
 
 Cover points
 ------------
