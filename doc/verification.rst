@@ -859,7 +859,7 @@ burst is not bounded because the hold backs up the chain. At the end
      - CI, both simulators
    * - ``rand_long_<build>``
      - Four seeds each, 8 bursts (7 at ``DESC_DEPTH`` 4) of at most 16 data
-       symbols, 15 % aborted
+       symbols, 15 % aborted, and 15 % of the others picked for ``TIMEOUT``
      - Long tier in both simulators, ``make regress``
 
 Tiers and simulators of the other tests:
