@@ -756,8 +756,9 @@ bursts at Z=96, prefix 1/16.
    * - ``top_ctl_credit4``, ``top_ctl_credit32``
      - Builds with ``DESC_DEPTH`` 4 and 32. Queue filled with late fillers
        to the depth, posts past it, records left unpopped, pops between posts
-     - Refusals with ``ERROR.FULL`` and ``ERROR.CREDIT``, outstanding count,
-       ``irq_o`` under every mask, ``CNT_LATE`` and ``CNT_REFUSED``
+     - Refusals with ``ERROR.CREDIT``, and ``ERROR.FULL`` too wherever
+       ``QUEUE`` shows the queue full, outstanding count, ``irq_o`` under
+       every mask, ``CNT_LATE`` and ``CNT_REFUSED``
    * - ``top_ctl_full``, ``top_ctl_full4``
      - ``DESC_DEPTH`` 16 and 4. Burst 0 is taken and waits for its window
        while late fillers queue behind it up to ``DESC_DEPTH`` outstanding.
@@ -796,8 +797,8 @@ The model's receiver must find every burst at its start. Under a cap of 4 or
 more it must decode every codeword two iterations inside the cap. Under a cap
 of 1 to 3 each codeword must either converge with the right data or run to the
 cap, and do the same, in the same number of iterations, when its LLRs are
-decoded 1.5 dB smaller and larger. At high SNR the model needs two iterations,
-so a cap of 1 always runs to the cap. A codeword that runs to the cap is
+decoded 1.5 dB smaller and larger. The model needed two iterations on every
+codeword we drew at a cap of 1, even at 40 dB, so those run to the cap. A codeword that runs to the cap is
 checked for framing and ``converged`` (check code 4), and the record's
 ``crc_pass`` must equal the packets with ``crc_ok``. Wherever every codeword's
 count is stable in this way, at any cap, ``iters.txt`` expects the largest
