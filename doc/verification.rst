@@ -806,9 +806,10 @@ count exactly, and elsewhere the testbench checks 1 to the cap. A burst that
 fails these rules is drawn again 4 dB higher, and the generator fails after
 four tries.
 
-A burst ended by ``TIMEOUT`` gets a register value of 2 to 3,000 cycles and
+A burst picked for ``TIMEOUT`` gets a register value of 2 to 3,000 cycles and
 as many data symbols as its codewords need, so that its last codeword reaches
-into its last symbol. The testbench holds ``m_axis_tready`` low from that
+into its last symbol. A burst whose codewords fill less than three symbols
+cannot meet that with the minimum of four, so it is left as it was. The testbench holds ``m_axis_tready`` low from that
 burst's last sample, once every packet of the bursts before it has arrived.
 The last codeword's packet cannot leave before the last sample, so the record
 cannot be written while the hold lasts. The testbench then waits until
