@@ -836,8 +836,8 @@ and flags ``timeout`` alone, and ``t_done`` is above the register value.
 Which packets of the held burst left, and whether a cut packet counts, is
 left open, so ``cw_done`` and ``crc_pass`` are compared with the whole and cut
 packets seen, as after an abort in the chain. ``iters_max`` must not exceed
-the cap, ``snr_db`` and ``cfo`` are not checked, and the LLR latency of that
-burst is not bounded because the hold backs up the chain. At the end
+the cap, and ``snr_db`` and ``cfo`` are not checked. The LLR latency bound
+still applies to that burst. At the end
 ``CNT_TIMEOUT`` must equal the bursts ended this way, and
 ``IRQ_STATUS.TIMEOUT`` must be set exactly when there was one.
 

@@ -67,7 +67,6 @@ package ssn_top_tb_pkg;
     int            nsym;
     longint        last_sample;
     bit            cpl_bounded;
-    bit            llr_bounded = 1;
     int            llr_seen = 0;
     int            llr_worst = -1000000;
     bit            cpl_seen = 0;
@@ -1297,8 +1296,6 @@ package ssn_top_tb_pkg;
         t.last_sample = eb.last_sample;
         t.cpl_bounded = ((eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10) ||
                          (cpl_bound_every && eb.desc.iters <= 10)) && eb.timeout_cycles == 0;
-        // The hold of a burst ended by TIMEOUT backs up the chain behind it
-        t.llr_bounded = eb.timeout_cycles == 0;
         timing_by_seq[eb.dut_seq] = t;
       end
       sb.posted(eb);
