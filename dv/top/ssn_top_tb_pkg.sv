@@ -1529,8 +1529,12 @@ package ssn_top_tb_pkg;
       // The first descriptor is taken at once, and so is the one after a
       // burst that was killed, so those aborts may find it in the chain
       foreach (descs.items[i])
-        if (i < depth && descs.items[i].abort == ABORT_QUEUE)
-          abort(descs.items[i], 1, (i == 0 || descs.items[i-1].abort != ABORT_NONE) ? 2 : 1);
+        if (i < depth && descs.items[i].abort == ABORT_QUEUE) begin
+          // Verilator evaluates both sides of the test, so items[-1] is never named
+          bit after_kill = i == 0;
+          if (i > 0) after_kill = descs.items[i-1].abort != ABORT_NONE;
+          abort(descs.items[i], 1, after_kill ? 2 : 1);
+        end
       $display("[%0t] %0d descriptors posted, samples start", $time, sb.pending.size());
 
       fork
