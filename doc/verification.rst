@@ -487,8 +487,9 @@ Completion records are compared with ``cpl.txt`` in post order.
    * - ``t_done``
      - Within 38 cycles (two samples) of the cycles from the last sample to
        the record's write, as the bound monitor measures them at the ports.
-       0 for a burst killed before its last sample, and above the register
-       value for a burst ended by ``TIMEOUT``.
+       For a burst killed before its last sample, 0 or at most the cycles
+       since the abort (killed before its preamble decision, it has no data),
+       and above the register value for a burst ended by ``TIMEOUT``.
    * - Packets of the burst
      - All received before its record is read
 

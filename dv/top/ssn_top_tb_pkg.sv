@@ -254,6 +254,7 @@ package ssn_top_tb_pkg;
     bit        done = 0;
     abort_e    abort = ABORT_NONE;
     longint    abort_at = -1;
+    longint    abort_cycle = -1;
     int        sent_whole = 0;
     int        sent_cut = 0;
     int        crc_seen = 0;
@@ -693,6 +694,7 @@ package ssn_top_tb_pkg;
     int        completions = 0;
     int        packets_seen = 0;
     int        since_reset = 0;
+    longint    now_cycle = 0;
 
     function void posted(exp_burst eb);
       pending.push_back(eb);
@@ -877,11 +879,14 @@ package ssn_top_tb_pkg;
 
       // Latency measured by the bound monitor; a burst aborted in the chain
       // has no figure, and t_done 0 when killed before its last sample
+      // Killed before its preamble decision, a burst has no data and its
+      // t_done counts from that decision, so at most the cycles since the abort
       if (eb.abort == ABORT_CHAIN) begin
         if (timing_by_seq.exists(seq) && timing_by_seq[seq].cpl_seen &&
             timing_by_seq[seq].cpl_latency < 0)
-          check(t_done == 0, $sformatf("burst %0d killed before its last sample: t_done %0d",
-                                       eb.model_seq, t_done));
+          check(t_done == 0 || (eb.abort_cycle >= 0 && t_done <= now_cycle - eb.abort_cycle),
+                $sformatf("burst %0d killed before its last sample: t_done %0d, %0d cycles after the abort",
+                          eb.model_seq, t_done, now_cycle - eb.abort_cycle));
       end else if (eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
         burst_timing t = timing_by_seq[seq];
         check(t.cpl_seen, $sformatf("burst %0d: the bound monitor saw no trailer", eb.model_seq));
@@ -1018,6 +1023,7 @@ package ssn_top_tb_pkg;
         end
         for (int i = 1; i < 6; i++) axil.read_ok(REG_CPL0 + 13'(4 * i), w[i]);
         axil.write_ok(REG_CPL_POP, $urandom);
+        sb.now_cycle = longint'(vif.cycle);
         sb.completion(w);
       end
     endtask
@@ -1341,6 +1347,7 @@ package ssn_top_tb_pkg;
 
     task abort_in_chain(exp_burst eb);
       while (drivers[0].index < eb.abort_at) @(posedge vif.clk);
+      eb.abort_cycle = longint'(vif.cycle);
       abort(eb, 2);
     endtask
 
