@@ -251,6 +251,14 @@ Descriptors leave the queue in order. The block takes the head descriptor when
 the previous burst's preamble decision is made, so a descriptor posted ahead of
 time waits in the queue for its window.
 
+Because the block takes the head as soon as sync is free, and a taken
+descriptor stays outstanding until its record is popped, at most
+``DESC_DEPTH`` - 1 descriptors wait in the queue while the credit rule holds.
+A post that finds ``DESC_DEPTH`` outstanding is therefore refused with
+``ERROR.CREDIT`` alone, and ``ERROR.FULL`` is not set through the ports. The
+controller keeps the check so that its queue can never be overrun, and its
+own testbench reaches it.
+
 Burst timing and detection
 --------------------------
 
@@ -997,8 +1005,8 @@ Requests that meet
      - Both happen. The count seen by the post is the count before the take.
    * - Post decision and a completion written
      - Both happen. The post sees the counts before the completion.
-   * - Post with the queue full
-     - Refused, ``ERROR.FULL``
+   * - Post with ``DESC_DEPTH`` outstanding
+     - Refused, ``ERROR.CREDIT`` (``ERROR.FULL`` is not reachable through the ports)
    * - Completion written and completion popped
      - Both happen. A pop of an empty queue is refused even if a record is
        written in that cycle.
