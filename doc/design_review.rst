@@ -204,3 +204,42 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        mark counts on from the previous one.
      - ``ingress_2ant`` (a write followed by a missing mark) and
        ``rand_late_window``.
+   * - R23
+     - With coefficient sets for the whole delay window, each pilot's own
+       estimate held part of that pilot's noise, so the pilot residual read
+       the noise low and ``snr_db`` 1 to 10 dB high (+4.5 dB at prefix 1/4,
+       about +9 dB at 512 points). The gain varies with the symbol, from
+       -19 dB at the fourth symbol to -3.5 dB at the fourteenth at prefix 1/4,
+       so one firmware word per set could not correct it.
+     - high
+     - The estimator computes each symbol's noise gain from the taps it
+       applies and sends the burst's sum on the trailer. The equalizer divides
+       the residual sum by it in the log domain. The coefficient format is
+       unchanged.
+     - ``chest_main`` (gain against the model), ``eq_ant2`` (random gains and
+       a zero gain), every top-level test's ``snr_db`` check, and
+       ``model_snr_accuracy``, which still fails where the estimator's own
+       error is large (Status page).
+   * - R24
+     - Synthesis of the whole design missed 1,739 ps by 93 to 121 ps on the
+       pilot's rotating CORDIC, the equalizer's phase rotation and sums and
+       the controller's timeout walker, with units that met the clock alone.
+       The FFT's pipeline-wide enable met it by 61 ps, too little for layout.
+     - medium
+     - The fixes listed on the Synthesis page: directions from the angle one
+       stage ahead, split sums and per-antenna magnitude copies in the
+       equalizer, a registered stamp in the walker, a registered pick index in
+       the deinterleaver, and valid tags in place of the FFT's enable. The
+       whole design still misses by 99 ps (Status page).
+     - ``make synth``, the unit tests of the changed units, ``top_b2b_max``
+       and every top-level test in both simulators.
+   * - R25
+     - The Interface specification named ``ERROR.FULL`` as a refusal, but the
+       block takes the head descriptor as soon as sync is free, so no port
+       sequence fills the queue and the credit rule always refuses first.
+     - low
+     - The specification now says so. The controller keeps the check as a
+       guard, and its own testbench reaches it with sync held.
+     - ``top_ctl_full`` and ``top_ctl_full4`` (``DESC_DEPTH`` - 1 queued at
+       ``DESC_DEPTH`` outstanding, refusals with ``ERROR.CREDIT`` alone),
+       ``ctl_default``.

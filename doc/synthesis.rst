@@ -46,17 +46,14 @@ synthesis, in layout, without that line.
 Results
 -------
 
-The figures below are from ``make synth`` at its default, medium effort.
-Slacks are those of the synthesis estimate of the layout (wires by a rough
-placement, buffered high-fanout nets, an estimated clock tree), not of a
+The figures below are from one run of ``make synth`` at its default, medium
+effort. Slacks are those of the synthesis estimate of the layout (wires by a
+rough placement, buffered high-fanout nets, an estimated clock tree), not of a
 routed design. The "inner" column is the worst path that starts and ends at
-registers or macros inside the unit. The rows of ``ssn_pilot`` and
-``ssn_chest`` and the whole-design row are from a later run than the others,
-after the fixes of these two units below, on a design whose other units had
-grown in the meantime. The "ports" column is the worst path
-that starts or ends at a port of the unit, timed against the share of the
-period that synthesis gave that side of the port. The whole-design row times
-all units together, including the paths between them.
+registers or macros inside the unit. The "ports" column is the worst path that
+starts or ends at a port of the unit, timed against the share of the period
+that synthesis gave that side of the port. The whole-design row times all
+units together, including the paths between them.
 
 .. list-table::
    :header-rows: 1
@@ -69,54 +66,54 @@ all units together, including the paths between them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,084
-     - 4,204
-     - 7,290
+     - 28,180
+     - 4,210
+     - 7,322
      - 0
-     - 21.5
-     - -10.5
+     - 6.8
+     - -12.1
    * - ``ssn_ingress``
-     - 15,657
-     - 8,062
-     - 4,453
+     - 16,291
+     - 8,162
+     - 4,627
      - 16
-     - 3.4
-     - -16.8
+     - 16.0
+     - -16.0
    * - ``ssn_sync``
-     - 49,169
-     - 12,843
-     - 8,457
+     - 82,861
+     - 17,902
+     - 13,739
      - 16
-     - 38.6
-     - -14.5
+     - 12.5
+     - -19.6
    * - ``ssn_fft``
-     - 80,131
-     - 25,375
-     - 17,616
+     - 77,985
+     - 25,216
+     - 17,742
      - 60
-     - 38.1
-     - -0.5
+     - 4.3
+     - -0.6
    * - ``ssn_pilot``
-     - 48,519
-     - 10,084
-     - 9,265
+     - 48,302
+     - 10,068
+     - 9,263
      - 46
-     - 23.9
-     - 2.4
+     - 33.6
+     - -0.1
    * - ``ssn_chest``
-     - 277,397
-     - 54,396
-     - 37,491
+     - 295,729
+     - 56,499
+     - 38,932
      - 192
-     - 7.3
-     - -10.4
+     - 23.7
+     - -14.2
    * - ``ssn_eq``
-     - 74,248
-     - 10,451
-     - 12,520
+     - 76,349
+     - 10,720
+     - 12,986
      - 0
-     - -3.6
-     - -5.9
+     - 7.7
+     - -5.8
    * - ``ssn_demap``
      - 39,019
      - 5,160
@@ -125,33 +122,45 @@ all units together, including the paths between them.
      - 24.7
      - 73.9
    * - ``ssn_deint``
-     - 77,270
-     - 23,930
-     - 14,737
+     - 77,477
+     - 23,900
+     - 14,742
      - 231
-     - -4.5
-     - -15.0
+     - 3.6
+     - -13.8
    * - ``ssn_ldpc``
-     - 306,012
-     - 100,284
-     - 53,796
-     - 344
-     - 58.2
-     - -42.4
+     - 342,481
+     - 111,075
+     - 59,525
+     - 670
+     - 15.0
+     - -16.3
    * - ``ssn_out``
-     - 7,240
-     - 1,780
+     - 7,195
+     - 1,775
      - 1,457
      - 9
-     - 10.6
-     - 22.8
+     - 53.9
+     - 25.6
    * - Whole design
-     - 1,072,680
-     - 272,167
-     - 182,184
+     - 1,091,869
+     - 274,686
+     - 184,782
      -
-     - -121
+     - -99
      -
+
+Every unit meets the clock on its own paths, but the whole design misses it by
+99 ps. Timed together, the units get longer wires and less repair than each
+unit's own estimate, and a path with 10 to 30 ps to spare in its unit loses
+about 100 to 120 ps. Each of the last three runs named a different latest path
+at about that figure: the pilot's rotating CORDIC (-102 ps), then the
+equalizer's phase rotation (-90 ps), then the equalizer's reciprocal (-93 ps,
+on a tree without the SNR correction), and in the run above the sync unit's
+autocorrelation product (``u_sync/u_acorr.step_q`` to ``mul2_q``, -99 ps).
+Fixing one path at a time does not close the design, so the miss is listed on
+the Status page. Synthesis reports that its high effort wins about 3% of the
+period in six times the run time; we have not run it on the whole design.
 
 What synthesis changed
 ----------------------
@@ -215,45 +224,49 @@ tests pass in both simulators after the change.
        direction is the sign of the previous sum. This adds 1,454 flops, and
        the phase terms take 16 cycles more, so the unit's SYM beat leaves 144
        cycles after the FFT's (budget 150).
-
-The run in the table above still misses the clock by these paths. They are
-open, and none of them is covered by an exception.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Path
-     - Slack
-     - Note
-   * - ``ssn_deint``
-     - ``u_rows.issue_op_q`` through the pool's ``op_ready`` to
-       ``u_rows.main_valid_q``
-     - -4.5 ps
-     - The pool's column sum, flag lookup and bank hazard decide in the same
-       cycle whether the issue register may load again.
+   * - ``ssn_pilot``
+     - ``u_derotate.angle_q[1]`` to ``y_q[2]``, two rotating CORDIC
+       iterations per stage
+     - -102 ps (whole design)
+     - The residual angle runs one stage ahead of ``x`` and ``y``, so every
+       stage takes its two directions from flops. Still two iterations per
+       stage, and the SYM beat still leaves 144 cycles after the FFT's.
    * - ``ssn_eq``
      - ``mrc_qq_s4`` to ``num_i_s5``, the four-operand sum of stage 5
      - -3.6 ps
-     - Second attempt on the ``conj(H)·Y`` path, so it is left as it is.
+     - Stage 5 sums the upper and lower partial products apart, stage 6 joins
+       them, and the antenna sums move to stages 7 and 8. The lane keeps its
+       15 stages.
+   * - ``ssn_eq``
+     - ``sin_mag_s1`` to ``rot_is_s2``, the phase rotation's products
+     - -90 ps (whole design)
+     - Each antenna takes its own copy of the phasor magnitudes (zero when
+       masked), which cuts the shared fan-out of the multipliers (60 flops).
+   * - ``ssn_ctl``
+     - ``u_track.walk_seq_q`` to ``walk_deadline_q``
+     - -0.3 ps
+     - The walker registers the stamp it reads and, separately, the cycle
+       count less the timeout, so the read and the add fall in different
+       cycles. The kill timing is unchanged.
    * - ``ssn_deint``
-     - ``u_rows.main_age_q`` to ``u_rows.issue_op_q``, the 16-way pick
-     - -3.3 ps
-     - Second attempt on the pick, so it is left as it is.
-   * - Whole design
-     - ``u_pilot/u_derotate.angle_q[1]`` to ``y_q[2]``, two rotating CORDIC
-       iterations
-     - -121 ps
-     - Found only when all units are timed together. The pilot unit's own
-       estimate meets the clock with 23.9 ps to spare. One iteration per
-       stage would add 8 cycles ahead of the phase terms and take the unit's
-       SYM beat to about 152 cycles, over its budget of 150.
+     - ``u_rows.start_age_q`` to ``u_rows.issue_op_q``, the 16-way pick
+     - -2.8 ps
+     - The pick's result is registered as an index, and the chunk moves to
+       the issue register one cycle later. A picked chunk keeps its slot
+       until then but is no longer a candidate. The order and the rate of one
+       chunk per cycle are unchanged.
+   * - ``ssn_fft``
+     - ``adv``, the pipeline-wide enable, to 5,547 register data pins
+     - 61 ps to spare, too little for layout
+     - Every sample carries a valid tag, and each butterfly, rotation and
+       multiplier moves on its own input valid. The largest enable left
+       reaches 60 flop bits. Synthesized alone, ``ssn_fft`` went from -56.7
+       ps to +1.7 ps.
 
 Every negative slack in the port column is a path that leaves or enters a unit
 through a register and a wire, timed against the share of the period that
 synthesis gave the unit on that side. The whole-design row times these paths
-in full. The worst of them, in ``ssn_ldpc``, runs 7 cells from
-``u_out.u_out.read_ptr_q`` to ``ldpc_out_beat_o[248]`` (-42.4 ps).
+in full.
 
 At medium effort, synthesis builds adders as small as the clock seems to
 allow, which is why several of these paths end in ripple-carry chains. We
@@ -261,11 +274,13 @@ synthesized ``ssn_chest`` alone at high effort as a check, and it still missed
 by 101 ps (against 185 ps at medium effort, with ``ssn_chest_ant`` kept as a
 module in both runs), so effort alone does not close the chest.
 
-Storage and the stall enable
-----------------------------
+Storage
+-------
 
-The team's guide keeps storage above 1,000 bits out of flops. The largest
-such arrays in the table's run are listed below.
+The team's guide keeps storage above 1,000 bits out of flops. The feeder FIFO
+and the decoder's job queue are held in ``ssn_fifo_ram``, a FIFO on a
+``ssn_ram_1r1w`` with an output stage of two flops, so they go to macros
+wherever the wrapper maps them. The arrays that stay in flops are these.
 
 .. list-table::
    :header-rows: 1
@@ -273,36 +288,24 @@ such arrays in the table's run are listed below.
    * - Unit
      - Array
      - Flops
-     - Assessment
+     - Reason
    * - ``ssn_deint``
      - ``u_rows.asm_q``, the chunk each row assembles
      - 2,304
-     - Written one lane per row and symbol, all rows in one cycle, so it is
-       not RAM storage.
+     - Written one lane per row and symbol, all rows in one cycle, which
+       would need a write mask that the wrappers do not have.
    * - ``ssn_deint``
      - ``u_rows.main_data_q`` and ``start_data_q``, pending chunks
      - 2,304 each
-     - Up to eight rows write in one cycle and the pick reads any of them, so
-       they do not fit a one-read, one-write RAM.
-   * - ``ssn_ingress``
-     - ``g_feeder[0].u_feeder.u_fifo.mem_q``, the feeder FIFO
-     - 1,760
-     - Plain storage, but under 4,096 bits ``ssn_ram_1r1w`` is built from
-       flops too, so moving it behind the wrapper changes no netlist.
+     - On a codeword's last symbol up to 16 chunks are written in one cycle.
+       A bank per row would take two writes at a codeword boundary and hold
+       only 576 bits, which the wrapper builds from flops anyway.
    * - ``ssn_ldpc``
-     - ``u_out.u_out.mem_q`` and ``u_out.u_jobs.mem_q``, the output queue
-       and its job queue
-     - 1,368 each
-     - Same size limit as the feeder FIFO.
+     - ``u_out.u_out``, the output queue
+     - 1,368
+     - Two entries, which are exactly the FIFO's output stage, so nothing is
+       left for a RAM.
 
-The FFT pipeline's enable (``adv`` in ``ssn_fft_pipe``) reaches 5,547 register
-data pins, traced before mapping. We synthesized ``ssn_fft`` alone with the
-enable's buffer tree built in synthesis. ``adv`` is ready at 435 ps, and the
-worst path through it meets the clock with 61 ps to spare, by ideal clocks and
-wires estimated from fan-out. That is about the 3% by which layouts differ
-from the estimate, so the enable stays a risk for layout. The channel
-estimator's enable (``en`` in ``ssn_chest``) comes straight from the output
-slice's ``spare_valid_q`` and meets the clock with 810 ps to spare through its
-tree. Tracing found 2,371 data pins behind it, which is a lower bound, as the
-trace does not follow every register's hold path. Neither enable was changed,
-because the failing paths above are not all fixed.
+The channel estimator's enable (``en`` in ``ssn_chest``) comes straight from
+the output slice's ``spare_valid_q`` and meets the clock with 810 ps to spare
+through its tree, by an earlier run. It was left as it is.

@@ -1537,7 +1537,7 @@ package ssn_top_tb_pkg;
       // burst that was killed, so those aborts may find it in the chain
       foreach (descs.items[i])
         if (i < depth && descs.items[i].abort == ABORT_QUEUE) begin
-          // Verilator evaluates both sides of the test, so items[-1] is never named
+          // One simulator evaluates both sides of the test, so items[-1] is never named
           bit after_kill = i == 0;
           if (i > 0) after_kill = descs.items[i-1].abort != ABORT_NONE;
           abort(descs.items[i], 1, after_kill ? 2 : 1);
