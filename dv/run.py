@@ -52,6 +52,7 @@ def load_tests():
             fields.setdefault("timeout", "900")
             fields.setdefault("params", "")
             fields.setdefault("tier", "ci")
+            fields.setdefault("coverage", "1")
             tests.append(fields)
     return tests
 
@@ -135,7 +136,7 @@ class Runner:
 def covered(test, coverage):
     """Coverage goes on the unit testbenches' Verilator builds only. An instrumented top-level
     model took more than three times as long to build, which CI's half hour cannot hold."""
-    return coverage and not test["flist"].startswith("dv/top/")
+    return coverage and test["coverage"] != "0" and not test["flist"].startswith("dv/top/")
 
 
 def build_key(test, coverage):
