@@ -103,7 +103,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   against the noise (two-path Rayleigh at 30 dB, prefix 1/4 at 20 dB, 300 Hz
   Doppler with causal sets at 25 dB). ``model_snr_accuracy`` fails on 7 of its
   21 scenarios, against 17 before.
-* COVERAGE_PLACEHOLDER
+* Line and branch coverage (``make coverage``) is measured on the unit
+  testbenches alone, because an instrumented top-level model takes more than
+  three times as long to build. The whole RTL is at 92.9 % of lines and 97.2 %
+  of branches, but ``ssn_ingress`` (75.0 % of lines), ``ssn_sync`` (80.5 %) and
+  ``ssn_out`` (88.1 %) are below 90 %, partly because elaboration-time
+  functions count as lines that never run, and ``rtl/top`` is not measured.
+  Five cover bins are not hit: three antennas of four, Z=192 with ``kb`` 6,
+  Z=48 with ``kb`` 9, and the ``LATE`` and ``DROP`` statuses, which only the
+  control testbench produces and whose runs sample no covergroup. All of these
+  are listed in ``dv/known_failures.txt``.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
@@ -147,4 +156,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* CI_PLACEHOLDER
+* ``.ci/run`` took 40 minutes on an 8-core machine, with only one
+  equivalence job beside it in its first minutes, over the half-hour aim: lint 1.1, elaboration 0.1, ``make test``
+  34.3 (198 CPU-minutes, 111 of them in Verilator builds), coverage 0.1 and
+  the mutants 4.4, with the proofs beside the tests. The tail of that
+  ``make test`` was one compiler job of the 384-lane decoder's coverage
+  build, which now builds without coverage. The run after that change has
+  not been timed.

@@ -928,9 +928,10 @@ Known failures
 --------------
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
-CI. Each line there gives its reason. Today it lists only
-``model_snr_accuracy``, whose report reads more than 1 dB below the true SNR
-where the estimator's own error is not small against the noise.
+CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
+whose report reads more than 1 dB below the true SNR where the estimator's own
+error is not small against the noise, and the coverage figures and cover bins
+below target (see Coverage).
 
 Coverage
 --------
@@ -1053,54 +1054,45 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 test's time limit. No full pass has written the file yet, so today every task
 counts that way and the Verilator builds start first.
 
-The times below are CPU minutes, measured while other jobs loaded the
-machine, so the idle wall times are estimates: the CPU time spread over 8
-cores, or the longest single job where that is longer. The proofs are the
-only step that was not timed again.
+One whole ``.ci/run`` on a clean clone of an 8-core machine, with only one
+equivalence job beside it in its first minutes, gave the times below. ``make test`` ran with coverage on the
+unit testbenches.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - CPU before
-     - Wall before
-     - CPU now
-     - Idle wall now
+     - Wall (minutes)
+     - Note
    * - ``make lint``
-     - 5.2
-     - 5.6
-     - 5.8
-     - about 1.5 (one Verilator lint takes up to 45 s)
+     - 1.1
+     - nine builds in parallel
    * - ``make elab``
-     - 0.4
-     - 0.4
-     - 0.5
-     - under 0.2
+     - 0.1
+     -
    * - ``make test``
-     - 124
-     - 28.6 (with eight more Verilator runs, 171 CPU minutes)
-     - not measured in full
-     - not known
+     - 34.3
+     - 198 CPU minutes: 111 in Verilator builds, 56 in the simulator, 23 in
+       Verilator runs, 8 in generators and model tests
+   * - ``make coverage``
+     - 0.1
+     -
    * - ``make formal``
-     - about 4
-     - 4
-     - about 4
-     - none, beside lint, elaboration and the tests
+     - beside the tests
+     - every task passed before the tests ended
    * - ``make mutants``
-     - 46
-     - 15
-     - 21.6 (9.5 of them in the proof of mutant 19)
-     - about 6, set by that proof
+     - 4.4
+     -
+   * - Whole run
+     - 40.0
+     - over the half-hour aim
 
-Coverage makes the Verilator builds slower. The unit builds measured took 13 %
-(``deint_l384``) to 60 % (``fft``) more CPU than without it. The decoder is
-the worst case: with the rotator's points, the ``ldpc_l96`` build took 19
-CPU minutes against 2 without coverage, and a top-level build had used 46
-CPU minutes without finishing, against about 13. Without them, the
-``ldpc_l384`` build had still used 14 CPU minutes without finishing, and
-where the rest goes has not been looked at. A full pass of ``make test`` with
-coverage has not been timed, so the half-hour aim is not shown to be met, and
-the eight long-tier Verilator runs stay in the long tier until it is.
+The last part of that ``make test`` was a single compiler job of the 384-lane
+decoder's coverage build (over 17 CPU minutes). That test now builds without
+coverage (``coverage=0`` in its line of ``tests.txt``), and the decoder's
+figures come from its other builds. The run after that change has not been
+timed, so the half-hour aim is still not shown to be met, and the eight
+long-tier Verilator runs stay in the long tier.
 
 Corner cases of the requirements
 --------------------------------
