@@ -36,7 +36,7 @@ Measured
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
      - within 0.5 dB
-     - 0.11 dB at QPSK (-28.31 against -28.42 dB), 0.08 dB at 256-QAM rate 2/3
+     - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
        at FER 1e-2, 2,000 frames per point
