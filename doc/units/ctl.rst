@@ -71,6 +71,12 @@ the window write's check. This gives the outcomes of the specification's table
 without any extra state. A release is counted after both, so a write or commit
 in the cycle of the last release still sees the bank bound.
 
+Sync's bind request and the estimator's release are registered on entry, so
+"its cycle" above is the cycle after they arrive at the ports. The answer
+(``ctl_sync_bind_ok_o``, ``ctl_sync_bind_bank_o``) is registered as well and
+pulses ``BIND_LAT`` (2) cycles after the request. A refused request gives no
+pulse, and sync reads the answer at that fixed distance.
+
 Timing, timeouts and kill
 -------------------------
 

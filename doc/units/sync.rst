@@ -16,7 +16,7 @@ feeders as one ``ssn_burst_t`` beat and to ``ssn_ctl`` as one schedule pulse.
                           │                                        └─> running sums P, R, E per antenna
                           │                                                └─> detect: sum over mask, |P|^2 >= T*R^2, plateau run
                           └── fine timing: 96 lanes per antenna x N/2-sample five-level reference <─┘
-   ctl_sync_* ─> control ─> bind pulse, schedule pulse ─> 2-entry queue ─> sync_ingress_*
+   ctl_sync_* ─> control ─> bind pulse, schedule pulse ─> 2-entry register slice ─> sync_ingress_*
                         └─> vectoring CORDIC on P where E - 2|P| is smallest: CFO, |P|
 
 Ports
@@ -44,11 +44,11 @@ Ports
    * - ``sync_ctl_bind_valid_o``, ``sync_ctl_bind_set_o``
      - out
      - 1, 4
-     - Bind pulse in the cycle after the window's first sample
+     - Bind pulse two cycles after the window's first sample arrives
    * - ``ctl_sync_bind_ok_i``, ``ctl_sync_bind_bank_i``
      - in
      - 1, 1
-     - Answer in the cycle of the pulse
+     - Answer ``BIND_LAT`` (2) cycles after the pulse
    * - ``sync_ctl_sched_valid_o``, ``sync_ctl_sched_seq_o``, ``sync_ctl_sched_last_o``
      - out
      - 1, 8, 32
@@ -62,11 +62,17 @@ Ports
      - ``ssn_cfg_t``, 256
      - ``DETECT``; kill bit per sequence number
 
+Every input is registered on entry, and every output leaves from a flop, so
+the unit's ports take none of the period of its neighbours. The samples and
+time stamps are therefore seen one cycle after they arrive, and a kill bit
+one cycle after it is set.
+
 Descriptors
 -----------
 
 A descriptor is taken when the previous one has been decided and the output
-queue has room. Then:
+slice has room. It is checked in the next cycle, from its register, against
+the sample that arrived in the cycle of the take. Then:
 
 * A descriptor with ``flags.aborted`` goes straight out with its flags, without
   binding.
@@ -81,8 +87,11 @@ queue has room. Then:
   position, or of a later slot, arrives first (the slot numbering jumped), the
   burst is LATE as well.
 
-In the cycle after the window's first sample ``sync_ctl_bind_valid_o`` pulses
-with ``desc.coef``. Without a bank the burst is COEF_MISSING. With one,
+In the cycle after the window's first sample is registered,
+``sync_ctl_bind_valid_o`` pulses with ``desc.coef``. ``ssn_ctl`` answers from
+a register ``BIND_LAT`` cycles later (``ssn_pkg``), and the answer is
+registered here before it is used, so the decision is taken three cycles
+after the pulse. Without a bank the burst is COEF_MISSING. With one,
 ``bound`` and ``bank`` are set and the search begins.
 
 A burst whose kill bit is set while it waits or is searched goes out at once
@@ -121,7 +130,9 @@ The sums restart at the window's first sample ``w0``, and a term is added or
 taken away only when its samples are not older than ``w0``, so the sums are
 exact and never drift. Four antennas take 16 multiplier cycles, which fits
 the 18 cycles between sample sets. The products of one set still drain
-while the next set is read, so each product carries its own gates.
+while the next set is read, so each product carries its own gates. The
+antenna pick and the operand order of each product are registered in an
+operand stage in front of the multipliers.
 
 .. list-table:: Widths
    :header-rows: 1

@@ -98,6 +98,8 @@ module tb_ssn_ctl
   int same_cycle_post_take = 0;
   int same_cycle_commit_bind = 0;
   int same_cycle_window_bind = 0;
+  // The unit meets a bind request with a write one cycle after the request
+  bit bind_prev = 0;
   int same_cycle_timeout_trailer = 0;
   int first_cycle_access = 0;
   int refused_fields = 0;
@@ -154,8 +156,8 @@ module tb_ssn_ctl
         same_cycle_abort_trailer++;
       if (c.wr && c.wr_addr == 13'(A_ABORT) && c.take && c.sync_burst.seq == c.wr_data[7:0])
         same_cycle_abort_take++;
-      if (c.wr && c.wr_addr == 13'(A_COEF_COMMIT) && c.bind_valid) same_cycle_commit_bind++;
-      if (c.wr && c.wr_addr >= 13'(A_WINDOW) && c.bind_valid) same_cycle_window_bind++;
+      if (c.wr && c.wr_addr == 13'(A_COEF_COMMIT) && bind_prev) same_cycle_commit_bind++;
+      if (c.wr && c.wr_addr >= 13'(A_WINDOW) && bind_prev) same_cycle_window_bind++;
       if (model.post_at == longint'(cycle) && c.take) same_cycle_post_take++;
     end
     // One write and one read at a time
@@ -169,6 +171,7 @@ module tb_ssn_ctl
       reads_open  = 0;
     end
     model.step(c);
+    bind_prev = vif.rst_n && c.bind_valid;
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycle);
   end
@@ -205,15 +208,16 @@ module tb_ssn_ctl
     vif.sched_valid = 0;
   endtask
 
+  // The answer comes from a register BIND_LAT cycles after the request
   task automatic bind_pulse(input int set, output bit ok, output bit bank);
     @(negedge clk);
     vif.bind_valid = 1;
     vif.bind_set   = 4'(set);
-    @(posedge clk);
-    ok   = vif.bind_ok;
-    bank = vif.bind_bank;
     @(negedge clk);
     vif.bind_valid = 0;
+    repeat (BIND_LAT) @(posedge clk);
+    ok   = vif.bind_ok;
+    bank = vif.bind_bank;
   endtask
 
   task automatic release_pulse(input bit bank);
@@ -787,19 +791,21 @@ module tb_ssn_ctl
     bind_pulse(7, ok, bank);
     check(!ok, "set in neither bank");
 
-    // Commit in the cycle a window opens: the window binds after the commit
+    // Commit in the cycle a window opens: the window binds after the commit.
+    // The unit registers the request, so it is offered with the write, one
+    // cycle before the write is accepted.
     drv.wr(13'(A_COEF_BANK), 0);
     drv.wr(13'(A_WINDOW), 5);
     fork
       expect_write(A_COEF_COMMIT, 32'h005, OKAY, "commit meeting a window");
       begin
-        drv.wait_write_accept();
+        @(negedge clk);
         vif.bind_valid = 1;
         vif.bind_set   = 5;
-        @(posedge clk);
-        check(vif.bind_ok && vif.bind_bank == 0, "window binds the set committed in its cycle");
         @(negedge clk);
         vif.bind_valid = 0;
+        repeat (BIND_LAT) @(posedge clk);
+        check(vif.bind_ok && vif.bind_bank == 0, "window binds the set committed in its cycle");
       end
     join
 
@@ -808,13 +814,13 @@ module tb_ssn_ctl
     fork
       expect_write(A_WINDOW + 40, 7, SLVERR, "window write meeting a binding of its bank");
       begin
-        drv.wait_write_accept();
+        @(negedge clk);
         vif.bind_valid = 1;
         vif.bind_set   = 2;
-        @(posedge clk);
-        check(vif.bind_ok && vif.bind_bank == 1, "binding in the window write's cycle");
         @(negedge clk);
         vif.bind_valid = 0;
+        repeat (BIND_LAT) @(posedge clk);
+        check(vif.bind_ok && vif.bind_bank == 1, "binding in the window write's cycle");
       end
     join
     expect_read(A_COEF_STATUS, 32'h0000_4B17, '1, "bank 1 still valid and bound");
@@ -823,7 +829,7 @@ module tb_ssn_ctl
     fork
       expect_write(A_WINDOW, 9, SLVERR, "window write meeting the last release");
       begin
-        drv.wait_write_accept();
+        @(negedge clk);
         vif.release_valid = 1;
         vif.release_bank  = 1;
         @(negedge clk);

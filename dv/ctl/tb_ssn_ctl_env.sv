@@ -155,7 +155,9 @@ package tb_ssn_ctl_env;
           end else begin
             vif.bind_valid = 1;
             vif.bind_set   = f.burst.desc.coef;
-            @(posedge vif.clk);
+            @(negedge vif.clk);
+            vif.bind_valid = 0;
+            repeat (BIND_LAT) @(posedge vif.clk);
             binds++;
             if (vif.bind_ok) begin
               f.bound = 1;

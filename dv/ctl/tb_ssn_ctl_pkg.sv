@@ -234,6 +234,14 @@ package tb_ssn_ctl_pkg;
     bit [3:0] bank_set[2];
     bit [1:0] bank_look[2];
     int bank_bound[2];
+    // Bind requests and releases as the unit registers them, and its answer
+    bit bind_req_q;
+    bit [3:0] bind_set_q;
+    bit release_q;
+    bit release_bank_q;
+    bit answer_due_q;
+    bit answer_ok_q;
+    bit answer_bank_q;
     sched_t sched[$];
     bit [7:0] walk_seq;
     bit [7:0] walk_prev;
@@ -286,6 +294,13 @@ package tb_ssn_ctl_pkg;
         bank_look[b]  = 0;
         bank_bound[b] = 0;
       end
+      bind_req_q = 0;
+      bind_set_q = 0;
+      release_q = 0;
+      release_bank_q = 0;
+      answer_due_q = 0;
+      answer_ok_q = 0;
+      answer_bank_q = 0;
       sched.delete();
       walk_seq = 0;
       walk_prev = 0;
@@ -550,24 +565,32 @@ package tb_ssn_ctl_pkg;
         bank_set[coef_bank]   = wdata[3:0];
         bank_look[coef_bank]  = wdata[9:8];
       end
+      // A request binds in the cycle after it is offered and is answered in
+      // the cycle after that
+      if (answer_due_q) begin
+        check(c.bind_ok == answer_ok_q && (!answer_ok_q || c.bind_bank == answer_bank_q), $sformatf(
+              "bind answered %0d bank %0d, expected %0d bank %0d",
+              c.bind_ok,
+              c.bind_bank,
+              answer_ok_q,
+              answer_bank_q
+              ));
+      end else begin
+        check(!c.bind_ok, "bind answer without a request");
+      end
       bind_ok   = 0;
       bind_bank = 0;
-      if (c.bind_valid) begin
+      if (bind_req_q) begin
         for (int b = 1; b >= 0; b--) begin
-          if (bank_valid[b] && bank_set[b] == c.bind_set) begin
+          if (bank_valid[b] && bank_set[b] == bind_set_q) begin
             bind_ok   = 1;
             bind_bank = b[0];
           end
         end
-        check(c.bind_ok == bind_ok && (!bind_ok || c.bind_bank == bind_bank), $sformatf(
-              "bind of set %0d answered %0d bank %0d, expected %0d bank %0d",
-              c.bind_set,
-              c.bind_ok,
-              c.bind_bank,
-              bind_ok,
-              bind_bank
-              ));
       end
+      answer_due_q  = bind_req_q;
+      answer_ok_q   = bind_ok;
+      answer_bank_q = bind_bank;
       window_ok = window_now && bank_bound[coef_bank] == 0 && !(bind_ok && bind_bank == coef_bank);
       if (window_now && !window_ok) err_set[E_COEF_BOUND] = 1;
       if (window_ok) bank_valid[coef_bank] = 0;
@@ -578,7 +601,11 @@ package tb_ssn_ctl_pkg;
         coef_expect_data = wdata;
       end
       if (bind_ok) bank_bound[bind_bank]++;
-      if (c.release_valid) bank_bound[c.release_bank]--;
+      if (release_q) bank_bound[release_bank_q]--;
+      bind_req_q = c.bind_valid;
+      bind_set_q = c.bind_set;
+      release_q = c.release_valid;
+      release_bank_q = c.release_bank;
 
       // Write response, except a post, which is answered at its decision
       if (c.wr && !(w_ok && waddr == A_DESC_POST)) begin

@@ -144,10 +144,29 @@ module tb_sync
   logic [15:0] threshold = 16'h8000;
   logic [SEQ_N-1:0] kill_bits = '0;
 
-  // Binding answer in the cycle of the pulse
+  // Binding answer BIND_LAT cycles after the pulse, from registers as the
+  // controller gives it
   int taken;
-  assign ctl_sync_bind_ok   = sync_ctl_bind_valid && (taken >= 0) && (desc[taken].bind_ok != 0);
-  assign ctl_sync_bind_bank = (taken >= 0) ? desc[taken].bank[0] : 1'b0;
+  logic bind_ok_now;
+  logic bind_bank_now;
+  logic [BIND_LAT-1:0] bind_ok_q;
+  logic [BIND_LAT-1:0] bind_bank_q;
+
+  assign bind_ok_now = sync_ctl_bind_valid && (taken >= 0) && (desc[taken].bind_ok != 0);
+  assign bind_bank_now = (taken >= 0) ? desc[taken].bank[0] : 1'b0;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_ok_q   <= '0;
+      bind_bank_q <= '0;
+    end else begin
+      bind_ok_q   <= BIND_LAT'({bind_ok_q, bind_ok_now});
+      bind_bank_q <= BIND_LAT'({bind_bank_q, bind_bank_now});
+    end
+  end
+
+  assign ctl_sync_bind_ok   = bind_ok_q[BIND_LAT-1];
+  assign ctl_sync_bind_bank = bind_bank_q[BIND_LAT-1];
 
   // Cycle process: driver, ctl, feeders and scoreboard
   longint cycle;
@@ -163,6 +182,7 @@ module tb_sync
   longint pre_last_cycle[MAX_DESC];
   longint first_valid_cycle;
   bit bind_expected;
+  bit bind_armed;
   bit window_seen;
   bit killed_out;
   int checks;
@@ -217,6 +237,7 @@ module tb_sync
     last_driven_count = 0;
     first_valid_cycle = -1;
     bind_expected = 0;
+    bind_armed = 0;
     killed_out = 0;
     checks = 0;
     errors = 0;
@@ -242,17 +263,18 @@ module tb_sync
     if (rst_ni) begin
       if (sync_ctl_bind_valid || bind_expected) begin
         check(sync_ctl_bind_valid == bind_expected,
-              "bind pulse in the cycle after the window opens");
+              "bind pulse two cycles after the window's first sample");
       end
       if (sync_ctl_bind_valid) begin
         check(taken >= 0 && sync_ctl_bind_set == SET_W'(desc[taken].coef), "bind set");
       end
-      bind_expected = 0;
+      bind_expected = bind_armed;
+      bind_armed = 0;
       if (ingress_sync_valid && taken >= 0 && desc[taken].aborted == 0 &&
           ingress_sync_time.slot == SLOT_W'(desc[taken].slot) && ingress_sync_time.sample == 0 &&
           desc[taken].flags != 2 && !window_seen) begin
-        window_seen   = 1;
-        bind_expected = 1;
+        window_seen = 1;
+        bind_armed  = 1;
       end
 
       if (sync_ingress_valid && first_valid_cycle < 0) first_valid_cycle = cycle;

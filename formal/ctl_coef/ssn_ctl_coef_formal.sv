@@ -84,13 +84,33 @@ module ssn_ctl_coef_formal
     assign bound[b] = (holders_q[b] != '0);
   end
 
+  // The unit takes bind requests and releases one cycle after its ports
+  logic bind_req_q;
+  logic [SET_W-1:0] bind_set_q;
+  logic release_q;
+  logic release_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_req_q     <= 1'b0;
+      bind_set_q     <= '0;
+      release_q      <= 1'b0;
+      release_bank_q <= 1'b0;
+    end else begin
+      bind_req_q     <= bind_valid_i;
+      bind_set_q     <= bind_set_i;
+      release_q      <= release_valid_i;
+      release_bank_q <= release_bank_i;
+    end
+  end
+
   // Environment: one register access per cycle, releases only of a held
   // bank, never more holders than bursts outstanding
   always_comb begin
     if (rst_ni) begin
       assume (!(write_i && commit_i));
-      if (release_valid_i) assume (bound[release_bank_i]);
-      if (bind_valid_i) assume (32'(holders_q[0]) + 32'(holders_q[1]) < DESC_DEPTH);
+      if (release_q) assume (bound[release_bank_q]);
+      if (bind_req_q) assume (32'(holders_q[0]) + 32'(holders_q[1]) < DESC_DEPTH);
     end
   end
 
@@ -119,7 +139,7 @@ module ssn_ctl_coef_formal
     ref_bind_ok   = 1'b0;
     ref_bind_bank = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if (bind_valid_i && valid_after_commit[b] && set_after_commit[b] == bind_set_i) begin
+      if (bind_req_q && valid_after_commit[b] && set_after_commit[b] == bind_set_q) begin
         ref_bind_ok   = 1'b1;
         ref_bind_bank = 1'(b);
       end
@@ -143,7 +163,7 @@ module ssn_ctl_coef_formal
       if (write_ok) valid_q[bank_i] <= 1'b0;
       for (int b = 0; b < BANKS; b++) begin
         holders_q[b] <= holders_q[b] + HOLD_W'(ref_bind_ok && ref_bind_bank == 1'(b)) -
-            HOLD_W'(release_valid_i && release_bank_i == 1'(b));
+            HOLD_W'(release_q && release_bank_q == 1'(b));
       end
     end
   end
@@ -157,6 +177,8 @@ module ssn_ctl_coef_formal
   logic bind_same_bank_q;
   logic write_req_q;
   logic [15:0] status_q;
+  logic ref_bind_ok_q;
+  logic ref_bind_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,6 +190,8 @@ module ssn_ctl_coef_formal
       bound_q          <= '0;
       bind_same_bank_q <= 1'b0;
       status_q         <= '0;
+      ref_bind_ok_q    <= 1'b0;
+      ref_bind_bank_q  <= 1'b0;
     end else begin
       write_ok_q       <= write_ok;
       write_req_q      <= write_i;
@@ -177,6 +201,8 @@ module ssn_ctl_coef_formal
       bound_q          <= bound;
       bind_same_bank_q <= ref_bind_ok && ref_bind_bank == bank_i;
       status_q         <= status;
+      ref_bind_ok_q    <= ref_bind_ok;
+      ref_bind_bank_q  <= ref_bind_bank;
     end
   end
 
@@ -203,9 +229,10 @@ module ssn_ctl_coef_formal
         assert (status[8*write_bank_q] == status_q[8*write_bank_q]);
       end
 
-      // a window opening sees the commit of its cycle
-      assert (bind_ok == ref_bind_ok);
-      assert (!bind_ok || bind_bank == ref_bind_bank);
+      // a window opening sees the commit of its cycle, and is answered from
+      // a register in the next
+      assert (bind_ok == ref_bind_ok_q);
+      assert (!bind_ok || bind_bank == ref_bind_bank_q);
 
       // one valid bank per set
       assert (!(status[0] && status[8] && status[5:2] == status[13:10]));
@@ -216,8 +243,8 @@ module ssn_ctl_coef_formal
   always_comb begin
     if (rst_ni) begin
       cover (write_i && !bound[bank_i] && ref_bind_ok && ref_bind_bank == bank_i);
-      cover (commit_ok && bind_ok && bind_bank == bank_i && set_q[bank_i] != commit_set_i);
-      cover (commit_i && bound[bank_i] && release_valid_i && release_bank_i == bank_i &&
+      cover (commit_ok && ref_bind_ok && ref_bind_bank == bank_i && set_q[bank_i] != commit_set_i);
+      cover (commit_i && bound[bank_i] && release_q && release_bank_q == bank_i &&
              holders_q[bank_i] == HOLD_W'(1));
       cover (holders_q[0] == HOLD_W'(2) && holders_q[1] == HOLD_W'(2));
     end

@@ -75,6 +75,8 @@ package ssn_pkg;
   localparam int unsigned SEQ_N = 256;
   localparam int unsigned SET_W = 4;
   localparam int unsigned BANKS = 2;
+  // Cycles from a bind request to the controller's registered answer
+  localparam int unsigned BIND_LAT = 2;
   localparam int unsigned AXIL_ADDR_W = 13;
   localparam int unsigned AXIL_DATA_W = 32;
   localparam int unsigned AXIS_DATA_W = 128;

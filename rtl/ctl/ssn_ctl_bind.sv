@@ -27,8 +27,8 @@ bind ssn_ctl ssn_ctl_chk #(
     .ctl_sync_burst_o         (ctl_sync_burst_o),
     .sync_ctl_sched_valid_i   (sync_ctl_sched_valid_i),
     .sync_ctl_sched_seq_i     (sync_ctl_sched_seq_i),
-    .chest_ctl_release_valid_i(chest_ctl_release_valid_i),
-    .chest_ctl_release_bank_i (chest_ctl_release_bank_i),
+    .chest_ctl_release_valid_i(u_coef.release_valid_q),
+    .chest_ctl_release_bank_i (u_coef.release_bank_q),
     .ctl_chest_coef_we_o      (ctl_chest_coef_we_o),
     .out_ctl_valid_i          (out_ctl_valid_i),
     .out_ctl_burst_i          (out_ctl_burst_i),
@@ -62,10 +62,13 @@ bind ssn_ctl ssn_ctl_coef_sva u_ctl_coef_sva (
     .bank_bind_bank_i     (u_coef.binding_bank),
     .bank_valid_i         (u_coef.valid_q),
     .bank_set_i           (u_coef.set_q),
-    .sync_ctl_bind_valid_i(sync_ctl_bind_valid_i),
-    .sync_ctl_bind_set_i  (sync_ctl_bind_set_i),
+    .sync_ctl_bind_valid_i(u_coef.bind_req_q),
+    .sync_ctl_bind_set_i  (u_coef.bind_set_q),
     .ctl_chest_coef_we_o  (ctl_chest_coef_we_o),
-    .ctl_chest_coef_bank_o(ctl_chest_coef_bank_o)
+    .ctl_chest_coef_bank_o(ctl_chest_coef_bank_o),
+    .bind_request_i       (sync_ctl_bind_valid_i),
+    .bind_ok_i            (ctl_sync_bind_ok_o),
+    .bind_ok_bank_i       (ctl_sync_bind_bank_o)
 );
 
 bind ssn_ctl ssn_ctl_kill_sva u_ctl_kill_sva (

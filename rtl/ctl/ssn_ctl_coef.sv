@@ -2,7 +2,9 @@
 // bursts bound to each of the two banks. A window opening binds after a commit
 // in the same cycle, and a window write to a bank that is bound, or that a
 // window opening binds in the same cycle, is refused. A release in the same
-// cycle as a write or commit still counts as bound.
+// cycle as a write or commit still counts as bound. Bind requests and
+// releases are registered on entry, and the answer leaves from a register,
+// BIND_LAT cycles after the request.
 module ssn_ctl_coef
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
@@ -58,10 +60,34 @@ module ssn_ctl_coef
   logic [BANKS-1:0] bank_bind;
   logic [BANKS-1:0] bank_release;
 
+  // Input stage
+  logic bind_req_q;
+  logic [SET_W-1:0] bind_set_q;
+  logic release_valid_q;
+  logic release_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_req_q <= 1'b0;
+      bind_set_q <= '0;
+      release_valid_q <= 1'b0;
+      release_bank_q <= 1'b0;
+    end else begin
+      bind_req_q <= sync_ctl_bind_valid_i;
+      release_valid_q <= chest_ctl_release_valid_i;
+      if (sync_ctl_bind_valid_i) begin
+        bind_set_q <= sync_ctl_bind_set_i;
+      end
+      if (chest_ctl_release_valid_i) begin
+        release_bank_q <= chest_ctl_release_bank_i;
+      end
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bound
     assign bound[b] = (bound_q[b] != '0);
     assign bank_bind[b] = binding && (binding_bank == b[0]);
-    assign bank_release[b] = chest_ctl_release_valid_i && (chest_ctl_release_bank_i == b[0]);
+    assign bank_release[b] = release_valid_q && (release_bank_q == b[0]);
   end
 
   // Commit first
@@ -82,13 +108,28 @@ module ssn_ctl_coef
 
   // Then the binding
   for (genvar b = 0; b < BANKS; b++) begin : g_match
-    assign match[b] = valid_committed[b] && (set_committed[b] == sync_ctl_bind_set_i);
+    assign match[b] = valid_committed[b] && (set_committed[b] == bind_set_q);
   end
 
-  assign binding = sync_ctl_bind_valid_i && (match != '0);
+  assign binding = bind_req_q && (match != '0);
   assign binding_bank = match[1];
-  assign ctl_sync_bind_ok_o = binding;
-  assign ctl_sync_bind_bank_o = binding_bank;
+
+  // Answer to sync
+  logic bind_ok_q;
+  logic bind_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bind_ok_q   <= 1'b0;
+      bind_bank_q <= 1'b0;
+    end else begin
+      bind_ok_q   <= binding;
+      bind_bank_q <= binding_bank;
+    end
+  end
+
+  assign ctl_sync_bind_ok_o = bind_ok_q;
+  assign ctl_sync_bind_bank_o = bind_bank_q;
 
   // Window writes lose to a binding of their bank
   assign write = regs_coef_write_i && !bound[regs_coef_bank_i] &&

@@ -19,7 +19,10 @@ module ssn_ctl_coef_sva
     input logic                        sync_ctl_bind_valid_i,
     input logic [SET_W-1:0]            sync_ctl_bind_set_i,
     input logic                        ctl_chest_coef_we_o,
-    input logic                        ctl_chest_coef_bank_o
+    input logic                        ctl_chest_coef_bank_o,
+    input logic                        bind_request_i,
+    input logic                        bind_ok_i,
+    input logic                        bind_ok_bank_i
 );
 
   logic [BANKS-1:0] bound;
@@ -99,5 +102,18 @@ module ssn_ctl_coef_sva
                    bind_q |-> bank_valid_i[bind_bank_q] && bank_set_i[bind_bank_q] == bind_set_q)
   else $error("window bound a bank that does not hold its set after the commit");
 
-endmodule
+  // Sync's request is answered from registers exactly BIND_LAT cycles later
+  bind_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bind_ok_i |-> $past(
+      bind_request_i, BIND_LAT
+  ))
+  else $error("bind answer without a request BIND_LAT cycles before");
 
+  bind_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bank_bind_i |=> bind_ok_i && bind_ok_bank_i == $past(
+      bank_bind_bank_i
+  ))
+  else $error("binding not answered in the next cycle");
+
+endmodule

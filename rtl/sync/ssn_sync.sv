@@ -3,6 +3,7 @@
 // wait for the window's first sample, bind the coefficient set and search the
 // window with the delayed autocorrelation, then refine the timing by
 // cross-correlation and take the CFO, power and noise from the plateau.
+// Every input is registered on entry and every output leaves from a flop.
 module ssn_sync
   import ssn_pkg::*;
   import ssn_sync_pkg::*;
@@ -47,6 +48,7 @@ module ssn_sync
 
   typedef enum logic [2:0] {
     S_IDLE,
+    S_CHECK,
     S_WAIT,
     S_BIND,
     S_SEARCH,
@@ -73,6 +75,44 @@ module ssn_sync
   assign cfg_unused = ^{ctl_cfg_i.backoff, ctl_cfg_i.timeout, ctl_cfg_i.slot_len,
                         ctl_cfg_i.slot_next, ctl_cfg_i.slot_next_write};
 
+  // Input stage
+  logic in_valid_q;
+  ssn_iq_t [NANT-1:0] in_sample_q;
+  ssn_time_t in_time_q;
+  logic [15:0] threshold_q;
+  logic [15:0] min_power_q;
+  logic [SEQ_N-1:0] kill_q;
+  logic bind_ok_q;
+  logic bind_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_time_q <= '0;
+      threshold_q <= '0;
+      min_power_q <= '0;
+      kill_q <= '0;
+      bind_ok_q <= 1'b0;
+      bind_bank_q <= 1'b0;
+    end else begin
+      in_valid_q <= ingress_sync_valid_i;
+      if (ingress_sync_valid_i) begin
+        in_time_q <= ingress_sync_time_i;
+      end
+      threshold_q <= ctl_cfg_i.detect_threshold;
+      min_power_q <= ctl_cfg_i.detect_min_power;
+      kill_q <= ctl_kill_i;
+      bind_ok_q <= ctl_sync_bind_ok_i;
+      bind_bank_q <= ctl_sync_bind_bank_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ingress_sync_valid_i) begin
+      in_sample_q <= ingress_sync_sample_i;
+    end
+  end
+
   // Wrap-aware slot order: a is at or after b when (a - b) mod 2^16 < 2^15
   function automatic logic slot_reached(logic [SLOT_W-1:0] a, logic [SLOT_W-1:0] b);
     logic [SLOT_W-1:0] diff;
@@ -81,35 +121,35 @@ module ssn_sync
   endfunction
 
   logic take;
-  logic header_only_in;
-  logic late_at_take;
+  logic header_only;
+  logic late_at_check;
   logic [SLOT_W-1:0] current_slot;
   logic window_open;
   logic late_in_wait;
   logic killed;
 
+  // A taken descriptor is checked in the next cycle, from burst_q, as if it
+  // had been taken then
   assign take = ctl_sync_valid_i && ready_q;
-  assign header_only_in = ctl_sync_burst_i.flags.aborted || ctl_sync_burst_i.flags.missed ||
-      ctl_sync_burst_i.flags.late || ctl_sync_burst_i.flags.coef_missing;
-  assign current_slot = ingress_sync_valid_i ? ingress_sync_time_i.slot : last_slot_q;
-  assign late_at_take = (seen_q || ingress_sync_valid_i) && slot_reached(
-      current_slot, ctl_sync_burst_i.desc.slot
+  assign header_only = burst_q.flags.aborted || burst_q.flags.missed || burst_q.flags.late ||
+      burst_q.flags.coef_missing;
+  assign current_slot = in_valid_q ? in_time_q.slot : last_slot_q;
+  assign late_at_check = (seen_q || in_valid_q) && slot_reached(current_slot, burst_q.desc.slot);
+  assign window_open = (state_q == S_WAIT) && in_valid_q &&
+      (in_time_q.slot == burst_q.desc.slot) && (in_time_q.sample == '0);
+  assign late_in_wait = (state_q == S_WAIT) && in_valid_q && !window_open && slot_reached(
+      in_time_q.slot, burst_q.desc.slot
   );
-  assign window_open = (state_q == S_WAIT) && ingress_sync_valid_i &&
-      (ingress_sync_time_i.slot == burst_q.desc.slot) && (ingress_sync_time_i.sample == '0);
-  assign late_in_wait = (state_q == S_WAIT) && ingress_sync_valid_i && !window_open && slot_reached(
-      ingress_sync_time_i.slot, burst_q.desc.slot
-  );
-  assign killed = ctl_kill_i[burst_q.seq];
+  assign killed = kill_q[burst_q.seq];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_slot_q <= '0;
       last_count_q <= '0;
       seen_q <= 1'b0;
-    end else if (ingress_sync_valid_i) begin
-      last_slot_q <= ingress_sync_time_i.slot;
-      last_count_q <= ingress_sync_time_i.count;
+    end else if (in_valid_q) begin
+      last_slot_q <= in_time_q.slot;
+      last_count_q <= in_time_q.count;
       seen_q <= 1'b1;
     end
   end
@@ -140,9 +180,9 @@ module ssn_sync
   ) u_acorr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .sample_valid_i(ingress_sync_valid_i),
-      .sample_i(ingress_sync_sample_i),
-      .sample_count_i(ingress_sync_time_i.count),
+      .sample_valid_i(in_valid_q),
+      .sample_i(in_sample_q),
+      .sample_count_i(in_time_q.count),
       .restart_i(window_open),
       .nfft_i(burst_q.desc.nfft),
       .sums_valid_o(sums_valid),
@@ -168,7 +208,13 @@ module ssn_sync
   logic signed [SUM_W-1:0] peak_r_max;
   logic peak_strong;
 
-  assign detect_arm = (state_q == S_BIND) && ctl_sync_bind_ok_i;
+  // The controller answers a bind request BIND_LAT cycles later, and the
+  // answer is registered here
+  logic [2:0] bind_wait_q;
+  logic bind_done;
+
+  assign bind_done = (state_q == S_BIND) && (bind_wait_q == 3'(BIND_LAT + 1));
+  assign detect_arm = bind_done && bind_ok_q;
   assign cancel = (state_q == S_SEARCH || state_q == S_FINE) && killed;
 
   ssn_sync_detect #(
@@ -182,8 +228,8 @@ module ssn_sync
       .nfft_i(burst_q.desc.nfft),
       .cp_i(cp_len),
       .win_i(burst_q.desc.win),
-      .threshold_i(ctl_cfg_i.detect_threshold),
-      .min_power_i(ctl_cfg_i.detect_min_power),
+      .threshold_i(threshold_q),
+      .min_power_i(min_power_q),
       .sums_valid_i(sums_valid),
       .sums_rel_i(sums_rel),
       .sums_count_i(sums_count),
@@ -370,7 +416,7 @@ module ssn_sync
   // Control
   logic emit;
   logic out_in_ready;
-  logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W-1:0] out_count_q;
   logic out_pop;
   logic [OUT_COUNT_W-1:0] out_count_next;
 
@@ -381,11 +427,14 @@ module ssn_sync
     case (state_q)
       S_IDLE: begin
         if (take) begin
-          if (header_only_in || late_at_take) begin
-            state_d = S_EMIT;
-          end else begin
-            state_d = S_WAIT;
-          end
+          state_d = S_CHECK;
+        end
+      end
+      S_CHECK: begin
+        if (header_only || late_at_check) begin
+          state_d = S_EMIT;
+        end else begin
+          state_d = S_WAIT;
         end
       end
       S_WAIT: begin
@@ -395,7 +444,11 @@ module ssn_sync
           state_d = S_BIND;
         end
       end
-      S_BIND: state_d = ctl_sync_bind_ok_i ? S_SEARCH : S_EMIT;
+      S_BIND: begin
+        if (bind_done) begin
+          state_d = bind_ok_q ? S_SEARCH : S_EMIT;
+        end
+      end
       S_SEARCH: begin
         if (killed || (detect_done && !detect_found)) begin
           state_d = S_EMIT;
@@ -423,7 +476,7 @@ module ssn_sync
     endcase
   end
 
-  assign out_count_next = out_count + OUT_COUNT_W'(emit) - OUT_COUNT_W'(out_pop);
+  assign out_count_next = out_count_q + OUT_COUNT_W'(emit) - OUT_COUNT_W'(out_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -436,8 +489,16 @@ module ssn_sync
       sched_valid_q <= 1'b0;
       sched_seq_q <= '0;
       sched_last_q <= '0;
+      bind_wait_q <= '0;
+      out_count_q <= '0;
     end else begin
       state_q <= state_d;
+      out_count_q <= out_count_next;
+      if (state_q != S_BIND) begin
+        bind_wait_q <= '0;
+      end else if (!bind_done) begin
+        bind_wait_q <= bind_wait_q + 1'b1;
+      end
       ready_q <= (state_d == S_IDLE) && (out_count_next < OUT_COUNT_W'(OUT_DEPTH));
       bind_valid_q <= window_open && !killed;
       sched_valid_q <= emit;
@@ -445,7 +506,7 @@ module ssn_sync
         sched_seq_q <= burst_q.seq;
         sched_last_q <= burst_q.flags.missed || burst_q.flags.late ||
             burst_q.flags.coef_missing || burst_q.flags.aborted || killed ?
-            (ingress_sync_valid_i ? ingress_sync_time_i.count : last_count_q) : last_sample_q;
+            (in_valid_q ? in_time_q.count : last_count_q) : last_sample_q;
       end
       case (state_q)
         S_IDLE: begin
@@ -458,7 +519,11 @@ module ssn_sync
             burst_q.scale <= '0;
             burst_q.power <= '0;
             burst_q.sync_noise <= '0;
-            burst_q.flags.late <= ctl_sync_burst_i.flags.late || (!header_only_in && late_at_take);
+          end
+        end
+        S_CHECK: begin
+          if (!header_only && late_at_check) begin
+            burst_q.flags.late <= 1'b1;
           end
         end
         S_WAIT: begin
@@ -466,15 +531,17 @@ module ssn_sync
             burst_q.flags.late <= 1'b1;
           end
           if (window_open) begin
-            window_start_q <= ingress_sync_time_i.count;
+            window_start_q <= in_time_q.count;
           end
         end
         S_BIND: begin
-          if (ctl_sync_bind_ok_i) begin
-            burst_q.bound <= 1'b1;
-            burst_q.bank  <= ctl_sync_bind_bank_i;
-          end else begin
-            burst_q.flags.coef_missing <= 1'b1;
+          if (bind_done) begin
+            if (bind_ok_q) begin
+              burst_q.bound <= 1'b1;
+              burst_q.bank  <= bind_bank_q;
+            end else begin
+              burst_q.flags.coef_missing <= 1'b1;
+            end
           end
         end
         S_SEARCH: begin
@@ -511,12 +578,11 @@ module ssn_sync
   assign sync_ctl_sched_seq_o = sched_seq_q;
   assign sync_ctl_sched_last_o = sched_last_q;
 
-  // Decisions to the feeders
+  // Decisions to the feeders, two deep, leaving from the slice's main register
   assign out_pop = sync_ingress_valid_o && sync_ingress_ready_i;
 
-  ssn_fifo #(
-      .WIDTH($bits(ssn_burst_t)),
-      .DEPTH(OUT_DEPTH)
+  ssn_pipe #(
+      .WIDTH($bits(ssn_burst_t))
   ) u_out (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -525,8 +591,7 @@ module ssn_sync
       .in_data_i(burst_q),
       .out_valid_o(sync_ingress_valid_o),
       .out_ready_i(sync_ingress_ready_i),
-      .out_data_o(sync_ingress_burst_o),
-      .count_o(out_count)
+      .out_data_o(sync_ingress_burst_o)
   );
 
 endmodule

@@ -170,22 +170,40 @@ module ssn_sync_acorr
   assign op_tag.last = (op == OP_W'(OPS - 1));
   assign op_index = (NANT > 1) ? INDEX_W'(op_tag.ant) : '0;
 
+  // Antenna pick by compare, so that no index can leave the arrays
+  ssn_iq_t op_now;
+  ssn_iq_t op_lag1;
+  ssn_iq_t op_lag2;
+
+  always_comb begin
+    op_now  = '0;
+    op_lag1 = '0;
+    op_lag2 = '0;
+    for (int a = 0; a < NANT; a++) begin
+      if (32'(op_index) == a) begin
+        op_now  = now_q[a];
+        op_lag1 = lag1_q[a];
+        op_lag2 = lag2_q[a];
+      end
+    end
+  end
+
   always_comb begin
     case (op_tag.group)
       2'd0: begin
-        op_u = lag1_q[op_index];
-        op_v = now_q[op_index];
+        op_u = op_lag1;
+        op_v = op_now;
       end
       2'd1: begin
-        op_u = now_q[op_index];
-        op_v = lag1_q[op_index];
+        op_u = op_now;
+        op_v = op_lag1;
       end
       2'd2: begin
-        op_u = lag2_q[op_index];
-        op_v = lag1_q[op_index];
+        op_u = op_lag2;
+        op_v = op_lag1;
       end
       default: begin
-        op_u = lag2_q[op_index];
+        op_u = op_lag2;
         op_v = '0;
       end
     endcase
@@ -201,6 +219,38 @@ module ssn_sync_acorr
     end
   end
 
+  // Operand stage: the pick and the operand order of the four products are
+  // registered, so that the multipliers start from flops
+  logic sel_valid_q;
+  op_tag_t sel_tag_q;
+  logic signed [3:0][IQ_W-1:0] sel_a_q;
+  logic signed [3:0][IQ_W-1:0] sel_b_q;
+  logic power_op;
+
+  assign power_op = op_tag.group[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+    end else begin
+      sel_valid_q <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_valid) begin
+      sel_tag_q  <= op_tag;
+      sel_a_q[0] <= op_u.i;
+      sel_b_q[0] <= power_op ? op_u.i : op_v.i;
+      sel_a_q[1] <= op_u.q;
+      sel_b_q[1] <= power_op ? op_u.q : op_v.q;
+      sel_a_q[2] <= power_op ? op_v.i : op_u.q;
+      sel_b_q[2] <= op_v.i;
+      sel_a_q[3] <= power_op ? op_v.q : op_u.i;
+      sel_b_q[3] <= op_v.q;
+    end
+  end
+
   // Multiply stage
   logic mul_valid_q;
   op_tag_t mul_tag_q;
@@ -208,33 +258,22 @@ module ssn_sync_acorr
   logic signed [2*IQ_W-1:0] mul1_q;
   logic signed [2*IQ_W-1:0] mul2_q;
   logic signed [2*IQ_W-1:0] mul3_q;
-  logic power_op;
-  logic signed [IQ_W-1:0] mul0_b;
-  logic signed [IQ_W-1:0] mul1_b;
-  logic signed [IQ_W-1:0] mul2_a;
-  logic signed [IQ_W-1:0] mul3_a;
-
-  assign power_op = op_tag.group[0];
-  assign mul0_b   = power_op ? op_u.i : op_v.i;
-  assign mul1_b   = power_op ? op_u.q : op_v.q;
-  assign mul2_a   = power_op ? op_v.i : op_u.q;
-  assign mul3_a   = power_op ? op_v.q : op_u.i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mul_valid_q <= 1'b0;
     end else begin
-      mul_valid_q <= op_valid;
+      mul_valid_q <= sel_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_valid) begin
-      mul_tag_q <= op_tag;
-      mul0_q <= op_u.i * mul0_b;
-      mul1_q <= op_u.q * mul1_b;
-      mul2_q <= mul2_a * op_v.i;
-      mul3_q <= mul3_a * op_v.q;
+    if (sel_valid_q) begin
+      mul_tag_q <= sel_tag_q;
+      mul0_q <= $signed(sel_a_q[0]) * $signed(sel_b_q[0]);
+      mul1_q <= $signed(sel_a_q[1]) * $signed(sel_b_q[1]);
+      mul2_q <= $signed(sel_a_q[2]) * $signed(sel_b_q[2]);
+      mul3_q <= $signed(sel_a_q[3]) * $signed(sel_b_q[3]);
     end
   end
 
@@ -337,10 +376,14 @@ module ssn_sync_acorr
         r_q <= '0;
         e_q <= '0;
       end else begin
-        p_q[dl_ant_q].re <= p_q[dl_ant_q].re + SUM_W'(dl_p_re_q);
-        p_q[dl_ant_q].im <= p_q[dl_ant_q].im + SUM_W'(dl_p_im_q);
-        r_q[dl_ant_q] <= r_q[dl_ant_q] + SUM_W'(dl_r_q);
-        e_q[dl_ant_q] <= e_q[dl_ant_q] + SUM_W'(dl_e_q);
+        for (int a = 0; a < NANT; a++) begin
+          if (32'(dl_ant_q) == a) begin
+            p_q[a].re <= p_q[a].re + SUM_W'(dl_p_re_q);
+            p_q[a].im <= p_q[a].im + SUM_W'(dl_p_im_q);
+            r_q[a] <= r_q[a] + SUM_W'(dl_r_q);
+            e_q[a] <= e_q[a] + SUM_W'(dl_e_q);
+          end
+        end
       end
     end
   end

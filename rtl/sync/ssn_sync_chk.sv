@@ -10,6 +10,7 @@ module ssn_sync_chk
     input logic       ctl_sync_ready_o,
     input ssn_burst_t ctl_sync_burst_i,
     input logic       sync_ctl_bind_valid_o,
+    input logic       ctl_sync_bind_ok_i,
     input logic       sync_ctl_sched_valid_o,
     input logic       sync_ingress_valid_o,
     input logic       sync_ingress_ready_i,
@@ -58,7 +59,15 @@ module ssn_sync_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sync_ctl_bind_valid_o |=> !sync_ctl_bind_valid_o);
   a_arm_after_bind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) detect_arm |-> sync_ctl_bind_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) detect_arm |-> $past(
+      sync_ctl_bind_valid_o, BIND_LAT + 1
+  ));
+
+  // The controller's answer comes BIND_LAT cycles after the request, and only then
+  a_bind_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctl_sync_bind_ok_i |-> $past(
+      sync_ctl_bind_valid_o, BIND_LAT
+  ));
   a_fine_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fine_start |=> !fine_start);
 

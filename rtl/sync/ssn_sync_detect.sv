@@ -64,6 +64,24 @@ module ssn_sync_detect
   assign comb_ant = (NANT > 1) ? comb_step_q[INDEX_W-1:0] : '0;
   assign comb_use = mask_i[ANT_W'(comb_ant)];
 
+  // Antenna pick by compare, so that no index can leave the arrays
+  csum_t comb_pick_p;
+  logic signed [SUM_W-1:0] comb_pick_r;
+  logic signed [SUM_W-1:0] comb_pick_e;
+
+  always_comb begin
+    comb_pick_p = '0;
+    comb_pick_r = '0;
+    comb_pick_e = '0;
+    for (int a = 0; a < NANT; a++) begin
+      if (32'(comb_ant) == a) begin
+        comb_pick_p = sums_p_i[a];
+        comb_pick_r = sums_r_i[a];
+        comb_pick_e = sums_e_i[a];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       comb_step_q <= '0;
@@ -84,12 +102,12 @@ module ssn_sync_detect
         comb_r_max_q <= '0;
       end else if (comb_busy_q) begin
         if (comb_use) begin
-          comb_p_q.re <= comb_p_q.re + sums_p_i[comb_ant].re;
-          comb_p_q.im <= comb_p_q.im + sums_p_i[comb_ant].im;
-          comb_r_q <= comb_r_q + sums_r_i[comb_ant];
-          comb_e_q <= comb_e_q + sums_e_i[comb_ant];
-          if (sums_r_i[comb_ant] > comb_r_max_q) begin
-            comb_r_max_q <= sums_r_i[comb_ant];
+          comb_p_q.re <= comb_p_q.re + comb_pick_p.re;
+          comb_p_q.im <= comb_p_q.im + comb_pick_p.im;
+          comb_r_q <= comb_r_q + comb_pick_r;
+          comb_e_q <= comb_e_q + comb_pick_e;
+          if (comb_pick_r > comb_r_max_q) begin
+            comb_r_max_q <= comb_pick_r;
           end
         end
         comb_step_q <= comb_step_q + 1'b1;

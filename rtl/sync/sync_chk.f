@@ -1,2 +1,3 @@
 ssn_sync_chk.sv
+ssn_sync_index_sva.sv
 ssn_sync_bind.sv
