@@ -62,6 +62,13 @@ Ports
      - ``ssn_cfg_t``, 256
      - ``SLOT_LEN``, ``SLOT_NEXT``; kill bit per sequence number
 
+The settings and the kill bits are registered on entry, so a ``SLOT_NEXT``
+write and a kill take effect one cycle after they reach the ports. A decision
+from sync passes a two-entry register slice (``ssn_pipe``) before the feeders
+take it, which adds one cycle. The drop mark of a TRL beat is computed when
+the feeder issues it and travels with the beat, so every output of the unit
+leaves from a flop.
+
 Sample path
 -----------
 

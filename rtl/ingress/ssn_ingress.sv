@@ -1,7 +1,8 @@
 // Sample ports, DC removal, timestamps and the per-antenna history RAMs.
 // Every sample set is stamped, written to the history and sent to sync. One
 // feeder per FFT pipeline replays bursts from the history, derotated, at up to
-// one beat per cycle. The ports are never stalled.
+// one beat per cycle. The ports are never stalled. Inputs from other units
+// are registered on entry.
 module ssn_ingress
   import ssn_pkg::*;
 #(
@@ -46,6 +47,26 @@ module ssn_ingress
   assign cfg_unused = ^{ctl_cfg_i.backoff, ctl_cfg_i.detect_threshold, ctl_cfg_i.detect_min_power,
                         ctl_cfg_i.timeout};
 
+  // Settings and kill bits, registered on entry
+  logic [SLOT_SAMPLE_W-1:0] slot_len_q;
+  logic [SLOT_W-1:0] slot_next_q;
+  logic slot_next_write_q;
+  logic [SEQ_N-1:0] kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_len_q <= '0;
+      slot_next_q <= '0;
+      slot_next_write_q <= 1'b0;
+      kill_q <= '0;
+    end else begin
+      slot_len_q <= ctl_cfg_i.slot_len;
+      slot_next_q <= ctl_cfg_i.slot_next;
+      slot_next_write_q <= ctl_cfg_i.slot_next_write;
+      kill_q <= ctl_kill_i;
+    end
+  end
+
   // Port stage
   logic port_valid_q;
   logic port_mark_q;
@@ -85,7 +106,7 @@ module ssn_ingress
   logic time_started_q;
   logic time_aligned_q;
   logic next_pending_q;
-  logic [SLOT_W-1:0] next_slot_q;
+  logic [SLOT_W-1:0] next_slot_reg_q;
   logic [SLOT_SAMPLE_W-1:0] position;
   logic slot_start;
   logic slot_fault;
@@ -99,14 +120,14 @@ module ssn_ingress
       slot_start = port_mark_q;
     end else if (port_mark_q) begin
       slot_start = 1'b1;
-      slot_fault = time_aligned_q && (position < ctl_cfg_i.slot_len);
-    end else if (position >= ctl_cfg_i.slot_len) begin
+      slot_fault = time_aligned_q && (position < slot_len_q);
+    end else if (position >= slot_len_q) begin
       slot_start = 1'b1;
       slot_fault = 1'b1;
     end
     // Only a mark takes SLOT_NEXT. A slot started for a missing mark counts on
     // from the previous one, and a written number waits for the next mark.
-    slot_number = (port_mark_q && next_pending_q) ? next_slot_q : time_slot_q + 1'b1;
+    slot_number = (port_mark_q && next_pending_q) ? next_slot_reg_q : time_slot_q + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,7 +138,7 @@ module ssn_ingress
       time_started_q <= 1'b0;
       time_aligned_q <= 1'b0;
       next_pending_q <= 1'b1;
-      next_slot_q <= '0;
+      next_slot_reg_q <= '0;
     end else begin
       if (port_valid_q) begin
         time_count_q   <= time_count_q + 1'b1;
@@ -132,9 +153,9 @@ module ssn_ingress
           time_sample_q <= position;
         end
       end
-      if (ctl_cfg_i.slot_next_write) begin
-        next_pending_q <= 1'b1;
-        next_slot_q <= ctl_cfg_i.slot_next;
+      if (slot_next_write_q) begin
+        next_pending_q  <= 1'b1;
+        next_slot_reg_q <= slot_next_q;
       end else if (port_valid_q && port_mark_q) begin
         next_pending_q <= 1'b0;
       end
@@ -286,8 +307,24 @@ module ssn_ingress
   /* verilator lint_on UNUSEDSIGNAL */
   logic burst_take;
 
-  assign sync_ingress_ready_o = &feeder_ready;
-  assign burst_take = sync_ingress_valid_i && sync_ingress_ready_o;
+  // Decisions from sync pass a register slice, so the feeders start from flops
+  logic burst_valid;
+  ssn_burst_t burst;
+
+  ssn_pipe #(
+      .WIDTH($bits(ssn_burst_t))
+  ) u_burst (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(sync_ingress_valid_i),
+      .in_ready_o(sync_ingress_ready_o),
+      .in_data_i(sync_ingress_burst_i),
+      .out_valid_o(burst_valid),
+      .out_ready_i(&feeder_ready),
+      .out_data_o(burst)
+  );
+
+  assign burst_take = burst_valid && (&feeder_ready);
 
   for (genvar p = 0; p < NPIPE; p++) begin : g_feeder
     localparam bit HAS_ODD = (2 * p + 1) < NANT;
@@ -312,7 +349,7 @@ module ssn_ingress
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .burst_take_i(burst_take),
-        .burst_i(sync_ingress_burst_i),
+        .burst_i(burst),
         .burst_ready_o(feeder_ready[p]),
         .hist_busy_i(sync_valid_q),
         .hist_written_i(hist_written_q),
@@ -322,7 +359,7 @@ module ssn_ingress
         .rd_valid_o(feeder_rd_valid[p]),
         .rd_time_o(feeder_rd_time[p]),
         .overrun_o(feeder_overrun[p]),
-        .kill_i(ctl_kill_i),
+        .kill_i(kill_q),
         .feed_valid_o(ingress_fft_valid_o[p]),
         .feed_ready_i(ingress_fft_ready_i[p]),
         .feed_beat_o(ingress_fft_beat_o[p])

@@ -13,5 +13,9 @@ bind ssn_ingress ssn_ingress_chk #(
     .ingress_fft_beat_o(ingress_fft_beat_o),
     .hist_written_q(hist_written_q),
     .feeder_rd_valid(feeder_rd_valid),
-    .feeder_rd_time(feeder_rd_time)
+    .feeder_rd_time(feeder_rd_time),
+    .burst_valid(burst_valid),
+    .feeder_ready(feeder_ready),
+    .burst(burst),
+    .burst_take(burst_take)
 );

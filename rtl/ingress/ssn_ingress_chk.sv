@@ -16,7 +16,11 @@ module ssn_ingress_chk
     input ssn_feed_t  [ NPIPE-1:0]             ingress_fft_beat_o,
     input logic       [TIME_W-1:0]             hist_written_q,
     input logic       [ NPIPE-1:0]             feeder_rd_valid,
-    input logic       [ NPIPE-1:0][TIME_W-1:0] feeder_rd_time
+    input logic       [ NPIPE-1:0][TIME_W-1:0] feeder_rd_time,
+    input logic                                burst_valid,
+    input logic       [ NPIPE-1:0]             feeder_ready,
+    input ssn_burst_t                          burst,
+    input logic                                burst_take
 );
 
   // Ports take samples in every cycle outside reset
@@ -29,6 +33,17 @@ module ssn_ingress_chk
       sync_ingress_valid_i && $stable(
       sync_ingress_burst_i
   ));
+
+  // Decision slice in front of the feeders: a decision waits there, unchanged,
+  // until every feeder is idle, and is then taken by all of them at once
+  a_burst_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_valid && !(&feeder_ready) |=> burst_valid && $stable(
+      burst
+  ));
+  a_burst_all :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      burst_take |-> burst_valid && (&feeder_ready));
 
   for (genvar p = 0; p < NPIPE; p++) begin : g_pipe
     logic in_burst_q;

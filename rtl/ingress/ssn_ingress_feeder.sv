@@ -40,6 +40,7 @@ module ssn_ingress_feeder
 
   typedef struct packed {
     beat_e                kind;
+    logic                 drop;
     logic                 ant_odd;
     logic                 pre;
     logic [SYM_W-1:0]     sym;
@@ -225,6 +226,7 @@ module ssn_ingress_feeder
   always_comb begin
     issue_side = '0;
     issue_side.kind = (state_q == F_HDR) ? BEAT_HDR : (state_q == F_TRL) ? BEAT_TRL : BEAT_DATA;
+    issue_side.drop = burst_q.flags.drop || (drop_q && state_q == F_TRL);
     if (state_q == F_DATA) begin
       issue_side.ant_odd = ant_odd_q;
       issue_side.pre = (sym_q == '0);
@@ -298,7 +300,7 @@ module ssn_ingress_feeder
   always_comb begin
     feed_beat_o.kind = head.side.kind;
     feed_beat_o.burst = burst_q;
-    feed_beat_o.burst.flags.drop = burst_q.flags.drop || (drop_q && head.side.kind == BEAT_TRL);
+    feed_beat_o.burst.flags.drop = head.side.drop;
     feed_beat_o.ant_odd = head.side.ant_odd;
     feed_beat_o.pre = head.side.pre;
     feed_beat_o.sym = head.side.sym;
