@@ -126,9 +126,13 @@ After the FFT's SYM beat the unit waits until the arrival pipeline is empty
 series), fills the 13-stage output pipeline and sends one grid point per cycle. The number of
 output beats is the number of pilots per antenna (70 at 1024 points, 35 at
 512), whatever the number of antennas. With the SYM beat right behind the last
-pilot, the unit's SYM beat leaves 144 cycles after the FFT's at 1024 points,
-against a budget of 150. The input is held (``fft_pilot_ready_o`` low) from a
-data SYM beat until the unit's own SYM beat has been taken.
+pilot, the unit's SYM beat leaves 145 cycles after the FFT's at 1024 points,
+against a budget of 150. Bins from the FFT pass a two-entry register slice
+(``ssn_pipe``) on entry, which accounts for one of these cycles, so the
+preamble and pilot arithmetic starts from flops. The kill bits are registered
+on entry as well. The estimator holds the slice from a data SYM beat until
+the unit's own SYM beat has been taken, and ``fft_pilot_ready_o`` falls once
+the slice is full.
 
 The antennas share a beat because the phase terms need every pilot of the
 symbol before the first estimate can be corrected, so the output cannot

@@ -28,7 +28,6 @@ module ssn_pilot
   localparam int unsigned ROT_LAT = CORDIC_ITERS / 2 + 1;
   localparam int unsigned FLIGHT_W = 5;
   localparam int unsigned SHIFT_W = 6;
-  localparam int unsigned AI_W = (NANT > 1) ? $clog2(NANT) : 1;
 
   typedef enum logic [2:0] {
     ST_IN,
@@ -104,21 +103,45 @@ module ssn_pilot
   assign half_used = (burst_q.desc.nfft == NFFT_1024) ? CARRIER_W'(NUSED_MAX / 2) : CARRIER_W'(NUSED_MAX / 4);
   assign pilot_last = (burst_q.desc.nfft == NFFT_1024) ? PILOT_W'(NPILOT_MAX - 1) : PILOT_W'(NPILOT_MAX / 2 - 1);
 
-  assign fft_pilot_ready_o = (state_q == ST_IN) && pipe_in_ready;
-  assign in_fire = fft_pilot_valid_i && fft_pilot_ready_o;
-  assign in_hdr = in_fire && (fft_pilot_beat_i.kind == BEAT_HDR);
-  assign in_trl = in_fire && (fft_pilot_beat_i.kind == BEAT_TRL);
-  assign in_pre_bin = in_fire && (fft_pilot_beat_i.kind == BEAT_DATA) && fft_pilot_beat_i.pre && !kill_q;
-  assign in_data_bin = in_fire && (fft_pilot_beat_i.kind == BEAT_DATA) && !fft_pilot_beat_i.pre && !kill_q;
-  assign in_pre_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && fft_pilot_beat_i.pre && !kill_q;
-  assign in_data_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && !fft_pilot_beat_i.pre && !kill_q;
-  assign in_killed_sym = in_fire && (fft_pilot_beat_i.kind == BEAT_SYM) && !fft_pilot_beat_i.pre && kill_q;
+  // Bins from the FFT pass a register slice, so that the preamble and pilot
+  // arithmetic starts from flops
+  logic in_valid;
+  logic in_ready;
+  ssn_bin_t in_beat;
+
+  ssn_pipe #(
+      .WIDTH($bits(ssn_bin_t))
+  ) u_in (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(fft_pilot_valid_i),
+      .in_ready_o(fft_pilot_ready_o),
+      .in_data_i(fft_pilot_beat_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o(in_beat)
+  );
+
+  assign in_ready = (state_q == ST_IN) && pipe_in_ready;
+  assign in_fire = in_valid && in_ready;
+  assign in_hdr = in_fire && (in_beat.kind == BEAT_HDR);
+  assign in_trl = in_fire && (in_beat.kind == BEAT_TRL);
+  assign in_pre_bin = in_fire && (in_beat.kind == BEAT_DATA) && in_beat.pre && !kill_q;
+  assign in_data_bin = in_fire && (in_beat.kind == BEAT_DATA) && !in_beat.pre && !kill_q;
+  assign in_pre_sym = in_fire && (in_beat.kind == BEAT_SYM) && in_beat.pre && !kill_q;
+  assign in_data_sym = in_fire && (in_beat.kind == BEAT_SYM) && !in_beat.pre && !kill_q;
+  assign in_killed_sym = in_fire && (in_beat.kind == BEAT_SYM) && !in_beat.pre && kill_q;
+
+  // Kill bits are registered on entry, then picked by the burst's number
+  logic [SEQ_N-1:0] kill_bits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      kill_bits_q <= '0;
       kill_q <= 1'b0;
     end else begin
-      kill_q <= ctl_kill_i[burst_q.seq] && !in_hdr;
+      kill_bits_q <= ctl_kill_i;
+      kill_q <= kill_bits_q[burst_q.seq] && !in_hdr;
     end
   end
 
@@ -126,7 +149,7 @@ module ssn_pilot
     if (!rst_ni) begin
       burst_q <= '0;
     end else if (in_hdr) begin
-      burst_q <= fft_pilot_beat_i.burst;
+      burst_q <= in_beat.burst;
     end
   end
 
@@ -144,13 +167,13 @@ module ssn_pilot
     logic neg_im;
     logic signed [IQ_W:0] sum_re;
     logic signed [IQ_W:0] sum_im;
-    even = {fft_pilot_beat_i.carrier[CARRIER_W-1:1], 1'b0};
+    even = {in_beat.carrier[CARRIER_W-1:1], 1'b0};
     neg_re = PREAMBLE_SEQ[even];
     neg_im = PREAMBLE_SEQ[even+1];
-    sum_re = (neg_re ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.i) : (IQ_W + 1)'(fft_pilot_beat_i.iq.i))
-           + (neg_im ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.q) : (IQ_W + 1)'(fft_pilot_beat_i.iq.q));
-    sum_im = (neg_re ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.q) : (IQ_W + 1)'(fft_pilot_beat_i.iq.q))
-           - (neg_im ? -(IQ_W + 1)'(fft_pilot_beat_i.iq.i) : (IQ_W + 1)'(fft_pilot_beat_i.iq.i));
+    sum_re = (neg_re ? -(IQ_W + 1)'(in_beat.iq.i) : (IQ_W + 1)'(in_beat.iq.i))
+           + (neg_im ? -(IQ_W + 1)'(in_beat.iq.q) : (IQ_W + 1)'(in_beat.iq.q));
+    sum_im = (neg_re ? -(IQ_W + 1)'(in_beat.iq.q) : (IQ_W + 1)'(in_beat.iq.q))
+           - (neg_im ? -(IQ_W + 1)'(in_beat.iq.i) : (IQ_W + 1)'(in_beat.iq.i));
     pre_ls.i = sat16((IQ_W + 2)'(sum_re >>> 1));
     pre_ls.q = sat16((IQ_W + 2)'(sum_im >>> 1));
   end
@@ -165,8 +188,8 @@ module ssn_pilot
 
   always_ff @(posedge clk_i) begin
     if (in_pre_bin) begin
-      pre1_ant_q <= fft_pilot_beat_i.ant;
-      pre1_carrier_q <= fft_pilot_beat_i.carrier;
+      pre1_ant_q <= in_beat.ant;
+      pre1_carrier_q <= in_beat.carrier;
       pre1_ls_q <= pre_ls;
     end
   end
@@ -181,9 +204,18 @@ module ssn_pilot
   ssn_iq_t pre1_prev;
   ssn_iq_t pre1_mean;
 
-  assign pre1_third  = div3(pre1_carrier_q);
-  assign pre1_rest   = 2'(pre1_carrier_q - 3 * pre1_third);
-  assign pre1_prev   = pre_prev_q[pre1_ant_q[AI_W-1:0]];
+  assign pre1_third = div3(pre1_carrier_q);
+  assign pre1_rest  = 2'(pre1_carrier_q - 3 * pre1_third);
+  // Antenna picks by compare, so that no index can leave the arrays
+  always_comb begin
+    pre1_prev = '0;
+    for (int a = 0; a < NANT; a++) begin
+      if (pre1_ant_q == ANT_W'(a)) begin
+        pre1_prev = pre_prev_q[a];
+      end
+    end
+  end
+
   assign pre1_mean.i = sample_t'(((IQ_W + 1)'(pre1_prev.i) + (IQ_W + 1)'(pre1_ls_q.i)) >>> 1);
   assign pre1_mean.q = sample_t'(((IQ_W + 1)'(pre1_prev.q) + (IQ_W + 1)'(pre1_ls_q.q)) >>> 1);
 
@@ -204,7 +236,11 @@ module ssn_pilot
       end else begin
         pre2_value_q <= pre1_mean;
       end
-      pre_prev_q[pre1_ant_q[AI_W-1:0]] <= pre1_ls_q;
+      for (int a = 0; a < NANT; a++) begin
+        if (pre1_ant_q == ANT_W'(a)) begin
+          pre_prev_q[a] <= pre1_ls_q;
+        end
+      end
     end
   end
 
@@ -234,11 +270,11 @@ module ssn_pilot
   ssn_iq_t data_ls;
 
   always_comb begin
-    if (PILOT_SEQ[fft_pilot_beat_i.carrier]) begin
-      data_ls.i = sat16(-(IQ_W + 2)'(fft_pilot_beat_i.iq.i));
-      data_ls.q = sat16(-(IQ_W + 2)'(fft_pilot_beat_i.iq.q));
+    if (PILOT_SEQ[in_beat.carrier]) begin
+      data_ls.i = sat16(-(IQ_W + 2)'(in_beat.iq.i));
+      data_ls.q = sat16(-(IQ_W + 2)'(in_beat.iq.q));
     end else begin
-      data_ls = fft_pilot_beat_i.iq;
+      data_ls = in_beat.iq;
     end
   end
 
@@ -252,8 +288,8 @@ module ssn_pilot
 
   always_ff @(posedge clk_i) begin
     if (in_data_bin) begin
-      d1_ant_q <= fft_pilot_beat_i.ant;
-      d1_carrier_q <= fft_pilot_beat_i.carrier;
+      d1_ant_q <= in_beat.ant;
+      d1_carrier_q <= in_beat.carrier;
       d1_ls_q <= data_ls;
     end
   end
@@ -397,8 +433,19 @@ module ssn_pilot
   ssn_iq_t d4_preamble;
   ssn_iq_t d4_running;
 
-  assign d4_preamble = ref_rdata[d4_ant_q[AI_W-1:0]][REF_W-1:REF_W/2];
-  assign d4_running  = ref_rdata[d4_ant_q[AI_W-1:0]][REF_W/2-1:0];
+  logic [REF_W-1:0] d4_stored;
+
+  always_comb begin
+    d4_stored = '0;
+    for (int a = 0; a < NANT; a++) begin
+      if (d4_ant_q == ANT_W'(a)) begin
+        d4_stored = ref_rdata[a];
+      end
+    end
+  end
+
+  assign d4_preamble = d4_stored[REF_W-1:REF_W/2];
+  assign d4_running  = d4_stored[REF_W/2-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +462,7 @@ module ssn_pilot
       d5_grid_q <= d4_grid_q;
       d5_angle_q <= d4_angle_q;
       d5_ls_q <= d4_ls_q;
-      d5_stored_q <= ref_rdata[d4_ant_q[AI_W-1:0]];
+      d5_stored_q <= d4_stored;
       d5_ref_q.i <= sample_t'(((IQ_W + 1)'(d4_preamble.i) + (IQ_W + 1)'(d4_running.i)) >>> 1);
       d5_ref_q.q <= sample_t'(((IQ_W + 1)'(d4_preamble.q) + (IQ_W + 1)'(d4_running.q)) >>> 1);
     end
@@ -709,7 +756,7 @@ module ssn_pilot
           end
           if (in_data_sym || in_killed_sym) begin
             state_q <= ST_DRAIN;
-            sym_q   <= fft_pilot_beat_i.sym;
+            sym_q   <= in_beat.sym;
             skip_q  <= in_killed_sym;
           end
         end
@@ -743,8 +790,8 @@ module ssn_pilot
     pipe_in_valid = 1'b0;
     if (state_q == ST_IN && (in_hdr || in_trl)) begin
       pipe_in_valid = 1'b1;
-      pipe_in_beat.kind = fft_pilot_beat_i.kind;
-      pipe_in_beat.burst = fft_pilot_beat_i.burst;
+      pipe_in_beat.kind = in_beat.kind;
+      pipe_in_beat.burst = in_beat.burst;
       pipe_in_beat.cpe = '0;
       pipe_in_beat.slope = '0;
       pipe_in_beat.sym = '0;

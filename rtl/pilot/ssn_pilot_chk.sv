@@ -1,19 +1,28 @@
 // Assertions on the pilot estimator's links and state
 module ssn_pilot_chk
   import ssn_pkg::*;
-(
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       fft_pilot_valid_i,
-    input logic       fft_pilot_ready_o,
-    input ssn_bin_t   fft_pilot_beat_i,
-    input logic       pilot_chest_valid_o,
-    input logic       pilot_chest_ready_i,
-    input ssn_pilot_t pilot_chest_beat_o,
-    input logic       sym_in_i,
-    input logic       sym_out_i,
-    input logic       hdr_in_i,
-    input logic       trl_in_i
+#(
+    parameter int unsigned NANT = 2
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   fft_pilot_valid_i,
+    input logic                   fft_pilot_ready_o,
+    input ssn_bin_t               fft_pilot_beat_i,
+    input logic                   pilot_chest_valid_o,
+    input logic                   pilot_chest_ready_i,
+    input ssn_pilot_t             pilot_chest_beat_o,
+    input logic                   sym_in_i,
+    input logic                   sym_out_i,
+    input logic                   hdr_in_i,
+    input logic                   trl_in_i,
+    input logic                   pre_pick_i,
+    input logic       [ANT_W-1:0] pre_pick_ant_i,
+    input logic                   ref_pick_i,
+    input logic       [ANT_W-1:0] ref_pick_ant_i,
+    input logic                   slice_valid_i,
+    input logic                   slice_ready_i,
+    input ssn_bin_t               slice_beat_i
 );
 
   // Handshakes
@@ -118,5 +127,19 @@ module ssn_pilot_chk
                    in_fire && fft_pilot_beat_i.kind == BEAT_DATA && last_carrier_q[fft_pilot_beat_i.ant] != '0
                    |-> fft_pilot_beat_i.carrier > last_carrier_q[fft_pilot_beat_i.ant])
   else $error("bins of one antenna out of carrier order");
+
+  // Per-antenna picks stay below NANT
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pre_pick_i |-> 32'(pre_pick_ant_i) < NANT)
+  else $error("preamble reference of antenna %0d with %0d antennas", pre_pick_ant_i, NANT);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_pick_i |-> 32'(ref_pick_ant_i) < NANT)
+  else $error("reference read of antenna %0d with %0d antennas", ref_pick_ant_i, NANT);
+
+  // Input slice: a bin waits there unchanged until the estimator takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   slice_valid_i && !slice_ready_i |=> slice_valid_i && $stable(
+      slice_beat_i
+  ))
+  else $error("bin in the input slice changed before it was taken");
 
 endmodule
