@@ -235,6 +235,7 @@ further check, possibly behind the bin of the read before.
 Kill
 ----
 
+The kill bits are registered on entry to the unit, one cycle behind the port.
 While ``ctl_kill_i[seq]`` is set for the current burst, the pipelines drop
 the remaining samples. A frame that is already open is padded with zeros at
 full rate, so that it completes and its slot can be returned. Bins and SYM

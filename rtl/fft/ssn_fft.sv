@@ -52,6 +52,17 @@ module ssn_fft
   fft_event_t [P-1:0] evt;
   ssn_burst_t [P-1:0] evt_burst;
 
+  // Kill bits, registered on entry
+  logic [SEQ_N-1:0] kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= ctl_kill_i;
+    end
+  end
+
   for (genvar p = 0; p < P; p++) begin : g_pipe
     ssn_fft_pipe #(
         .PIPE(p),
@@ -63,7 +74,7 @@ module ssn_fft
         .feed_ready_o    (ingress_fft_ready_o[p]),
         .feed_beat_i     (ingress_fft_beat_i[p]),
         .backoff_i       (ctl_cfg_i.backoff),
-        .kill_i          (ctl_kill_i),
+        .kill_i          (kill_q),
         .free_valid_i    (eq_fft_ring_free_valid_i),
         .free_slot_i     (eq_fft_ring_free_slot_i),
         .handover_valid_i(pipe_handover_valid[p]),
@@ -123,7 +134,7 @@ module ssn_fft
       .evt_ready_o     (evt_ready),
       .evt_i           (evt),
       .burst_i         (evt_burst),
-      .kill_i          (ctl_kill_i),
+      .kill_i          (kill_q),
       .handover_valid_o(pipe_handover_valid),
       .release_valid_o (pipe_release_valid),
       .release_slot_o  (pipe_release_slot),
