@@ -257,8 +257,9 @@ Latency budget
 --------------
 
 From the last windowed sample at the FFT input to the last bin in the ring,
-a symbol takes ``(N - 1)·L`` cycles of flush and 39 more, which the feed
-register, the 36 registers of the chain and the two output stages take. The testbench measures 2,085 cycles at 1024 points with two
+a symbol takes ``(N - 1)·L`` cycles of flush and 43 more, which the feed
+register, the 40 registers of the chain and the two output stages take. The
+twiddle multipliers take six of these each. The testbench measures 2,089 cycles at 1024 points with two
 antennas, from the cycle in which the last windowed feed beat is accepted to
 the last ring write. With 40 cycles assumed from the port to the FFT input
 this is within the 2·N + 100 = 2,148 cycles that the architecture allows. The
@@ -266,8 +267,9 @@ figure holds while the slot is free when the symbol starts.
 
 The read-back of the pilots then adds one cycle per pilot bin of every active
 antenna before the SYM beat, while the pilot stream takes one beat per cycle:
-140 cycles for a data symbol with two antennas (measured 2,229 cycles from the
-last windowed sample to the SYM beat) and 280 with four, where the two
+140 cycles for a data symbol with two antennas (2,229 cycles from the last
+windowed sample to the SYM beat, measured with five-stage multipliers, so
+2,233 now) and 280 with four, where the two
 pipelines share the stream. The preamble's 420 even bins per antenna take 840
 and 1,680 cycles.
 

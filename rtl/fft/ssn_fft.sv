@@ -52,14 +52,17 @@ module ssn_fft
   fft_event_t [P-1:0] evt;
   ssn_burst_t [P-1:0] evt_burst;
 
-  // Kill bits, registered on entry
+  // Kill bits and backoff, registered on entry
   logic [SEQ_N-1:0] kill_q;
+  logic [SYM_LEN_W-1:0] backoff_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q <= '0;
+      backoff_q <= '0;
     end else begin
       kill_q <= ctl_kill_i;
+      backoff_q <= ctl_cfg_i.backoff;
     end
   end
 
@@ -73,7 +76,7 @@ module ssn_fft
         .feed_valid_i    (ingress_fft_valid_i[p]),
         .feed_ready_o    (ingress_fft_ready_o[p]),
         .feed_beat_i     (ingress_fft_beat_i[p]),
-        .backoff_i       (ctl_cfg_i.backoff),
+        .backoff_i       (backoff_q),
         .kill_i          (kill_q),
         .free_valid_i    (eq_fft_ring_free_valid_i),
         .free_slot_i     (eq_fft_ring_free_slot_i),

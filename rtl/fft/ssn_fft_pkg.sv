@@ -8,7 +8,7 @@ package ssn_fft_pkg;
   localparam int unsigned POS_W = LOG2_NFFT_MAX + 1;
   localparam int unsigned OUT_POS_W = POS_W + 2;
   localparam int unsigned LANES = 2;
-  localparam int unsigned CMUL_LAT = 5;
+  localparam int unsigned CMUL_LAT = 6;
   localparam int unsigned SPLIT_W = 12;
   localparam int unsigned TW_W = 18;
   localparam int unsigned RAM_MIN_DELAY = 16;
