@@ -167,8 +167,9 @@ module ssn_ingress
   logic signed [NANT-1:0][DC_W-1:0] dc_im_q;
   ssn_iq_t [NANT-1:0] dc_out;
 
-  // The rounded offset is refreshed in the cycle after each update, long before the next
-  // sample set arrives, so the subtraction does not wait for the rounding add.
+  // The update takes two cycles, the step and then the sum, and the rounded
+  // offset is refreshed in the cycle after that. Sample sets are at least 18
+  // cycles apart, so all three are done long before the next set arrives.
   logic signed [NANT-1:0][IQ_W+1:0] dc_round_re_q;
   logic signed [NANT-1:0][IQ_W+1:0] dc_round_im_q;
 
@@ -185,9 +186,9 @@ module ssn_ingress
     return diff[IQ_W-1:0];
   endfunction
 
-  function automatic logic signed [DC_W-1:0] dc_next(logic signed [IQ_W-1:0] x,
+  function automatic logic signed [DC_W-1:0] dc_step(logic signed [IQ_W-1:0] x,
                                                      logic signed [DC_W-1:0] dc);
-    return dc + DC_W'(x) - (dc >>> DC_FRAC);
+    return DC_W'(x) - (dc >>> DC_FRAC);
   endfunction
 
   always_comb begin
@@ -197,17 +198,29 @@ module ssn_ingress
     end
   end
 
+  logic dc_step_valid_q;
+  logic signed [NANT-1:0][DC_W-1:0] dc_step_re_q;
+  logic signed [NANT-1:0][DC_W-1:0] dc_step_im_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      dc_step_valid_q <= 1'b0;
+      dc_step_re_q <= '0;
+      dc_step_im_q <= '0;
       dc_re_q <= '0;
       dc_im_q <= '0;
       dc_round_re_q <= '0;
       dc_round_im_q <= '0;
     end else begin
+      dc_step_valid_q <= port_valid_q;
       for (int a = 0; a < NANT; a++) begin
         if (port_valid_q) begin
-          dc_re_q[a] <= dc_next(port_sample_q[a].i, dc_re_q[a]);
-          dc_im_q[a] <= dc_next(port_sample_q[a].q, dc_im_q[a]);
+          dc_step_re_q[a] <= dc_step(port_sample_q[a].i, dc_re_q[a]);
+          dc_step_im_q[a] <= dc_step(port_sample_q[a].q, dc_im_q[a]);
+        end
+        if (dc_step_valid_q) begin
+          dc_re_q[a] <= dc_re_q[a] + dc_step_re_q[a];
+          dc_im_q[a] <= dc_im_q[a] + dc_step_im_q[a];
         end
         dc_round_re_q[a] <= dc_round(dc_re_q[a]);
         dc_round_im_q[a] <= dc_round(dc_im_q[a]);
