@@ -242,6 +242,11 @@ package tb_ssn_ctl_pkg;
     bit answer_due_q;
     bit answer_ok_q;
     bit answer_bank_q;
+    // Ingress inputs as the unit registers them
+    ssn_time_t time_q;
+    bit overrun_q;
+    bit skew_q;
+    bit slot_fault_q;
     sched_t sched[$];
     bit [7:0] walk_seq;
     bit [7:0] walk_prev;
@@ -301,6 +306,10 @@ package tb_ssn_ctl_pkg;
       answer_due_q = 0;
       answer_ok_q = 0;
       answer_bank_q = 0;
+      time_q = '0;
+      overrun_q = 0;
+      skew_q = 0;
+      slot_fault_q = 0;
       sched.delete();
       walk_seq = 0;
       walk_prev = 0;
@@ -477,7 +486,7 @@ package tb_ssn_ctl_pkg;
       stamp_action = 0;
       if (sched.size() != 0 && sched[0].pushed < c.cycle) begin
         if (!in_chain(sched[0].seq)) stamp_action = 1;
-        else if ($signed(c.time_now.count - sched[0].last) >= 0) stamp_action = 2;
+        else if ($signed(time_q.count - sched[0].last) >= 0) stamp_action = 2;
       end
 
       // Outputs during this cycle
@@ -548,7 +557,7 @@ package tb_ssn_ctl_pkg;
           err_set[E_ACCESS] = 1;
         end else begin
           r.resp = OKAY;
-          r.data = read_value(c.rd_addr, c.time_now);
+          r.data = read_value(c.rd_addr, time_q);
         end
         rq.push_back(r);
       end
@@ -743,13 +752,13 @@ package tb_ssn_ctl_pkg;
       end
 
       // Input events, sticky bits and settings
-      if (c.overrun) count(C_OVERRUN);
-      if (c.skew) begin
+      if (overrun_q) count(C_OVERRUN);
+      if (skew_q) begin
         count(C_SKEW);
         err_set[E_SKEW]  = 1;
         irq_set[I_INPUT] = 1;
       end
-      if (c.slot_fault) begin
+      if (slot_fault_q) begin
         count(C_SLOT);
         err_set[E_SLOT]  = 1;
         irq_set[I_INPUT] = 1;
@@ -780,6 +789,10 @@ package tb_ssn_ctl_pkg;
           default: ;
         endcase
       end
+      time_q = c.time_now;
+      overrun_q = c.overrun;
+      skew_q = c.skew;
+      slot_fault_q = c.slot_fault;
     endfunction
 
     function bit desc_matches(ssn_desc_t d, desc_words_t w);

@@ -122,6 +122,26 @@ module ssn_ctl
   wire unused_sample;
   assign unused_sample = ingress_ctl_sample_i;
 
+  // Ingress inputs, registered on entry
+  ssn_time_t ingress_time_q;
+  logic ingress_overrun_q;
+  logic ingress_skew_q;
+  logic ingress_slot_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingress_time_q <= '0;
+      ingress_overrun_q <= 1'b0;
+      ingress_skew_q <= 1'b0;
+      ingress_slot_fault_q <= 1'b0;
+    end else begin
+      ingress_time_q <= ingress_ctl_time_i;
+      ingress_overrun_q <= ingress_ctl_overrun_i;
+      ingress_skew_q <= ingress_ctl_skew_i;
+      ingress_slot_fault_q <= ingress_ctl_slot_fault_i;
+    end
+  end
+
   ssn_ctl_axil u_axil (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -203,10 +223,10 @@ module ssn_ctl
       .regs_coef_commit_lookahead_o(regs_coef_commit_lookahead),
       .coef_regs_commit_refused_i  (coef_regs_commit_refused),
       .coef_regs_status_i          (coef_regs_status),
-      .ingress_ctl_time_i          (ingress_ctl_time_i),
-      .ingress_ctl_overrun_i       (ingress_ctl_overrun_i),
-      .ingress_ctl_skew_i          (ingress_ctl_skew_i),
-      .ingress_ctl_slot_fault_i    (ingress_ctl_slot_fault_i),
+      .ingress_ctl_time_i          (ingress_time_q),
+      .ingress_ctl_overrun_i       (ingress_overrun_q),
+      .ingress_ctl_skew_i          (ingress_skew_q),
+      .ingress_ctl_slot_fault_i    (ingress_slot_fault_q),
       .ctl_cfg_o                   (ctl_cfg_o),
       .irq_o                       (irq_o)
   );
@@ -255,7 +275,7 @@ module ssn_ctl
   ) u_track (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .ingress_ctl_time_i     (ingress_ctl_time_i),
+      .ingress_ctl_time_i     (ingress_time_q),
       .sync_ctl_sched_valid_i (sync_ctl_sched_valid_i),
       .sync_ctl_sched_seq_i   (sync_ctl_sched_seq_i),
       .sync_ctl_sched_last_i  (sync_ctl_sched_last_i),
