@@ -81,7 +81,10 @@ Timing, timeouts and kill
 -------------------------
 
 Sync reports each burst's last sample count in order. The schedule queue holds
-these, and its head is compared with the live sample count every cycle. When
+these, and its head is compared with the live sample count every cycle. The
+ingress time stamp and event pulses are registered on entry, so the count
+compared here, the ``TIME`` and ``SAMPLE_COUNT`` view and the input counters
+are one cycle behind the ingress ports. When
 the count reaches it, the cycle number is stored in a stamp table indexed by
 the low bits of the sequence number. Outstanding bursts never share an index,
 because there are at most ``DESC_DEPTH`` of them. ``t_done`` is the cycle
