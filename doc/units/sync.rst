@@ -303,16 +303,18 @@ last sample to the decision in the unit tests, against 4,000 cycles.
      - One-path streams (0 dB bursts the longest)
      - Two-path streams
    * - One antenna
-     - 3,178 (seeds 1, 2), 3,384 (seeds 3 to 12)
-     - 3,309 (seeds 1, 2), 3,459 (seeds 3 to 6)
+     - 3,180 (seeds 1, 2), 3,384 (seeds 3 to 12)
+     - 3,311 (seeds 1, 2), 3,459 (seeds 3 to 6)
    * - Two antennas
-     - 2,919 (seeds 1 to 3)
-     - 3,443 (seeds 1, 2), 3,424 (seeds 3 to 6)
+     - 2,922 (seeds 1 to 3)
+     - 3,446 (seeds 1, 2), 3,424 (seeds 3 to 6)
    * - Four antennas
-     - 3,027 (seeds 1, 2), 3,045 (seeds 3 to 8)
-     - 3,364 (seeds 1, 2)
+     - 3,030 (seeds 1, 2), 3,045 (seeds 3 to 8)
+     - 3,367 (seeds 1, 2)
 
-The seeds beyond the listed tests were run once in one simulator.
+The seeds beyond the listed tests were run once in one simulator, before the
+inputs were registered and the lane terms and window check were staged, which
+add two or three cycles.
 
 Synthesis of the unit alone at the slow ASAP7 corner (RVT cells, buffers as
 RAM macros, two antennas) gives 82,600 cells and 13,800 flops, against

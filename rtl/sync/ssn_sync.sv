@@ -332,6 +332,7 @@ module ssn_sync
   logic [1:0] finish_step_q;
   logic [TIME_W-1:0] start_q;
   logic in_window_q;
+  logic [TIME_W-1:0] window_offset_q;
   logic signed [CFO_W-1:0] cfo_q;
   logic [ANGLE_W+17-1:0] magnitude_gain_q;
   logic signed [SUM_W-1:0] peak_abs_q;
@@ -368,6 +369,7 @@ module ssn_sync
       finish_step_q <= '0;
       start_q <= '0;
       in_window_q <= 1'b0;
+      window_offset_q <= '0;
       cfo_q <= '0;
       magnitude_gain_q <= '0;
       peak_abs_q <= '0;
@@ -394,11 +396,12 @@ module ssn_sync
       finish_step_q <= finish_step_q + 1'b1;
       case (finish_step_q)
         2'd0: begin
-          in_window_q <= (start_q - window_start_q) < TIME_W'(burst_q.desc.win);
-          peak_abs_q  <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
+          window_offset_q <= start_q - window_start_q;
+          peak_abs_q <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
           burst_len_q <= TIME_W'(burst_q.desc.nsym + 1'b1) * TIME_W'(sym_len);
         end
         2'd1: begin
+          in_window_q   <= window_offset_q < TIME_W'(burst_q.desc.win);
           noise_sum_q   <= peak_e - (peak_abs_q <<< 1);
           last_sample_q <= start_q + burst_len_q - 1'b1;
         end

@@ -164,6 +164,41 @@ module ssn_sync_fine
     end
   end
 
+  // Lane terms: each lane's two products of the sample with its reference
+  // entry are summed and registered before the accumulators, because the
+  // sample fans out to every lane
+  localparam int unsigned TERM_SUM_W = FINE_TERM_W + 1;
+  logic t_valid_q;
+  logic signed [NANT-1:0][FINE_LANES-1:0][TERM_SUM_W-1:0] t_re_q;
+  logic signed [NANT-1:0][FINE_LANES-1:0][TERM_SUM_W-1:0] t_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+    end else begin
+      t_valid_q <= s2_valid_q && !cancel_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      for (int a = 0; a < NANT; a++) begin
+        for (int i = 0; i < FINE_LANES; i++) begin
+          t_re_q[a][i] <= TERM_SUM_W'(term(
+              ref_q[i].i, s2_i_q[a].pos, s2_i_q[a].neg
+          )) + TERM_SUM_W'(term(
+              ref_q[i].q, s2_q_q[a].pos, s2_q_q[a].neg
+          ));
+          t_im_q[a][i] <= TERM_SUM_W'(term(
+              ref_q[i].i, s2_q_q[a].pos, s2_q_q[a].neg
+          )) + TERM_SUM_W'(term(
+              ref_q[i].q, s2_i_q[a].neg, s2_i_q[a].pos
+          ));
+        end
+      end
+    end
+  end
+
   // Lanes
   logic signed [NANT-1:0][FINE_LANES-1:0][FINE_ACC_W-1:0] lane_re_q;
   logic signed [NANT-1:0][FINE_LANES-1:0][FINE_ACC_W-1:0] lane_im_q;
@@ -182,23 +217,11 @@ module ssn_sync_fine
         lane_re_q[a] <= {lane_re_q[a][FINE_LANES-2:0], FINE_ACC_W'(0)};
         lane_im_q[a] <= {lane_im_q[a][FINE_LANES-2:0], FINE_ACC_W'(0)};
       end
-    end else if (s2_valid_q) begin
+    end else if (t_valid_q) begin
       for (int a = 0; a < NANT; a++) begin
         for (int i = 0; i < FINE_LANES; i++) begin
-          lane_re_q[a][i] <= $signed(
-              lane_re_q[a][i]
-          ) + FINE_ACC_W'(term(
-              ref_q[i].i, s2_i_q[a].pos, s2_i_q[a].neg
-          )) + FINE_ACC_W'(term(
-              ref_q[i].q, s2_q_q[a].pos, s2_q_q[a].neg
-          ));
-          lane_im_q[a][i] <= $signed(
-              lane_im_q[a][i]
-          ) + FINE_ACC_W'(term(
-              ref_q[i].i, s2_q_q[a].pos, s2_q_q[a].neg
-          )) + FINE_ACC_W'(term(
-              ref_q[i].q, s2_i_q[a].neg, s2_i_q[a].pos
-          ));
+          lane_re_q[a][i] <= $signed(lane_re_q[a][i]) + FINE_ACC_W'($signed(t_re_q[a][i]));
+          lane_im_q[a][i] <= $signed(lane_im_q[a][i]) + FINE_ACC_W'($signed(t_im_q[a][i]));
         end
       end
     end
@@ -363,7 +386,7 @@ module ssn_sync_fine
             if (rd_req_o && rd_gnt_i) begin
               req_q <= req_q + 1'b1;
             end
-            if (s2_valid_q) begin
+            if (t_valid_q) begin
               update_q <= update_q + 1'b1;
               if (update_q == lag - 1'b1) begin
                 state_q  <= X_SQUARE;
