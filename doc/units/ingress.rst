@@ -67,7 +67,10 @@ write and a kill take effect one cycle after they reach the ports. A decision
 from sync passes a two-entry register slice (``ssn_pipe``) before the feeders
 take it, which adds one cycle. The drop mark of a TRL beat is computed when
 the feeder issues it and travels with the beat, so every output of the unit
-leaves from a flop.
+leaves from a flop. ``ingress_ctl_time_o`` is loaded beside the stamp, one
+cycle ahead of ``ingress_sync_time_o``, because the controller registers it
+on entry. ``t_done`` and the timeouts therefore still count from the cycle in
+which the sample is accepted on the ports.
 
 Sample path
 -----------

@@ -269,15 +269,17 @@ module ssn_ingress
   assign ingress_ctl_skew_o = skew_q;
   assign ingress_ctl_slot_fault_o = slot_fault_q;
 
-  // TIME and SAMPLE_COUNT view: slot and sample of the newest set, count of sets taken
+  // TIME and SAMPLE_COUNT view: slot and sample of the newest set, count of
+  // sets taken. It is loaded beside the stamp, one cycle ahead of the
+  // sync outputs, because the controller registers it on entry.
   ssn_time_t ctl_time_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_time_q <= '0;
-    end else if (sync_valid_q) begin
-      ctl_time_q.slot   <= sync_time_q.slot;
-      ctl_time_q.sample <= sync_time_q.sample;
-      ctl_time_q.count  <= sync_time_q.count + 1'b1;
+    end else if (port_valid_q) begin
+      ctl_time_q.slot   <= stamp.slot;
+      ctl_time_q.sample <= stamp.sample;
+      ctl_time_q.count  <= time_count_q + 1'b1;
     end
   end
   assign ingress_ctl_time_o = ctl_time_q;
