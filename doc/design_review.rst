@@ -243,3 +243,48 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - ``top_ctl_full`` and ``top_ctl_full4`` (``DESC_DEPTH`` - 1 queued at
        ``DESC_DEPTH`` outstanding, refusals with ``ERROR.CREDIT`` alone),
        ``ctl_default``.
+   * - R26
+     - Timed alone, the port paths of the front units missed their share of
+       the period (sync -19.6 ps, ingress -16.0 ps, ctl -12.1 ps, FFT -0.6
+       ps). Each was a register driving its port through one inverter, left
+       with about 125 ps because the receiving unit computed on its raw
+       inputs: sync's window compares on the ingress time stamp, the ingress
+       slot compare on ``SLOT_LEN``, the pilot unit's preamble arithmetic on
+       the FFT's bins, and a bind answer that went from sync through the
+       controller's bank match and back in one cycle. Layout takes each unit
+       with the same port budget, so these would miss there too.
+     - medium
+     - Sync, ingress, the FFT, the pilot unit and the controller register
+       every input from another unit on entry, through a register slice for
+       a valid/ready stream, and drive their outputs from flops. The bind
+       answer comes from a register ``BIND_LAT`` (2) cycles after the
+       request. The Synthesis page lists each path.
+     - ``make synth`` (port column of the table), the unit tests of the five
+       units in both simulators, the proof ``ctl_coef``, and ``top_qpsk``,
+       ``top_b2b_max``, ``top_nant4``, ``top_nant1`` and ``top_ctl_abort``.
+   * - R27
+     - On the one-antenna build, reads of per-antenna arrays in the
+       autocorrelation, the detector and the pilot unit took a one-bit index
+       into a one-entry array, which synthesis reports as a read that can
+       pass the array's end.
+     - low
+     - Each pick compares the index with every antenna, so no read can leave
+       its array, and the bound checkers assert that the index stays below
+       ``NANT``.
+     - ``make elab`` on the ``ant1`` build, ``sync_1ant``, ``sync_mp_1ant``
+       and ``top_nant1``.
+   * - R28
+     - Timed as a whole, paths inside the front units lost about 100 ps
+       against their units' own estimates: the sync autocorrelation's operand
+       pick and product (-99 ps), then, once that was fixed, the FFT's
+       twiddle products (-125 ps). At medium effort synthesis spends every
+       spare picosecond of a unit on area, so its longest adders end as
+       ripple chains with a few picoseconds to spare alone.
+     - medium
+     - An operand stage in the autocorrelation, twiddle products split on
+       both halves with a sixth multiplier stage, a two-cycle DC update in
+       ingress, registered lane terms in the fine timing and a split window
+       check in sync (Synthesis page). The whole design still misses, on the
+       channel estimator's frequency products in the last run.
+     - ``make synth`` and the unit tests of the changed units in both
+       simulators.

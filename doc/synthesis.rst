@@ -262,6 +262,76 @@ tests pass in both simulators after the change.
        multiplier moves on its own input valid. The largest enable left
        reaches 60 flop bits. Synthesized alone, ``ssn_fft`` went from -56.7
        ps to +1.7 ps.
+   * - ``ssn_sync``
+     - ``u_acorr.step_q`` to ``u_acorr.mul2_q``, the operand pick in front of
+       the autocorrelation's 16 x 16 products
+     - -99 ps (whole design)
+     - An operand stage registers the antenna pick and the operand order of
+       the four products, so the multipliers start from flops. The products
+       of a sample set drain one cycle later, well inside the 18 cycles
+       between sets.
+   * - ``ssn_sync``
+     - ``bind_valid_q`` to ``sync_ctl_bind_valid_o``, answered by the
+       controller's bank match in the same cycle
+     - -19.6 ps (at the unit's port)
+     - The controller registers the request, matches it in the next cycle
+       and answers from a register, ``BIND_LAT`` (2) cycles after the
+       request. Sync registers the answer and decides three cycles after its
+       pulse.
+   * - ``ssn_ingress``
+     - ``sync_time_q`` to ``ingress_sync_time_o``, into sync's window and
+       slot compares
+     - -16.0 ps (at the unit's port)
+     - Sync registers its samples, time stamps, settings and kill bits on
+       entry, checks a taken descriptor one cycle later from its register
+       and sends its decisions through a register slice.
+   * - ``ssn_ctl``
+     - ``u_regs.slot_len_q`` and ``slot_next_q`` to ``ctl_cfg_o``, into the
+       ingress slot logic, and ``detect_q`` into sync's threshold product
+     - -12.1 ps (at the unit's port)
+     - Ingress, sync and the FFT register the settings they use on entry.
+       Ingress also registers the kill bits and passes sync's decisions
+       through a register slice, and a TRL beat carries its own drop mark.
+   * - ``ssn_fft``
+     - ``u_merge.u_out.main_q`` to ``fft_pilot_beat_o``, into the pilot
+       unit's preamble arithmetic
+     - -0.6 ps (at the unit's port)
+     - The pilot unit takes its bins through a register slice and registers
+       the kill bits. Its SYM beat leaves 145 cycles after the FFT's (budget
+       150).
+   * - ``ssn_fft``
+     - ``u_cmul.a2_im_q`` to ``u_cmul.ir_hi_q``, the twiddle products
+     - -125 ps (whole design, after the fixes above)
+     - The twiddle is split into high and low halves as well as the data, so
+       each product is at most 13 x 10 bits, and a stage joins the halves.
+       The multiplier takes six stages instead of five, which adds four
+       cycles to each pipeline.
+   * - ``ssn_ingress``
+     - ``dc_im_q`` to ``dc_im_q``, the DC estimate's three-operand update
+     - 1.5 ps
+     - The update takes two cycles, the step and then the sum. Sample sets
+       are at least 18 cycles apart, so the removed offset is unchanged.
+   * - ``ssn_ctl``
+     - ``u_regs.backoff_q`` to ``ctl_cfg_o`` into the FFT, and
+       ``ctl_time_q`` to ``ingress_ctl_time_o`` into the controller's
+       timeout compare
+     - -1.7 ps and -10.4 ps (at the units' ports)
+     - The FFT registers the backoff on entry, and the controller registers
+       the ingress time stamp and event pulses on entry. Timeouts and
+       counters follow one cycle later.
+   * - ``ssn_sync``
+     - ``u_fine.s2_q_q`` to ``u_fine.lane_im_q``, the sample's fan-out to the
+       96 fine-timing lanes and their three-operand accumulation
+     - 20.4 ps
+     - Each lane sums its two terms into a register, and the accumulators
+       add that in the next cycle. Fine timing ends one cycle later.
+   * - ``ssn_sync``
+     - ``window_start_q`` to ``in_window_q``, the 32-bit window check of the
+       decision
+     - 19.2 ps
+     - The offset from the window start is registered in the first result
+       step and compared in the second. The decision leaves at the same
+       step as before.
 
 Every negative slack in the port column is a path that leaves or enters a unit
 through a register and a wire, timed against the share of the period that
