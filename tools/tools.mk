@@ -3,8 +3,9 @@
 
 SIM_RUN := tools/sim.sh
 
-# Design read by synthesis: no latch, loop, undriven or multiply driven net
-ELAB_CMD = gatesyn lint --rules chip --no-latches --portable --top ssn_top
+# Design read by synthesis: no latch, loop, undriven or multiply driven net,
+# and no read that can pass the end of an array
+ELAB_CMD = tools/elab.sh --rules chip --no-latches --portable --top ssn_top
 
 # Macro models are read as trusted black boxes
 ELAB_MACROS = $(foreach m,$(MACRO_MODELS),--ours $(m)) --empty-blackboxes
