@@ -71,11 +71,20 @@ the window write's check. This gives the outcomes of the specification's table
 without any extra state. A release is counted after both, so a write or commit
 in the cycle of the last release still sees the bank bound.
 
+Sync's bind request and the estimator's release are registered on entry, so
+"its cycle" above is the cycle after they arrive at the ports. The answer
+(``ctl_sync_bind_ok_o``, ``ctl_sync_bind_bank_o``) is registered as well and
+pulses ``BIND_LAT`` (2) cycles after the request. A refused request gives no
+pulse, and sync reads the answer at that fixed distance.
+
 Timing, timeouts and kill
 -------------------------
 
 Sync reports each burst's last sample count in order. The schedule queue holds
-these, and its head is compared with the live sample count every cycle. When
+these, and its head is compared with the live sample count every cycle. The
+ingress time stamp and event pulses are registered on entry, so the count
+compared here, the ``TIME`` and ``SAMPLE_COUNT`` view and the input counters
+are one cycle behind the ingress ports. When
 the count reaches it, the cycle number is stored in a stamp table indexed by
 the low bits of the sequence number. Outstanding bursts never share an index,
 because there are at most ``DESC_DEPTH`` of them. ``t_done`` is the cycle
