@@ -23,5 +23,7 @@ bind ssn_chest ssn_chest_chk u_chk (
     .hist_read_i              (issue_grid && en),
     .hist_read_addr_i         (grid_next_q),
     .gain_copy_i              (en && token_q[7].pair && token_q[7].pair_idx == PAIR_W'(INTERIOR_PAIR)),
-    .gain_vector_i            (token_q[7].vector0)
+    .gain_vector_i            (token_q[7].vector0),
+    .gain_run_i               (u_gain.run_q),
+    .gain_step_i              (u_gain.step_q)
 );

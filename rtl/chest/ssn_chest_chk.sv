@@ -25,7 +25,9 @@ module ssn_chest_chk
     input logic                                       hist_read_i,
     input logic       [                   GRID_W-1:0] hist_read_addr_i,
     input logic                                       gain_copy_i,
-    input logic       [$clog2(COEF_FREQ_VECTORS)-1:0] gain_vector_i
+    input logic       [$clog2(COEF_FREQ_VECTORS)-1:0] gain_vector_i,
+    input logic                                       gain_run_i,
+    input logic       [                          3:0] gain_step_i
 );
 
   logic out_fire;
@@ -179,5 +181,10 @@ module ssn_chest_chk
   a_gain_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    trl_end_i |-> since_copy_q >= 5'(GAIN_WALK) && !gain_copy_i);
+
+  // The walk reads only the taps that were copied
+  a_gain_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   gain_run_i |-> gain_step_i < 4'(COEF_FREQ_TAPS));
 
 endmodule

@@ -30,6 +30,8 @@ module ssn_chest_gain
   localparam int unsigned CONTRIB_W = G_W + 9;
   localparam int unsigned OWN_TAP = 5;
   localparam int unsigned STEPS = COEF_FREQ_TAPS;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned WINDOW = 2 ** STEP_W;
   localparam logic [G_W-1:0] UNITY = G_W'(1) << COEF_FRAC;
 
   function automatic logic [SQ_W-1:0] square(logic signed [IQ_W-1:0] value);
@@ -99,10 +101,11 @@ module ssn_chest_gain
 
   // Walk of the interior frequency vector
   ssn_iq_t taps_q[STEPS];
+  ssn_iq_t tap_window[WINDOW];
   logic [1:0] own_q;
   logic [8:0] weight_q;
   logic run_q;
-  logic [3:0] step_q;
+  logic [STEP_W-1:0] step_q;
   logic x1_valid_q;
   logic x2_valid_q;
   logic x3_valid_q;
@@ -115,6 +118,15 @@ module ssn_chest_gain
   logic [1:0] step_chain;
 
   assign step_chain = own_q + step_q[1:0] + 2'd3;
+
+  // The step counter is 4 bits wide, so the tap read covers all 16 values
+  for (genvar j = 0; j < WINDOW; j++) begin : g_window
+    if (j < STEPS) begin : g_tap
+      assign tap_window[j] = taps_q[j];
+    end else begin : g_pad
+      assign tap_window[j] = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,11 +146,11 @@ module ssn_chest_gain
         run_q  <= 1'b1;
         step_q <= '0;
       end else if (run_q) begin
-        run_q  <= (step_q != 4'(STEPS - 1));
+        run_q  <= (step_q != STEP_W'(STEPS - 1));
         step_q <= step_q + 1'b1;
       end
       x1_valid_q <= run_q;
-      x1_last_q <= run_q && (step_q == 4'(STEPS - 1));
+      x1_last_q <= run_q && (step_q == STEP_W'(STEPS - 1));
       x2_valid_q <= x1_valid_q;
       x2_last_q <= x1_last_q;
       x3_valid_q <= x2_valid_q;
@@ -173,8 +185,8 @@ module ssn_chest_gain
       weight_q <= weight_i;
     end
     if (run_q) begin
-      x1_re_q <= square(taps_q[step_q].i);
-      x1_im_q <= square(taps_q[step_q].q);
+      x1_re_q <= square(tap_window[step_q].i);
+      x1_im_q <= square(tap_window[step_q].q);
       x1_power_q <= power_q[step_chain];
     end
     if (run_q && step_q == '0) begin
