@@ -86,3 +86,25 @@ bind ssn_ram_1r1w ssn_common_chk #(
     .write_i     (we_i),
     .write_addr_i(waddr_i)
 );
+
+bind ssn_skid ssn_common_chk #(
+    .KIND   (4),
+    .WIDTH  (WIDTH),
+    .DEPTH  (2),
+    .ADDR_W (1),
+    .COUNT_W(1)
+) u_common_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (in_valid_i),
+    .in_ready_i  (in_ready_o),
+    .in_data_i   (in_data_i),
+    .out_valid_i (out_valid_o),
+    .out_ready_i (out_ready_i),
+    .out_data_i  (out_data_o),
+    .count_i     (1'b0),
+    .read_i      (1'b0),
+    .read_addr_i (1'b0),
+    .write_i     (1'b0),
+    .write_addr_i(1'b0)
+);

@@ -1,5 +1,5 @@
 // Checker for the common primitives: stream handshakes and order through
-// ssn_fifo and ssn_pipe, address ranges and port conflicts of the RAM wrappers
+// ssn_fifo, ssn_pipe and ssn_skid, address ranges and port conflicts of the RAM wrappers
 /* verilator lint_off UNUSEDSIGNAL */
 module ssn_common_chk #(
     parameter int unsigned KIND = 0,
@@ -29,8 +29,9 @@ module ssn_common_chk #(
   localparam int unsigned KIND_PIPE = 1;
   localparam int unsigned KIND_RAM_1P = 2;
   localparam int unsigned KIND_RAM_1R1W = 3;
+  localparam int unsigned KIND_SKID = 4;
 
-  if (KIND == KIND_FIFO || KIND == KIND_PIPE) begin : g_stream
+  if (KIND == KIND_FIFO || KIND == KIND_PIPE || KIND == KIND_SKID) begin : g_stream
     logic [WIDTH-1:0] expected[$];
 
     // Source side: what a producer must keep
@@ -77,6 +78,17 @@ module ssn_common_chk #(
       count_match :
       assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_i) == expected.size())
       else $error("FIFO count %0d, entries %0d", count_i, expected.size());
+    end
+
+    // A skid's ready is a flop: low in reset and whenever it holds two beats
+    if (KIND == KIND_SKID) begin : g_skid
+      skid_reset_ready :
+      assert property (@(posedge clk_i) !rst_ni |-> !in_ready_i)
+      else $error("skid ready in reset");
+      skid_full :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+                       expected.size() <= 2 && (expected.size() == 2 -> !in_ready_i))
+      else $error("skid holds %0d beats with ready %0b", expected.size(), in_ready_i);
     end
   end
 
