@@ -162,19 +162,40 @@ module ssn_out
     return state;
   endfunction
 
+  // Input slice, so that the ready seen by the decoder comes from a flop and
+  // the decode below starts from registers
+  localparam int unsigned IN_W = $bits(ssn_hard_t) + LANES;
+
+  logic                  in_valid;
+  ssn_hard_t             in_beat;
+  logic      [LANES-1:0] in_bits;
+
+  ssn_skid #(
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ldpc_out_valid_i),
+      .in_ready_o (ldpc_out_ready_o),
+      .in_data_i  ({ldpc_out_beat_i, ldpc_out_bits_i}),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o ({in_beat, in_bits})
+  );
+
   // Columns per 384-bit word: 8, 4, 2 or 1 for Z = 48 to 384
-  assign per_word_log = 3'(3 - int'(ldpc_out_beat_i.burst.desc.z));
-  assign col_place = 3'(ldpc_out_beat_i.col) & ((3'(1) << per_word_log) - 1'b1);
-  assign word_done = (col_place == ((3'(1) << per_word_log) - 1'b1)) || ldpc_out_beat_i.last_col;
-  assign in_data = ldpc_out_valid_i && (ldpc_out_beat_i.kind == BEAT_DATA);
-  assign in_killed = ctl_kill_i[ldpc_out_beat_i.burst.seq];
+  assign per_word_log = 3'(3 - int'(in_beat.burst.desc.z));
+  assign col_place = 3'(in_beat.col) & ((3'(1) << per_word_log) - 1'b1);
+  assign word_done = (col_place == ((3'(1) << per_word_log) - 1'b1)) || in_beat.last_col;
+  assign in_data = in_valid && (in_beat.kind == BEAT_DATA);
+  assign in_killed = ctl_kill_i[in_beat.burst.seq];
   assign stage_free = !stage_valid_q || (stage_third_q == 2'd2);
   assign busy = (slot_state_q[0] != SLOT_FREE) || (slot_state_q[1] != SLOT_FREE) || tvalid_q;
 
   // Packet length
   always_comb begin
-    kbits = KBITS_W'((KBITS_W'(ldpc_out_beat_i.burst.desc.kb) * KBITS_W'(CHUNK_LANES))
-                     << ldpc_out_beat_i.burst.desc.z);
+    kbits = KBITS_W'((KBITS_W'(in_beat.burst.desc.kb) * KBITS_W'(CHUNK_LANES))
+                     << in_beat.burst.desc.z);
     payload_bits = kbits - KBITS_W'(CRC_W);
   end
 
@@ -183,10 +204,10 @@ module ssn_out
   always_comb begin
     gather_next = gather_q;
     for (int z = 0; z < 4; z++) begin
-      if ((Z_MIN << z) <= LANES && int'(ldpc_out_beat_i.burst.desc.z) == z) begin
+      if ((Z_MIN << z) <= LANES && int'(in_beat.burst.desc.z) == z) begin
         for (int p = 0; p < WORD_W; p++) begin
           if (col_place == 3'(p / (Z_MIN << z))) begin
-            gather_next[p] = ldpc_out_bits_i[p%(Z_MIN<<z)];
+            gather_next[p] = in_bits[p%(Z_MIN<<z)];
           end else if (col_place == '0) begin
             gather_next[p] = 1'b0;
           end
@@ -198,12 +219,12 @@ module ssn_out
   // Input handshake
   always_comb begin
     in_ready = 1'b0;
-    if (ldpc_out_valid_i) begin
-      case (ldpc_out_beat_i.kind)
+    if (in_valid) begin
+      case (in_beat.kind)
         BEAT_DATA: begin
           if (in_killed) begin
             in_ready = 1'b1;
-          end else if (ldpc_out_beat_i.col == '0) begin
+          end else if (in_beat.col == '0) begin
             in_ready = (slot_state_q[fill_ptr_q] == SLOT_FREE) && (!word_done || stage_free);
           end else begin
             in_ready = (slot_state_q[fill_ptr_q] == SLOT_FILL) && (!word_done || stage_free);
@@ -219,11 +240,10 @@ module ssn_out
     end
   end
 
-  assign ldpc_out_ready_o = in_ready;
-  assign in_fire = in_ready && ldpc_out_valid_i;
+  assign in_fire = in_ready && in_valid;
   assign write_en = in_fire && in_data && !in_killed && word_done;
   assign write_addr = ADDR_W'(fill_ptr_q ? WORDS : 0) +
-      ((ldpc_out_beat_i.col == '0) ? '0 : ADDR_W'(fill_word_q));
+      ((in_beat.col == '0) ? '0 : ADDR_W'(fill_word_q));
   assign fill_kill = (slot_state_q[fill_ptr_q] == SLOT_FILL) && ctl_kill_i[slot_info_q[fill_ptr_q].seq];
 
   always_ff @(posedge clk_i) begin
@@ -240,14 +260,14 @@ module ssn_out
       fill_first_q <= 1'b0;
     end else begin
       if (in_fire && in_data && !in_killed) begin
-        if (ldpc_out_beat_i.col == '0) begin
+        if (in_beat.col == '0) begin
           fill_first_q <= 1'b1;
           fill_word_q  <= '0;
         end
         if (word_done) begin
-          fill_word_q  <= (ldpc_out_beat_i.col == '0) ? WORD_IDX_W'(1) : fill_word_q + 1'b1;
+          fill_word_q  <= (in_beat.col == '0) ? WORD_IDX_W'(1) : fill_word_q + 1'b1;
           fill_first_q <= 1'b0;
-          if (ldpc_out_beat_i.last_col) begin
+          if (in_beat.last_col) begin
             fill_ptr_q <= !fill_ptr_q;
           end
         end
@@ -318,8 +338,8 @@ module ssn_out
     end
     if (write_en) begin
       stage_word_q  <= gather_next;
-      stage_first_q <= (ldpc_out_beat_i.col == '0) || fill_first_q;
-      stage_last_q  <= ldpc_out_beat_i.last_col;
+      stage_first_q <= (in_beat.col == '0) || fill_first_q;
+      stage_last_q  <= in_beat.last_col;
       stage_slot_q  <= fill_ptr_q;
     end
   end
@@ -334,9 +354,9 @@ module ssn_out
         slot_state_q[s] <= SLOT_FREE;
       end
     end else begin
-      if (in_fire && in_data && !in_killed && ldpc_out_beat_i.last_col) begin
+      if (in_fire && in_data && !in_killed && in_beat.last_col) begin
         slot_state_q[fill_ptr_q] <= SLOT_CHECK;
-      end else if (in_fire && in_data && !in_killed && (ldpc_out_beat_i.col == '0)) begin
+      end else if (in_fire && in_data && !in_killed && (in_beat.col == '0)) begin
         slot_state_q[fill_ptr_q] <= SLOT_FILL;
       end else if (fill_kill) begin
         slot_state_q[fill_ptr_q] <= SLOT_FREE;
@@ -357,17 +377,17 @@ module ssn_out
 
   always_ff @(posedge clk_i) begin
     if (in_fire && in_data && !in_killed) begin
-      if (ldpc_out_beat_i.col == '0) begin
-        slot_info_q[fill_ptr_q].seq <= ldpc_out_beat_i.burst.seq;
-        slot_info_q[fill_ptr_q].air_slot <= ldpc_out_beat_i.burst.desc.slot;
-        slot_info_q[fill_ptr_q].cw <= ldpc_out_beat_i.cw;
+      if (in_beat.col == '0) begin
+        slot_info_q[fill_ptr_q].seq <= in_beat.burst.seq;
+        slot_info_q[fill_ptr_q].air_slot <= in_beat.burst.desc.slot;
+        slot_info_q[fill_ptr_q].cw <= in_beat.cw;
         slot_info_q[fill_ptr_q].beats <= BEAT_W'((payload_bits + KBITS_W'(AXIS_DATA_W - 1)) >> 7);
         slot_info_q[fill_ptr_q].keep_last <= (payload_bits[6:3] == '0) ? '1 :
             AXIS_KEEP_W'((AXIS_KEEP_W'(1) << payload_bits[6:3]) - 1'b1);
       end
-      if (ldpc_out_beat_i.last_col) begin
-        slot_info_q[fill_ptr_q].last_cw   <= ldpc_out_beat_i.last_cw;
-        slot_info_q[fill_ptr_q].converged <= ldpc_out_beat_i.converged;
+      if (in_beat.last_col) begin
+        slot_info_q[fill_ptr_q].last_cw   <= in_beat.last_cw;
+        slot_info_q[fill_ptr_q].converged <= in_beat.converged;
       end
     end
     if (crc_final_q) begin
@@ -485,13 +505,13 @@ module ssn_out
       ctl_valid_q <= 1'b0;
     end else begin
       ctl_valid_q <= 1'b0;
-      if (in_fire && (ldpc_out_beat_i.kind == BEAT_HDR)) begin
+      if (in_fire && (in_beat.kind == BEAT_HDR)) begin
         iters_max_q <= '0;
         crc_pass_q  <= '0;
         cw_done_q   <= '0;
       end
-      if (in_fire && in_data && ldpc_out_beat_i.last_col && (ldpc_out_beat_i.iters > iters_max_q)) begin
-        iters_max_q <= ldpc_out_beat_i.iters;
+      if (in_fire && in_data && in_beat.last_col && (in_beat.iters > iters_max_q)) begin
+        iters_max_q <= in_beat.iters;
       end
       if (load && load_last && !load_kill) begin
         cw_done_q <= cw_done_q + 1'b1;
@@ -499,15 +519,15 @@ module ssn_out
           crc_pass_q <= crc_pass_q + 1'b1;
         end
       end
-      if (in_fire && (ldpc_out_beat_i.kind == BEAT_TRL)) begin
+      if (in_fire && (in_beat.kind == BEAT_TRL)) begin
         ctl_valid_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_fire && (ldpc_out_beat_i.kind == BEAT_TRL)) begin
-      ctl_burst_q <= ldpc_out_beat_i.burst;
+    if (in_fire && (in_beat.kind == BEAT_TRL)) begin
+      ctl_burst_q <= in_beat.burst;
       ctl_burst_q.iters_max <= iters_max_q;
       ctl_burst_q.crc_pass <= crc_pass_q;
       ctl_burst_q.cw_done <= cw_done_q;

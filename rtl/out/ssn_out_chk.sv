@@ -41,6 +41,8 @@ module ssn_out_chk
       ldpc_out_valid_i && !ldpc_out_ready_o |=> ldpc_out_valid_i && $stable(
       ldpc_out_beat_i
   ));
+  a_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> !ldpc_out_ready_o);
   a_axis_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
