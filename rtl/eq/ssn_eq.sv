@@ -46,10 +46,32 @@ module ssn_eq
   logic skid_pop;
   logic drop_s18;
 
-  assign chest_eq_ready_o = run_q && (credit_used_q < CREDIT_W'(SKID_DEPTH))
+  // Input slice, so that the ready seen by the chest comes from a flop and
+  // the admission below starts from registers
+  localparam int unsigned IN_W = $bits(ssn_chest_t) + $bits(chest_eq_h_i);
+
+  logic                       in_valid;
+  logic                       in_ready;
+  ssn_chest_t                 in_beat;
+  ssn_iq_t    [NANT-1:0][1:0] in_h;
+
+  ssn_skid #(
+      .WIDTH(IN_W)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (chest_eq_valid_i),
+      .in_ready_o (chest_eq_ready_o),
+      .in_data_i  ({chest_eq_beat_i, chest_eq_h_i}),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o ({in_beat, in_h})
+  );
+
+  assign in_ready = run_q && (credit_used_q < CREDIT_W'(SKID_DEPTH))
       && (context_used_q < 2'(CTX_DEPTH));
-  assign accept = chest_eq_valid_i && chest_eq_ready_o;
-  assign accept_context = accept && (chest_eq_beat_i.kind != BEAT_DATA);
+  assign accept = in_valid && in_ready;
+  assign accept_context = accept && (in_beat.kind != BEAT_DATA);
 
   // Burst settings seen at the input
   logic [NANT-1:0] mask_q;
@@ -66,13 +88,13 @@ module ssn_eq
       carrier_mod_q <= '0;
     end else begin
       run_q <= 1'b1;
-      if (accept && (chest_eq_beat_i.kind == BEAT_HDR)) begin
-        mask_q <= chest_eq_beat_i.burst.desc.ant[NANT-1:0];
-        nfft_1024_q <= (chest_eq_beat_i.burst.desc.nfft == NFFT_1024);
-        seq_q <= chest_eq_beat_i.burst.seq;
+      if (accept && (in_beat.kind == BEAT_HDR)) begin
+        mask_q <= in_beat.burst.desc.ant[NANT-1:0];
+        nfft_1024_q <= (in_beat.burst.desc.nfft == NFFT_1024);
+        seq_q <= in_beat.burst.seq;
         carrier_mod_q <= '0;
-      end else if (accept && (chest_eq_beat_i.kind == BEAT_DATA)) begin
-        carrier_mod_q <= (chest_eq_beat_i.last || (carrier_mod_q == 4'(KMOD - 2))) ? '0 :
+      end else if (accept && (in_beat.kind == BEAT_DATA)) begin
+        carrier_mod_q <= (in_beat.last || (carrier_mod_q == 4'(KMOD - 2))) ? '0 :
             carrier_mod_q + 4'd2;
       end
     end
@@ -85,19 +107,19 @@ module ssn_eq
   logic signed [BIN_W-1:0] bin_even;
   eq_ctl_t ctl_d;
 
-  assign pilot_pos = {1'b0, chest_eq_beat_i.sym[1:0], 1'b0} + {2'b00, chest_eq_beat_i.sym[1:0]};
-  assign carrier_even = {chest_eq_beat_i.pair, 1'b0};
+  assign pilot_pos = {1'b0, in_beat.sym[1:0], 1'b0} + {2'b00, in_beat.sym[1:0]};
+  assign carrier_even = {in_beat.pair, 1'b0};
   assign half_used = nfft_1024_q ? CARRIER_W'(HALF_1024) : CARRIER_W'(HALF_512);
   assign bin_even = (carrier_even < half_used) ?
       BIN_W'(carrier_even) - BIN_W'(half_used) : BIN_W'(carrier_even) - BIN_W'(half_used) + 1'b1;
 
   always_comb begin
-    ctl_d.kind  = chest_eq_beat_i.kind;
-    ctl_d.sym   = chest_eq_beat_i.sym;
-    ctl_d.last  = chest_eq_beat_i.last;
-    ctl_d.seq   = (chest_eq_beat_i.kind == BEAT_DATA) ? seq_q : chest_eq_beat_i.burst.seq;
+    ctl_d.kind  = in_beat.kind;
+    ctl_d.sym   = in_beat.sym;
+    ctl_d.last  = in_beat.last;
+    ctl_d.seq   = (in_beat.kind == BEAT_DATA) ? seq_q : in_beat.burst.seq;
     ctl_d.pilot = '0;
-    if (chest_eq_beat_i.kind == BEAT_DATA) begin
+    if (in_beat.kind == BEAT_DATA) begin
       ctl_d.pilot[0] = (carrier_mod_q == pilot_pos);
       ctl_d.pilot[1] = (carrier_mod_q + 4'd1 == pilot_pos);
     end
@@ -136,16 +158,25 @@ module ssn_eq
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      h_s1 <= chest_eq_h_i;
-      cpe_s1 <= chest_eq_beat_i.cpe;
-      slope_s1 <= chest_eq_beat_i.slope;
+      h_s1 <= in_h;
+      cpe_s1 <= in_beat.cpe;
+      slope_s1 <= in_beat.slope;
       bin_s1 <= bin_even;
-      pair_s1 <= chest_eq_beat_i.pair;
+      pair_s1 <= in_beat.pair;
       mask_s1 <= mask_q;
     end
   end
 
-  assign eq_fft_ring_rd_en_o   = valid_q[1] && (ctl_q[1].kind == BEAT_DATA);
+  // The ring read strobe is registered beside stage 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eq_fft_ring_rd_en_o <= 1'b0;
+    end else begin
+      eq_fft_ring_rd_en_o <= accept && (in_beat.kind == BEAT_DATA);
+    end
+  end
+
+
   assign eq_fft_ring_rd_slot_o = ctl_q[1].sym[RING_SLOT_W-1:0];
   assign eq_fft_ring_rd_pair_o = pair_s1;
 
@@ -267,8 +298,8 @@ module ssn_eq
   logic [NOISE_GAIN_W-1:0] gain_q;
 
   always_ff @(posedge clk_i) begin
-    if (accept && (chest_eq_beat_i.kind == BEAT_TRL)) begin
-      gain_q <= chest_eq_beat_i.gain;
+    if (accept && (in_beat.kind == BEAT_TRL)) begin
+      gain_q <= in_beat.gain;
     end
   end
 
@@ -357,7 +388,7 @@ module ssn_eq
       .rst_ni     (rst_ni),
       .in_valid_i (accept_context),
       .in_ready_o (context_ready),
-      .in_data_i  (chest_eq_beat_i.burst),
+      .in_data_i  (in_beat.burst),
       .out_valid_o(context_valid),
       .out_ready_i(context_pop),
       .out_data_o (context_head),

@@ -1,12 +1,13 @@
-// Equalizer checker binding
+// Equalizer checker binding. The chest side is checked behind the input
+// slice, whose port handshake the common checker covers.
 bind ssn_eq ssn_eq_chk #(
     .NANT(NANT)
 ) u_ssn_eq_chk (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_ni),
-    .chest_eq_valid_i        (chest_eq_valid_i),
-    .chest_eq_ready_o        (chest_eq_ready_o),
-    .chest_eq_beat_i         (chest_eq_beat_i),
+    .chest_eq_valid_i        (in_valid),
+    .chest_eq_ready_o        (in_ready),
+    .chest_eq_beat_i         (in_beat),
     .eq_fft_ring_rd_en_o     (eq_fft_ring_rd_en_o),
     .eq_fft_ring_rd_slot_o   (eq_fft_ring_rd_slot_o),
     .eq_fft_ring_rd_pair_o   (eq_fft_ring_rd_pair_o),
