@@ -101,15 +101,33 @@ module ssn_chest
     return ahead[SYM_W:0];
   endfunction
 
+  // Input slice, so that the ready seen by the pilot unit comes from a flop
+  // and the beat decode below starts from registers
+  logic       in_valid;
+  logic       in_ready;
+  ssn_pilot_t in_beat;
+
+  ssn_skid #(
+      .WIDTH($bits(ssn_pilot_t))
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (pilot_chest_valid_i),
+      .in_ready_o (pilot_chest_ready_o),
+      .in_data_i  (pilot_chest_beat_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o (in_beat)
+  );
+
   // Pilot input
   logic in_fire;
-  logic in_ready;
   logic data_allowed;
   logic sym_allowed;
   logic [SYM_W:0] in_sym;
   logic [SYM_W:0] read_needed;
 
-  assign in_sym = (SYM_W + 1)'(pilot_chest_beat_i.sym);
+  assign in_sym = (SYM_W + 1)'(in_beat.sym);
 
   // Pilots of symbol m overwrite those of m-16: wait until every pass with
   // u(n) < m has read the history
@@ -125,7 +143,7 @@ module ssn_chest
   assign sym_allowed  = kill_q || (in_sym < passes_out_q + (SYM_W + 1)'(PHASE_SLOTS));
 
   always_comb begin
-    case (pilot_chest_beat_i.kind)
+    case (in_beat.kind)
       BEAT_HDR:  in_ready = !busy_q;
       BEAT_DATA: in_ready = busy_q && !trl_seen_q && data_allowed;
       BEAT_SYM:  in_ready = busy_q && !trl_seen_q && sym_allowed;
@@ -133,8 +151,7 @@ module ssn_chest
     endcase
   end
 
-  assign pilot_chest_ready_o = in_ready;
-  assign in_fire = pilot_chest_valid_i && in_ready;
+  assign in_fire = in_valid && in_ready;
 
   // History write, one cycle after the beat
   logic hist_we_q;
@@ -146,21 +163,18 @@ module ssn_chest
     if (!rst_ni) begin
       hist_we_q <= 1'b0;
     end else begin
-      hist_we_q <= in_fire && pilot_chest_beat_i.kind == BEAT_DATA && !kill_q;
+      hist_we_q <= in_fire && in_beat.kind == BEAT_DATA && !kill_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in_fire && pilot_chest_beat_i.kind == BEAT_DATA) begin
-      hist_slot_q <= pilot_chest_beat_i.sym[3:2];
-      hist_addr_q <= pilot_chest_beat_i.grid;
-      for (int a = 0; a < NANT; a++) hist_data_q[a] <= pilot_chest_beat_i.iq[a];
+    if (in_fire && in_beat.kind == BEAT_DATA) begin
+      hist_slot_q <= in_beat.sym[3:2];
+      hist_addr_q <= in_beat.grid;
+      for (int a = 0; a < NANT; a++) hist_data_q[a] <= in_beat.iq[a];
     end
-    if (in_fire && pilot_chest_beat_i.kind == BEAT_SYM) begin
-      phase_q[pilot_chest_beat_i.sym[2:0]] <= '{
-          cpe: pilot_chest_beat_i.cpe,
-          slope: pilot_chest_beat_i.slope
-      };
+    if (in_fire && in_beat.kind == BEAT_SYM) begin
+      phase_q[in_beat.sym[2:0]] <= '{cpe: in_beat.cpe, slope: in_beat.slope};
     end
   end
 
@@ -284,7 +298,7 @@ module ssn_chest
         base_q[c]   <= '0;
         count_q[c]  <= '0;
       end
-    end else if (pilot_chest_valid_i && in_ready && pilot_chest_beat_i.kind == BEAT_HDR) begin
+    end else if (in_valid && in_ready && in_beat.kind == BEAT_HDR) begin
       pass_run_q <= 1'b0;
       pass_sym_q <= '0;
       passes_read_q <= '0;
@@ -343,25 +357,25 @@ module ssn_chest
     end else begin
       kill_q <= busy_q && ctl_kill_i[burst_q.seq];
       if (in_fire) begin
-        case (pilot_chest_beat_i.kind)
+        case (in_beat.kind)
           BEAT_HDR: begin
             busy_q <= 1'b1;
             hdr_pending_q <= 1'b1;
             trl_seen_q <= 1'b0;
             trl_issued_q <= 1'b0;
-            burst_q <= pilot_chest_beat_i.burst;
-            lookahead_q <= ctl_chest_lookahead_i[pilot_chest_beat_i.burst.bank];
+            burst_q <= in_beat.burst;
+            lookahead_q <= ctl_chest_lookahead_i[in_beat.burst.bank];
             sym_count_q <= '0;
             valid_q <= '0;
             kill_q <= 1'b0;
           end
           BEAT_SYM: begin
             sym_count_q <= in_sym + 1'b1;
-            valid_q[pilot_chest_beat_i.sym[1:0]][pilot_chest_beat_i.sym[3:2]] <= 1'b1;
+            valid_q[in_beat.sym[1:0]][in_beat.sym[3:2]] <= 1'b1;
           end
           BEAT_TRL: begin
             trl_seen_q  <= 1'b1;
-            trl_burst_q <= pilot_chest_beat_i.burst;
+            trl_burst_q <= in_beat.burst;
           end
           default: ;
         endcase
@@ -437,7 +451,7 @@ module ssn_chest
   ssn_chest_gain u_gain (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .clear_i      (pilot_chest_valid_i && in_ready && pilot_chest_beat_i.kind == BEAT_HDR),
+      .clear_i      (in_valid && in_ready && in_beat.kind == BEAT_HDR),
       .chain_valid_i(en && token_q[2].grid),
       .chain_i      (token_q[2].chain),
       .count_i      (token_q[2].count),
@@ -528,7 +542,7 @@ module ssn_chest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       passes_out_q <= '0;
-    end else if (pilot_chest_valid_i && in_ready && pilot_chest_beat_i.kind == BEAT_HDR) begin
+    end else if (in_valid && in_ready && in_beat.kind == BEAT_HDR) begin
       passes_out_q <= '0;
     end else if (out_fire && out_pass_end) begin
       passes_out_q <= passes_out_q + 1'b1;

@@ -1,10 +1,11 @@
-// Binds the channel estimator's checker
+// Binds the channel estimator's checker. The pilot side is checked behind the
+// input slice, whose port handshake the common checker covers.
 bind ssn_chest ssn_chest_chk u_chk (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
-    .pilot_chest_valid_i      (pilot_chest_valid_i),
-    .pilot_chest_ready_o      (pilot_chest_ready_o),
-    .pilot_chest_beat_i       (pilot_chest_beat_i),
+    .pilot_chest_valid_i      (in_valid),
+    .pilot_chest_ready_o      (in_ready),
+    .pilot_chest_beat_i       (in_beat),
     .chest_eq_valid_o         (chest_eq_valid_o),
     .chest_eq_ready_i         (chest_eq_ready_i),
     .chest_eq_beat_o          (chest_eq_beat_o),
