@@ -139,7 +139,6 @@ module ssn_ram_1p #(
     logic [COLS*MACRO_WIDTH-1:0] wdata_wide;
     logic [MACRO_ADDR_W-1:0] local_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] row_q;
 
     always_comb begin
       wdata_wide = '0;
@@ -320,14 +319,21 @@ module ssn_ram_1p #(
       end
     end
 
-    // Row of the last read
-    always_ff @(posedge clk_i) begin
-      if (en_i && !we_i) begin
-        row_q <= row;
-      end
-    end
+    // Row of the last read. A single row takes no select, because its row
+    // register would never be reset and synthesis keeps it as a live signal.
+    if (ROWS > 1) begin : g_select
+      logic [ROW_W-1:0] row_q;
 
-    assign rdata_o = row_rdata[row_q][WIDTH-1:0];
+      always_ff @(posedge clk_i) begin
+        if (en_i && !we_i) begin
+          row_q <= row;
+        end
+      end
+
+      assign rdata_o = row_rdata[row_q][WIDTH-1:0];
+    end else begin : g_direct
+      assign rdata_o = row_rdata[0][WIDTH-1:0];
+    end
   end
 
 endmodule

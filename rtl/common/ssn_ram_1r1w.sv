@@ -118,7 +118,6 @@ module ssn_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] write_local;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row_q;
 
     always_comb begin
       wdata_wide = '0;
@@ -195,14 +194,21 @@ module ssn_ram_1r1w #(
       end
     end
 
-    // Row of the last read
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        read_row_q <= read_row;
-      end
-    end
+    // Row of the last read. A single row takes no select, because its row
+    // register would never be reset and synthesis keeps it as a live signal.
+    if (ROWS > 1) begin : g_select
+      logic [ROW_W-1:0] read_row_q;
 
-    assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata_o = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_direct
+      assign rdata_o = row_rdata[0][WIDTH-1:0];
+    end
   end
 
 endmodule
