@@ -27,6 +27,7 @@ module ssn_fifo_ram #(
   logic [WIDTH-1:0] head_q;
   logic [WIDTH-1:0] next_q;
   logic [1:0] stage_count_q;
+  logic head_valid_q;
   logic read_pending_q;
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
@@ -50,7 +51,8 @@ module ssn_fifo_ram #(
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
   assign in_ready_o = (count_q != COUNT_W'(DEPTH));
-  assign out_valid_o = (stage_count_q != '0);
+  // The valid has its own flop, so both outputs come straight from registers
+  assign out_valid_o = head_valid_q;
   assign out_data_o = head_q;
   assign count_o = count_q;
 
@@ -122,6 +124,7 @@ module ssn_fifo_ram #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_count_q <= '0;
+      head_valid_q <= 1'b0;
       read_pending_q <= 1'b0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
@@ -129,6 +132,7 @@ module ssn_fifo_ram #(
       count_q <= '0;
     end else begin
       stage_count_q  <= kept + 2'(read_pending_q) + 2'(bypass);
+      head_valid_q   <= (kept + 2'(read_pending_q) + 2'(bypass)) != '0;
       read_pending_q <= ram_read;
       if (ram_write) begin
         write_ptr_q <= next_ptr(write_ptr_q);
