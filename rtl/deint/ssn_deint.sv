@@ -59,14 +59,12 @@ module ssn_deint
   } group_ctx_t;
 
   // Input slice
-  logic                    live_q;
-  logic                    pipe_ready;
   logic                    in_valid;
   logic                    in_ready;
   logic        [ IN_W-1:0] in_word;
   logic        [ IN_W-1:0] in_packed;
   ssn_llr_t                in_beat;
-  logic signed [LLR_W-1:0] in_llr     [2][ROWS];
+  logic signed [LLR_W-1:0] in_llr    [2][ROWS];
 
   always_comb begin
     in_packed[IN_W-1-:$bits(ssn_llr_t)] = demap_deint_beat_i;
@@ -77,24 +75,14 @@ module ssn_deint
     end
   end
 
-  // No transfer is taken while in reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
-  assign demap_deint_ready_o = pipe_ready && live_q;
-
-  ssn_pipe #(
+  // The slice takes no beat while in reset
+  ssn_skid #(
       .WIDTH(IN_W)
-  ) u_in_pipe (
+  ) u_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (demap_deint_valid_i && live_q),
-      .in_ready_o (pipe_ready),
+      .in_valid_i (demap_deint_valid_i),
+      .in_ready_o (demap_deint_ready_o),
       .in_data_i  (in_packed),
       .out_valid_o(in_valid),
       .out_ready_i(in_ready),
@@ -159,11 +147,10 @@ module ssn_deint
   logic           [POOL_COL_W-1:0] tail_q;
   logic           [    FREE_W-1:0] free_q;
   logic                            free_valid_q;
-  logic           [       COL_W-1:0] free_cols_q;
+  logic           [     COL_W-1:0] free_cols_q;
 
   // Output queue
   logic                            out_push;
-  logic           [           1:0] unused_out_count;
   logic                            unused_taps;
   logic                            out_ready;
   ssn_group_t                      out_beat;
@@ -626,10 +613,10 @@ module ssn_deint
       .write_col_o  (pool_write_col)
   );
 
-  ssn_fifo #(
-      .WIDTH($bits(ssn_group_t)),
-      .DEPTH(2)
-  ) u_out_fifo (
+  // Two beats deep, with every output from a flop
+  ssn_skid #(
+      .WIDTH($bits(ssn_group_t))
+  ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (out_push),
@@ -637,8 +624,7 @@ module ssn_deint
       .in_data_i  (out_beat),
       .out_valid_o(deint_ldpc_valid_o),
       .out_ready_i(deint_ldpc_ready_i),
-      .out_data_o (deint_ldpc_beat_o),
-      .count_o    (unused_out_count)
+      .out_data_o (deint_ldpc_beat_o)
   );
 
 endmodule

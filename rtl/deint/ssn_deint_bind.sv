@@ -24,5 +24,9 @@ bind ssn_deint ssn_deint_chk u_ssn_deint_chk (
     .op_valid               (op_valid),
     .op_tag                 (op.tag),
     .op_col                 (op.col),
-    .rows_busy              (rows_busy)
+    .rows_busy              (rows_busy),
+    .picked_valid           (u_rows.picked_valid_q),
+    .picked                 (u_rows.picked_q),
+    .picked_hot             (u_rows.picked_hot_q),
+    .pool_stages_busy       (u_pool.s2_valid_q || u_pool.s3_valid_q || u_pool.s4_valid_q)
 );

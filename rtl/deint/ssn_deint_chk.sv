@@ -2,31 +2,35 @@
 module ssn_deint_chk
   import ssn_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        demap_deint_valid_i,
-    input logic                        demap_deint_ready_o,
-    input ssn_llr_t                    demap_deint_beat_i,
-    input logic                        deint_ldpc_valid_o,
-    input logic                        deint_ldpc_ready_i,
-    input ssn_group_t                  deint_ldpc_beat_o,
-    input logic                        ldpc_deint_rd_valid_i,
-    input logic                        ldpc_deint_rd_ready_o,
-    input logic       [POOL_COL_W-1:0] ldpc_deint_rd_col_i,
-    input logic                        ldpc_deint_free_valid_i,
-    input logic       [     COL_W-1:0] ldpc_deint_free_cols_i,
-    input logic                        pool_write_valid,
-    input logic       [POOL_COL_W-1:0] pool_write_col,
-    input logic                        claim,
-    input logic       [POOL_COL_W-1:0] head_q,
-    input logic       [     COL_W-1:0] stored_q,
-    input logic                        group_push,
-    input logic       [POOL_COL_W-1:0] push_first_col,
-    input logic       [           1:0] group_active,
-    input logic                        op_valid,
-    input logic                        op_tag,
-    input logic       [     COL_W-1:0] op_col,
-    input logic       [           1:0] rows_busy
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic                                           demap_deint_valid_i,
+    input logic                                           demap_deint_ready_o,
+    input ssn_llr_t                                       demap_deint_beat_i,
+    input logic                                           deint_ldpc_valid_o,
+    input logic                                           deint_ldpc_ready_i,
+    input ssn_group_t                                     deint_ldpc_beat_o,
+    input logic                                           ldpc_deint_rd_valid_i,
+    input logic                                           ldpc_deint_rd_ready_o,
+    input logic       [                   POOL_COL_W-1:0] ldpc_deint_rd_col_i,
+    input logic                                           ldpc_deint_free_valid_i,
+    input logic       [                        COL_W-1:0] ldpc_deint_free_cols_i,
+    input logic                                           pool_write_valid,
+    input logic       [                   POOL_COL_W-1:0] pool_write_col,
+    input logic                                           claim,
+    input logic       [                   POOL_COL_W-1:0] head_q,
+    input logic       [                        COL_W-1:0] stored_q,
+    input logic                                           group_push,
+    input logic       [                   POOL_COL_W-1:0] push_first_col,
+    input logic       [                              1:0] group_active,
+    input logic                                           op_valid,
+    input logic                                           op_tag,
+    input logic       [                        COL_W-1:0] op_col,
+    input logic       [                              1:0] rows_busy,
+    input logic                                           picked_valid,
+    input logic       [$clog2(2*ssn_deint_pkg::ROWS)-1:0] picked,
+    input logic       [        2*ssn_deint_pkg::ROWS-1:0] picked_hot,
+    input logic                                           pool_stages_busy
 );
 
   // Column owners: deint from the claim, ldpc from the DATA beat to the free
@@ -188,6 +192,18 @@ module ssn_deint_chk
   a_op_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       op_valid |-> group_active[op_tag] && rows_busy[op_tag] && (op_col < stored_q));
+
+  // The pick's one-hot copy names exactly the picked candidate
+  a_pick_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked_hot == (picked_valid ? $bits(
+      picked_hot
+  )'(1) << picked : '0));
+
+  // The registered read ready is only high while no chunk op is in the pool
+  // engine, so a granted read never meets a write
+  a_read_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ldpc_deint_rd_ready_o |-> !pool_stages_busy);
 
   // Beat order: HDR, DATA per group, TRL
   a_beat_order :

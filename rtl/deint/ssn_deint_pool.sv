@@ -85,9 +85,11 @@ module ssn_deint_pool
 
   logic                   yield_q;
   logic                   unused_op_order;
+  logic                   rd_ready_q;
   logic                   rd_grant;
   logic                   rd1_valid_q;
-  logic [SLICE_BANKS-1:0] rd1_written_q;
+  logic [ POOL_COL_W-1:0] rd1_col_q;
+  logic [SLICE_BANKS-1:0] rd1_written;
 
   logic [   POOL_COL_W:0] s1_sum;
   logic [ POOL_COL_W-1:0] s1_col;
@@ -121,18 +123,20 @@ module ssn_deint_pool
   // every op waits while the decoder asks for a column
   assign op_ready_o = !yield_q && !(s1_rmw && ((s2_valid_q && (s2_bank_q == s1_bank)) ||
       (s3_valid_q && (s3_bank_q == s1_bank)) || (s4_valid_q && (s4_bank_q == s1_bank))));
-  assign rd_ready_o = yield_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
-  assign rd_grant = rd_valid_i && rd_ready_o;
+  assign rd_ready_o = rd_ready_q;
+  assign rd_grant = rd_valid_i && rd_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       yield_q <= 1'b0;
+      rd_ready_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
       rd1_valid_q <= 1'b0;
     end else begin
       yield_q <= rd_valid_i;
+      rd_ready_q <= rd_valid_i && !(op_valid_i && op_ready_o) && !s2_valid_q && !s3_valid_q;
       s2_valid_q <= op_valid_i && op_ready_o;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
@@ -170,10 +174,17 @@ module ssn_deint_pool
       s4_wdata_q <= bank_wdata;
     end
     if (rd_grant) begin
-      for (int c = 0; c < POOL_COLS; c++) begin
-        if (rd_col_i == POOL_COL_W'(c)) begin
-          rd1_written_q <= written_q[c];
-        end
+      rd1_col_q <= rd_col_i;
+    end
+  end
+
+  // The decoder owns the columns it reads, so their flags hold still and are
+  // looked up a cycle after the request, beside the bank read
+  always_comb begin
+    rd1_written = '0;
+    for (int c = 0; c < POOL_COLS; c++) begin
+      if (rd1_col_q == POOL_COL_W'(c)) begin
+        rd1_written = written_q[c];
       end
     end
   end
@@ -295,7 +306,7 @@ module ssn_deint_pool
     if (rd1_valid_q) begin
       for (int b = 0; b < SLICE_BANKS; b++) begin
         for (int l = 0; l < CHUNK_LANES; l++) begin
-          rd_data_o[b*CHUNK_LANES+l] <= rd1_written_q[b] ? bank_rdata[b][l*LLR_W+:LLR_W] : '0;
+          rd_data_o[b*CHUNK_LANES+l] <= rd1_written[b] ? bank_rdata[b][l*LLR_W+:LLR_W] : '0;
         end
       end
     end

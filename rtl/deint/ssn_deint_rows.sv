@@ -47,7 +47,7 @@ module ssn_deint_rows
 
   localparam int unsigned CANDIDATES = 2 * ROWS;
   localparam int unsigned CAND_W = $clog2(CANDIDATES);
-  localparam int unsigned RANK_W = STAMP_W + 1 + LANE_W + CAND_W;
+  localparam int unsigned RANK_W = STAMP_W + 1 + LANE_W;
   localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(CHUNK_LANES - 1);
 
   // Row state
@@ -89,6 +89,7 @@ module ssn_deint_rows
   logic                              pick_load;
   logic                              picked_valid_q;
   logic           [      CAND_W-1:0] picked_q;
+  logic           [  CANDIDATES-1:0] picked_hot_q;
   logic                              issue_load;
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
@@ -274,24 +275,16 @@ module ssn_deint_rows
   // The chunk already picked stays pending until it moves to the issue
   // register, but is no longer a candidate. The inverted end lane orders as
   // LANE_LAST minus it would, without a subtraction in front of the tree.
+  // The row needs no place in the rank, because the tree keeps the lower
+  // candidate on a tie, and the picked chunk is excluded by a one-hot copy
+  // of the pick so that no compare stands in front of the tree.
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]) &&
-          !(picked_valid_q && picked_q == CAND_W'(r));
-      cand_rank[r] = {
-        ~main_age_q[r],
-        main_op_q[r].second,
-        ~main_op_q[r].hi,
-        CAND_W'(r)
-      };
-      cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i &&
-          !(picked_valid_q && picked_q == CAND_W'(ROWS + r));
-      cand_rank[ROWS+r] = {
-        ~start_age_q[r],
-        start_op_q[r].second,
-        ~start_op_q[r].hi,
-        CAND_W'(ROWS + r)
-      };
+          !picked_hot_q[r];
+      cand_rank[r] = {~main_age_q[r], main_op_q[r].second, ~main_op_q[r].hi};
+      cand_valid[ROWS+r] = start_valid_q[r] && wrapped_i && !picked_hot_q[ROWS+r];
+      cand_rank[ROWS+r] = {~start_age_q[r], start_op_q[r].second, ~start_op_q[r].hi};
     end
   end
 
@@ -318,10 +311,13 @@ module ssn_deint_rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       picked_valid_q <= 1'b0;
+      picked_hot_q   <= '0;
     end else if (flush_i) begin
       picked_valid_q <= 1'b0;
+      picked_hot_q   <= '0;
     end else if (pick_load) begin
       picked_valid_q <= pick_valid;
+      picked_hot_q   <= pick_valid ? CANDIDATES'(1) << pick : '0;
     end
   end
 
