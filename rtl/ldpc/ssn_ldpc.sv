@@ -46,62 +46,94 @@ module ssn_ldpc
     ST_PUSH
   } state_e;
 
-  state_e state_q;
-  logic running_q;
-  ssn_group_t group_q;
-  logic accept;
-  logic accept_group;
-  logic group_killed;
-  logic load_start;
-  logic load_drop;
-  logic load_done;
-  logic core_start;
-  logic core_done;
-  logic [SLICES-1:0] core_active;
-  logic [SLICES-1:0] converged_q;
-  logic [SLICES-1:0][ITER_W-1:0] iters_q;
-  logic [SLICES-1:0] core_converged;
-  logic [SLICES-1:0][ITER_W-1:0] core_iters;
-  logic [KB_W-1:0] copy_col_q;
-  logic copy_read;
-  logic copy_write_q;
-  logic [KB_W-1:0] copy_wcol_q;
-  logic copy_buffer_q;
-  logic [1:0] hd_free;
-  logic job_valid;
-  logic job_ready;
-  beat_e job_kind;
-  ssn_burst_t job_burst;
-  logic [LANES-1:0] copy_bits;
+  state_e                                   state_q;
+  logic                                     running_q;
+  ssn_group_t                               group_q;
+  logic                                     accept;
+  logic                                     accept_group;
+  logic                                     group_killed;
+  logic       [      SEQ_N-1:0]             kill_q;
+  logic                                     load_start;
+  logic                                     load_drop;
+  logic                                     load_done;
+  logic                                     core_start;
+  logic                                     core_done;
+  logic       [     SLICES-1:0]             core_active;
+  logic       [     SLICES-1:0]             converged_q;
+  logic       [     SLICES-1:0][ITER_W-1:0] iters_q;
+  logic       [     SLICES-1:0]             core_converged;
+  logic       [     SLICES-1:0][ITER_W-1:0] core_iters;
+  logic       [       KB_W-1:0]             copy_col_q;
+  logic                                     copy_read;
+  logic                                     copy_write_q;
+  logic       [       KB_W-1:0]             copy_wcol_q;
+  logic                                     copy_buffer_q;
+  logic       [            1:0]             hd_free;
+  logic                                     job_valid;
+  logic                                     job_ready;
+  beat_e                                    job_kind;
+  ssn_burst_t                               job_burst;
+  logic       [      LANES-1:0]             copy_bits;
 
   // APP memory ports
-  logic app_re;
-  logic [APP_ADDR_W-1:0] app_raddr;
-  logic [LANES*APP_W-1:0] app_rdata;
-  logic app_we;
-  logic [APP_ADDR_W-1:0] app_waddr;
-  logic [LANES*APP_W-1:0] app_wdata;
-  logic core_re;
-  logic [APP_ADDR_W-1:0] core_raddr;
-  logic core_we;
-  logic [APP_ADDR_W-1:0] core_waddr;
-  logic [LANES*APP_W-1:0] core_wdata;
-  logic load_we;
-  logic [APP_ADDR_W-1:0] load_waddr;
-  logic [LANES*APP_W-1:0] load_wdata;
+  logic                                     app_re;
+  logic       [ APP_ADDR_W-1:0]             app_raddr;
+  logic       [LANES*APP_W-1:0]             app_rdata;
+  logic                                     app_we;
+  logic       [ APP_ADDR_W-1:0]             app_waddr;
+  logic       [LANES*APP_W-1:0]             app_wdata;
+  logic                                     core_re;
+  logic       [ APP_ADDR_W-1:0]             core_raddr;
+  logic                                     core_we;
+  logic       [ APP_ADDR_W-1:0]             core_waddr;
+  logic       [LANES*APP_W-1:0]             core_wdata;
+  logic                                     load_we;
+  logic       [ APP_ADDR_W-1:0]             load_waddr;
+  logic       [LANES*APP_W-1:0]             load_wdata;
+
+  // Input slice, so that the ready seen by the deinterleaver comes from a
+  // flop and the beat decode below starts from registers
+  logic                                     in_valid;
+  logic                                     in_ready;
+  ssn_group_t                               in_beat;
+
+  ssn_skid #(
+      .WIDTH($bits(ssn_group_t))
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (deint_ldpc_valid_i),
+      .in_ready_o (deint_ldpc_ready_o),
+      .in_data_i  (deint_ldpc_beat_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o (in_beat)
+  );
 
   // Input beats: header and trailer go straight to the job queue, a group
   // is taken only while the decoder is idle and frees no columns
-  assign deint_ldpc_ready_o = (state_q == ST_IDLE) && job_ready && running_q &&
-      !ldpc_deint_free_valid_o;
-  assign accept = deint_ldpc_valid_i && deint_ldpc_ready_o;
-  assign accept_group = accept && (deint_ldpc_beat_i.kind == BEAT_DATA);
-  assign group_killed = ctl_kill_i[group_q.burst.seq];
+  assign in_ready = (state_q == ST_IDLE) && job_ready && running_q && !ldpc_deint_free_valid_o;
+  assign accept = in_valid && in_ready;
+  assign accept_group = accept && (in_beat.kind == BEAT_DATA);
+
+  // Kill bits are registered on entry, and the group's own bit once more, so
+  // that no 256-way select stands in front of the loader or the decoder's
+  // issue logic. A kill is held until the trailer passes, so it is enough
+  // that the loader acts on it one cycle late and the decoder two.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= '0;
+      group_killed <= 1'b0;
+    end else begin
+      kill_q <= ctl_kill_i;
+      group_killed <= kill_q[group_q.burst.seq];
+    end
+  end
 
   // An empty group (the stream ended before the burst's last codeword) is
   // dropped like a killed one, so it is freed at once and sends nothing
   assign load_start = accept_group;
-  assign load_drop = ctl_kill_i[deint_ldpc_beat_i.burst.seq] || (deint_ldpc_beat_i.group_cw == '0);
+  assign load_drop  = kill_q[in_beat.burst.seq] || (in_beat.group_cw == '0);
   assign core_start = (state_q == ST_LOAD) && load_done;
 
   always_comb begin
@@ -157,7 +189,7 @@ module ssn_ldpc
 
   always_ff @(posedge clk_i) begin
     if (accept_group) begin
-      group_q <= deint_ldpc_beat_i;
+      group_q <= in_beat;
     end
     if (core_done) begin
       converged_q <= core_converged;
@@ -173,10 +205,10 @@ module ssn_ldpc
       .rst_ni       (rst_ni),
       .start_i      (load_start),
       .drop_i       (load_drop),
-      .first_col_i  (deint_ldpc_beat_i.first_col),
-      .stored_cols_i(deint_ldpc_beat_i.stored_cols),
-      .kb_i         (deint_ldpc_beat_i.burst.desc.kb),
-      .layers_i     (deint_ldpc_beat_i.layers),
+      .first_col_i  (in_beat.first_col),
+      .stored_cols_i(in_beat.stored_cols),
+      .kb_i         (in_beat.burst.desc.kb),
+      .layers_i     (in_beat.layers),
       .done_o       (load_done),
       .rd_valid_o   (ldpc_deint_rd_valid_o),
       .rd_ready_i   (ldpc_deint_rd_ready_i),
@@ -258,10 +290,10 @@ module ssn_ldpc
   assign unused_group = {group_q.first_col, group_q.stored_cols, group_q.wrapped, group_q.kind[0]};
 
   // Jobs: header and trailer on arrival, a group once its decisions are copied
-  assign job_valid = (accept && (deint_ldpc_beat_i.kind != BEAT_DATA)) ||
+  assign job_valid = (accept && (in_beat.kind != BEAT_DATA)) ||
       ((state_q == ST_PUSH) && !copy_write_q);
-  assign job_kind = (state_q == ST_PUSH) ? BEAT_DATA : deint_ldpc_beat_i.kind;
-  assign job_burst = (state_q == ST_PUSH) ? group_q.burst : deint_ldpc_beat_i.burst;
+  assign job_kind = (state_q == ST_PUSH) ? BEAT_DATA : in_beat.kind;
+  assign job_burst = (state_q == ST_PUSH) ? group_q.burst : in_beat.burst;
 
   ssn_ldpc_out #(
       .LANES(LANES)
@@ -282,7 +314,7 @@ module ssn_ldpc
       .hd_waddr_i      ({copy_buffer_q, copy_wcol_q}),
       .hd_wdata_i      (copy_bits),
       .hd_free_o       (hd_free),
-      .kill_i          (ctl_kill_i),
+      .kill_i          (kill_q),
       .out_valid_o     (ldpc_out_valid_o),
       .out_ready_i     (ldpc_out_ready_i),
       .out_beat_o      (ldpc_out_beat_o),

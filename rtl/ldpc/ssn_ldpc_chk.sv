@@ -34,7 +34,10 @@ module ssn_ldpc_chk
     input logic                  app_re_i,
     input logic [APP_ADDR_W-1:0] app_raddr_i,
     input logic                  app_we_i,
-    input logic [APP_ADDR_W-1:0] app_waddr_i
+    input logic [APP_ADDR_W-1:0] app_waddr_i,
+    input logic                  wr1_valid_i,
+    input logic [           3:0] wr1_pos_i,
+    input logic [           3:0] wr1_stored_pos_i
 );
 
   localparam logic [POOL_COL_W-1:0] POOL_LAST = POOL_COL_W'(POOL_COLS - 1);
@@ -174,6 +177,11 @@ module ssn_ldpc_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       decoding_i && app_we_i |-> pending_q[app_waddr_i])
   else $error("decode write of a column that was not read");
+
+  // The write side counts each edge's position instead of reading it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr1_valid_i |-> wr1_pos_i == wr1_stored_pos_i)
+  else $error("write side position %0d, stored %0d", wr1_pos_i, wr1_stored_pos_i);
 
   // Output beats
   assert property (@(posedge clk_i) disable iff (!rst_ni)

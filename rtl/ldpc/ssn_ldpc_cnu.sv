@@ -82,10 +82,12 @@ module ssn_ldpc_cnu
   logic [APP_W-1:0] q_abs;
   logic [MAG_W-1:0] q_mag;
   logic q_neg;
-  logic [MAG_W-1:0] r_new_pick;
+  logic [MAG_W-1:0] r_new_min1;
+  logic [MAG_W-1:0] r_new_min2;
   logic [MAG_W-1:0] r_new_mag;
   logic r_new_neg;
-  logic signed [APP_W:0] app_wide;
+  logic signed [APP_W-1:0] app_up;
+  logic signed [APP_W-1:0] app_down;
   logic signed [APP_W-1:0] app_new;
 
   function automatic logic signed [APP_W-1:0] saturate(logic signed [APP_W:0] value);
@@ -177,20 +179,19 @@ module ssn_ldpc_cnu
   // last edge, which is when the check word is written
   assign new_word_o = {run_q.signs, result_q.product, result_q.index, result_q.min2, result_q.min1};
 
-  // A = Q + R_new, or the old value for a frozen codeword
-  assign r_new_pick = (wr1_pos_i == result_q.index) ? result_q.min2 : result_q.min1;
-  assign r_new_mag = offset(r_new_pick);
+  // A = Q + R_new, or the old value for a frozen codeword. Q, its position
+  // and its sign come late from the Q memory, so both offsets are taken from
+  // the result registers and both sums are formed before the sign picks one.
+  assign r_new_min1 = offset(result_q.min1);
+  assign r_new_min2 = offset(result_q.min2);
+  assign r_new_mag = (wr1_pos_i == result_q.index) ? r_new_min2 : r_new_min1;
   assign r_new_neg = result_q.product ^ wr1_q_i[APP_W-1];
 
-  always_comb begin
-    if (r_new_neg) begin
-      app_wide = $signed({wr1_q_i[APP_W-1], wr1_q_i}) - $signed((APP_W + 1)'(r_new_mag));
-    end else begin
-      app_wide = $signed({wr1_q_i[APP_W-1], wr1_q_i}) + $signed((APP_W + 1)'(r_new_mag));
-    end
-  end
-
-  assign app_new = saturate(app_wide);
+  assign app_up = saturate($signed({wr1_q_i[APP_W-1], wr1_q_i}) + $signed((APP_W + 1)'(r_new_mag)));
+  assign app_down = saturate(
+      $signed({wr1_q_i[APP_W-1], wr1_q_i}) - $signed((APP_W + 1)'(r_new_mag))
+  );
+  assign app_new = r_new_neg ? app_down : app_up;
 
   always_ff @(posedge clk_i) begin
     if (wr1_valid_i) begin

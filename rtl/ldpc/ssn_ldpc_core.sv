@@ -122,6 +122,7 @@ module ssn_ldpc_core
 
   // Write pipeline
   logic wr1_valid_q;
+  logic [CHECK_BANKS-1:0][POS_W-1:0] wr1_pos_q;
   logic wr2_valid_q;
   logic wr3_valid_q;
   side_t wr2_side_q;
@@ -304,7 +305,7 @@ module ssn_ldpc_core
         .rd4_app_o       (qram_wdata.app[r]),
         .new_word_o      (check_wdata[r*CHECK_W+:CHECK_W]),
         .wr1_valid_i     (wr1_valid_q),
-        .wr1_pos_i       (qram_rdata.side.pos),
+        .wr1_pos_i       (wr1_pos_q[r/CHECK_BANK_LANES]),
         .wr1_frozen_i    (lane_frozen[r]),
         .wr1_q_i         (qram_rdata.q[r]),
         .wr1_app_i       (qram_rdata.app[r]),
@@ -345,7 +346,10 @@ module ssn_ldpc_core
       .wdata_i(qram_wdata)
   );
 
-  // Write side: replays a layer's edges once its min search has finished
+  // Write side: replays a layer's edges once its min search has finished.
+  // The edges come back in their read order, so the position of each is
+  // counted here. One copy per 96 lanes feeds the lanes' compares, which
+  // are too many loads for the Q memory's output pin.
   assign wr_start = rd4_valid_q && rd4_q.side.last;
   assign wr_issue = wr_start || (wr_left_q != '0);
 
@@ -400,6 +404,11 @@ module ssn_ldpc_core
   end
 
   always_ff @(posedge clk_i) begin
+    if (wr_issue) begin
+      for (int unsigned k = 0; k < CHECK_BANKS; k++) begin
+        wr1_pos_q[k] <= wr_start ? '0 : wr1_pos_q[k] + 1'b1;
+      end
+    end
     if (wr1_valid_q) begin
       wr2_side_q <= qram_rdata.side;
       wr2_inverse_q <= wr1_inverse;

@@ -54,10 +54,14 @@ module ssn_ldpc_load
   logic [KB_W-1:0] kb_q;
   logic ret1_valid_q;
   logic ret2_valid_q;
-  logic drop_free_q;
-  logic [COL_W-1:0] drop_cols_q;
+  logic ret3_valid_q;
+  logic rd_valid_q;
+  logic free_valid_q;
+  logic [COL_W-1:0] free_cols_q;
   logic [COL_W-1:0] ret1_col_q;
   logic [COL_W-1:0] ret2_col_q;
+  logic [COL_W-1:0] ret3_col_q;
+  logic [LANES-1:0][LLR_W-1:0] ret3_data_q;
   logic read_accept;
   logic fill_stored;
   logic fill_pending;
@@ -65,7 +69,7 @@ module ssn_ldpc_load
   logic [APP_W-1:0] fill_value;
   logic [LANES-1:0][APP_W-1:0] pool_app;
 
-  assign rd_valid_o = busy_q && (issued_q != stored_q);
+  assign rd_valid_o = rd_valid_q;
   assign rd_col_o = pool_col_q;
   assign read_accept = rd_valid_o && rd_ready_i;
 
@@ -73,7 +77,7 @@ module ssn_ldpc_load
   assign fill_pending = busy_q && (fill_col_q != fill_end_q);
   assign fill_stored = ((fill_col_q >= COL_W'(BG_PUNCT_COLS)) && (fill_col_q < COL_W'(kb_q))) ||
       ((fill_col_q >= COL_W'(BG_SYS_COLS)) && (fill_col_q < parity_end_q));
-  assign fill_write = fill_pending && !fill_stored && !ret2_valid_q;
+  assign fill_write = fill_pending && !fill_stored && !ret3_valid_q;
   assign fill_value = ((fill_col_q >= COL_W'(kb_q)) && (fill_col_q < COL_W'(BG_SYS_COLS))) ?
       FILLER : '0;
 
@@ -91,14 +95,24 @@ module ssn_ldpc_load
       kb_q <= '0;
       ret1_valid_q <= 1'b0;
       ret2_valid_q <= 1'b0;
-      drop_free_q <= 1'b0;
-      drop_cols_q <= '0;
+      ret3_valid_q <= 1'b0;
+      rd_valid_q <= 1'b0;
+      free_valid_q <= 1'b0;
+      free_cols_q <= '0;
     end else begin
       ret1_valid_q <= read_accept;
       ret2_valid_q <= ret1_valid_q;
-      drop_free_q  <= start_i && drop_i;
-      if (start_i && drop_i) begin
-        drop_cols_q <= stored_cols_i;
+      ret3_valid_q <= ret2_valid_q;
+      free_valid_q <= ret1_valid_q || (start_i && drop_i);
+      if (ret1_valid_q) begin
+        free_cols_q <= COL_W'(1);
+      end else if (start_i && drop_i) begin
+        free_cols_q <= stored_cols_i;
+      end
+      if (start_i && !drop_i) begin
+        rd_valid_q <= (stored_cols_i != '0);
+      end else if (read_accept) begin
+        rd_valid_q <= (issued_q + 1'b1 != stored_q);
       end
       if (start_i && !drop_i) begin
         busy_q <= 1'b1;
@@ -117,10 +131,10 @@ module ssn_ldpc_load
           pool_col_q <= (pool_col_q == POOL_LAST) ? '0 : pool_col_q + 1'b1;
           app_col_q  <= (app_col_q == COL_W'(kb_q) - 1'b1) ? COL_W'(BG_SYS_COLS) : app_col_q + 1'b1;
         end
-        if (ret2_valid_q) begin
+        if (ret3_valid_q) begin
           returned_q <= returned_q + 1'b1;
         end
-        if (fill_pending && (fill_stored || !ret2_valid_q)) begin
+        if (fill_pending && (fill_stored || !ret3_valid_q)) begin
           fill_col_q <= fill_col_q + 1'b1;
         end
         if (done_o) begin
@@ -137,26 +151,31 @@ module ssn_ldpc_load
     if (ret1_valid_q) begin
       ret2_col_q <= ret1_col_q;
     end
-  end
-
-  // Pool data arrives two cycles after the accepted read
-  always_comb begin
-    for (int unsigned r = 0; r < LANES; r++) begin
-      pool_app[r] = $unsigned(APP_W'($signed(rd_data_i[r]))) << SHIFT;
+    if (ret2_valid_q) begin
+      ret3_col_q  <= ret2_col_q;
+      ret3_data_q <= rd_data_i;
     end
   end
 
-  assign app_we_o = ret2_valid_q || fill_write;
-  assign app_waddr_o = ret2_valid_q ? ret2_col_q : fill_col_q;
-  assign app_wdata_o = ret2_valid_q ? pool_app : {LANES{fill_value}};
+  // Pool data arrives two cycles after the accepted read and is registered
+  // on entry, so the wide path to the APP memory starts from flops
+  always_comb begin
+    for (int unsigned r = 0; r < LANES; r++) begin
+      pool_app[r] = $unsigned(APP_W'($signed(ret3_data_q[r]))) << SHIFT;
+    end
+  end
+
+  assign app_we_o = ret3_valid_q || fill_write;
+  assign app_waddr_o = ret3_valid_q ? ret3_col_q : fill_col_q;
+  assign app_wdata_o = ret3_valid_q ? pool_app : {LANES{fill_value}};
 
   assign done_o = busy_q && (returned_q == stored_q) && !fill_pending && !ret1_valid_q &&
-      !ret2_valid_q;
+      !ret2_valid_q && !ret3_valid_q;
 
   // Frees: one column per arrival, or the whole group when it is dropped. The
   // columns become ours only when the group beat is taken, so the drop free
   // waits one cycle. It cannot meet an arrival, because that needs a load.
-  assign free_valid_o = ret2_valid_q || drop_free_q;
-  assign free_cols_o = ret2_valid_q ? COL_W'(1) : drop_cols_q;
+  assign free_valid_o = free_valid_q;
+  assign free_cols_o = free_cols_q;
 
 endmodule
