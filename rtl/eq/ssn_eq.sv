@@ -323,8 +323,19 @@ module ssn_eq
   logic skid_push;
 
   assign ctl_out   = ctl_q[STAGES];
-  assign drop_s18  = valid_q[STAGES] && (ctl_out.kind == BEAT_DATA) && ctl_kill_i[ctl_out.seq];
   assign skid_push = valid_q[STAGES] && !drop_s18;
+
+  // The kill bit is looked up at stage 17, so its 256-way select goes into a
+  // register and not into the skid buffer's write. The pipeline never
+  // stalls, so the beat of stage 17 is the one of stage 18 next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_s18 <= 1'b0;
+    end else begin
+      drop_s18 <= valid_q[STAGES-1] && (ctl_q[STAGES-1].kind == BEAT_DATA) &&
+          ctl_kill_i[ctl_q[STAGES-1].seq];
+    end
+  end
 
   always_comb begin
     entry.kind  = ctl_out.kind;

@@ -79,11 +79,30 @@ module ssn_eq_lane
     end
   end
 
-  // Stage 2: rotation products
-  logic signed [PROD_W-1:0] rot_ic_s2[NANT];
-  logic signed [PROD_W-1:0] rot_qs_s2[NANT];
-  logic signed [PROD_W-1:0] rot_qc_s2[NANT];
-  logic signed [PROD_W-1:0] rot_is_s2[NANT];
+  // Stage 2: rotation products, each as two partial products on the upper
+  // and lower bits of the magnitude, because a whole 16 x 15 product missed
+  // the clock in the whole design
+  localparam int unsigned MAG_LO_W = MAG_W / 2;
+  localparam int unsigned MAG_HI_W = MAG_W - MAG_LO_W;
+  localparam int unsigned HI_W = IQ_W + MAG_HI_W + 1;
+  localparam int unsigned LO_W = IQ_W + MAG_LO_W + 1;
+
+  typedef struct packed {
+    logic signed [HI_W-1:0] hi;
+    logic signed [LO_W-1:0] lo;
+  } rot_part_t;
+
+  function automatic rot_part_t rot_parts(logic signed [IQ_W-1:0] y, mag_t magnitude);
+    rot_part_t parts;
+    parts.hi = HI_W'(y * $signed({1'b0, magnitude[MAG_W-1:MAG_LO_W]}));
+    parts.lo = LO_W'(y * $signed({1'b0, magnitude[MAG_LO_W-1:0]}));
+    return parts;
+  endfunction
+
+  rot_part_t rot_ic_s2[NANT];
+  rot_part_t rot_qs_s2[NANT];
+  rot_part_t rot_qc_s2[NANT];
+  rot_part_t rot_is_s2[NANT];
   logic cos_neg_s2;
   logic sin_neg_s2;
   ssn_iq_t [NANT-1:0] h_s2;
@@ -92,10 +111,10 @@ module ssn_eq_lane
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       for (int a = 0; a < NANT; a++) begin
-        rot_ic_s2[a] <= y_s1[a].i * $signed({1'b0, cos_mag_s1[a]});
-        rot_qs_s2[a] <= y_s1[a].q * $signed({1'b0, sin_mag_s1[a]});
-        rot_qc_s2[a] <= y_s1[a].q * $signed({1'b0, cos_mag_s1[a]});
-        rot_is_s2[a] <= y_s1[a].i * $signed({1'b0, sin_mag_s1[a]});
+        rot_ic_s2[a] <= rot_parts(y_s1[a].i, cos_mag_s1[a]);
+        rot_qs_s2[a] <= rot_parts(y_s1[a].q, sin_mag_s1[a]);
+        rot_qc_s2[a] <= rot_parts(y_s1[a].q, cos_mag_s1[a]);
+        rot_is_s2[a] <= rot_parts(y_s1[a].i, sin_mag_s1[a]);
       end
       cos_neg_s2 <= cos_neg_s1;
       sin_neg_s2 <= sin_neg_s1;
@@ -104,12 +123,10 @@ module ssn_eq_lane
     end
   end
 
-  // Stage 3: rotated bins, rounded to integers
+  // Stage 3: rotated bins, rounded to integers. A negated term is its
+  // complement plus one, and the ones join the rounding constant, so the
+  // four partial products of each sum go through one adder tree.
   localparam logic signed [PROD_W:0] ROT_HALF = (PROD_W + 1)'(1 << (TRIG_W - 2));
-  logic signed [PROD_W:0] rot_ic[NANT];
-  logic signed [PROD_W:0] rot_qs[NANT];
-  logic signed [PROD_W:0] rot_qc[NANT];
-  logic signed [PROD_W:0] rot_is[NANT];
   logic signed [PROD_W:0] rot_i_sum[NANT];
   logic signed [PROD_W:0] rot_q_sum[NANT];
   logic signed [YR_W-1:0] yr_i_s3[NANT];
@@ -117,14 +134,29 @@ module ssn_eq_lane
   ssn_iq_t [NANT-1:0] h_s3;
   logic pilot_neg_s3;
 
+  function automatic logic signed [PROD_W:0] flip(logic signed [PROD_W:0] value, logic negate);
+    return negate ? ~value : value;
+  endfunction
+
+  function automatic logic signed [PROD_W:0] rot_sum(rot_part_t first, logic first_neg,
+                                                     rot_part_t second, logic second_neg);
+    logic signed [PROD_W:0] ones;
+    ones = (PROD_W + 1)'({first_neg, 1'b0}) + (PROD_W + 1)'({second_neg, 1'b0});
+    return flip(
+        (PROD_W + 1)'(first.hi) <<< MAG_LO_W, first_neg
+    ) + flip(
+        (PROD_W + 1)'(first.lo), first_neg
+    ) + flip(
+        (PROD_W + 1)'(second.hi) <<< MAG_LO_W, second_neg
+    ) + flip(
+        (PROD_W + 1)'(second.lo), second_neg
+    ) + ROT_HALF + ones;
+  endfunction
+
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
-      rot_ic[a] = cos_neg_s2 ? -(PROD_W + 1)'(rot_ic_s2[a]) : (PROD_W + 1)'(rot_ic_s2[a]);
-      rot_qc[a] = cos_neg_s2 ? -(PROD_W + 1)'(rot_qc_s2[a]) : (PROD_W + 1)'(rot_qc_s2[a]);
-      rot_qs[a] = sin_neg_s2 ? -(PROD_W + 1)'(rot_qs_s2[a]) : (PROD_W + 1)'(rot_qs_s2[a]);
-      rot_is[a] = sin_neg_s2 ? -(PROD_W + 1)'(rot_is_s2[a]) : (PROD_W + 1)'(rot_is_s2[a]);
-      rot_i_sum[a] = rot_ic[a] + rot_qs[a] + ROT_HALF;
-      rot_q_sum[a] = rot_qc[a] - rot_is[a] + ROT_HALF;
+      rot_i_sum[a] = rot_sum(rot_ic_s2[a], cos_neg_s2, rot_qs_s2[a], sin_neg_s2);
+      rot_q_sum[a] = rot_sum(rot_qc_s2[a], cos_neg_s2, rot_is_s2[a], !sin_neg_s2);
     end
   end
 
