@@ -32,24 +32,43 @@ module ssn_demap
   typedef logic signed [TERM_W-1:0] term_t;
 
   // Admission and burst settings
-  logic run_q;
-  logic advance;
-  logic accept;
-  logic insert;
-  logic [HOLD_W-1:0] hold_q;
-  logic [1:0] context_used_q;
-  logic context_pop;
-  logic [SEQ_W-1:0] seq_q;
-  qam_e qam_q;
-  logic scale_done;
-  logic [MANT_W-1:0] scale_mant;
-  logic signed [EXP_W-1:0] scale_exp;
-  logic is_header;
+  logic                     run_q;
+  logic                     advance;
+  logic                     accept;
+  logic                     insert;
+  logic        [HOLD_W-1:0] hold_q;
+  logic        [       1:0] context_used_q;
+  logic                     context_pop;
+  logic        [ SEQ_W-1:0] seq_q;
+  qam_e                     qam_q;
+  logic                     scale_done;
+  logic        [MANT_W-1:0] scale_mant;
+  logic signed [ EXP_W-1:0] scale_exp;
+  logic                     is_header;
 
-  assign eq_demap_ready_o = run_q && advance && (hold_q == '0) && (context_used_q < 2'd2);
-  assign accept = eq_demap_valid_i && eq_demap_ready_o;
-  assign is_header = accept && (eq_demap_beat_i.kind == BEAT_HDR);
-  assign insert = accept && !((eq_demap_beat_i.kind == BEAT_DATA) && ctl_kill_i[seq_q]);
+  // Input slice, so that the ready seen by the equalizer comes from a flop
+  // and the decode below starts from registers
+  logic                     in_valid;
+  logic                     in_ready;
+  ssn_eqout_t               in_beat;
+
+  ssn_skid #(
+      .WIDTH($bits(ssn_eqout_t))
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (eq_demap_valid_i),
+      .in_ready_o (eq_demap_ready_o),
+      .in_data_i  (eq_demap_beat_i),
+      .out_valid_o(in_valid),
+      .out_ready_i(in_ready),
+      .out_data_o (in_beat)
+  );
+
+  assign in_ready = run_q && advance && (hold_q == '0) && (context_used_q < 2'd2);
+  assign accept = in_valid && in_ready;
+  assign is_header = accept && (in_beat.kind == BEAT_HDR);
+  assign insert = accept && !((in_beat.kind == BEAT_DATA) && ctl_kill_i[seq_q]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,12 +81,12 @@ module ssn_demap
       run_q <= 1'b1;
       if (is_header) begin
         hold_q <= HOLD_W'(SETUP_CYCLES);
-        seq_q  <= eq_demap_beat_i.burst.seq;
-        qam_q  <= eq_demap_beat_i.burst.desc.qam;
+        seq_q  <= in_beat.burst.seq;
+        qam_q  <= in_beat.burst.desc.qam;
       end else if (hold_q != '0) begin
         hold_q <= hold_q - 1'b1;
       end
-      context_used_q <= context_used_q + 2'(accept && (eq_demap_beat_i.kind != BEAT_DATA))
+      context_used_q <= context_used_q + 2'(accept && (in_beat.kind != BEAT_DATA))
           - 2'(context_pop);
     end
   end
@@ -78,11 +97,11 @@ module ssn_demap
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (is_header),
-      .noise_i     (eq_demap_beat_i.burst.sync_noise),
-      .qam_i       (eq_demap_beat_i.burst.desc.qam),
-      .nfft_i      (eq_demap_beat_i.burst.desc.nfft),
-      .scale_i     (eq_demap_beat_i.burst.scale),
-      .ant_i       (eq_demap_beat_i.burst.desc.ant),
+      .noise_i     (in_beat.burst.sync_noise),
+      .qam_i       (in_beat.burst.desc.qam),
+      .nfft_i      (in_beat.burst.desc.nfft),
+      .scale_i     (in_beat.burst.scale),
+      .ant_i       (in_beat.burst.desc.ant),
       .done_o      (scale_done),
       .scale_mant_o(scale_mant),
       .scale_exp_o (scale_exp)
@@ -93,10 +112,10 @@ module ssn_demap
   demap_ctl_t ctl_q[STAGES+1];
   demap_ctl_t ctl_d;
 
-  assign ctl_d.kind  = eq_demap_beat_i.kind;
-  assign ctl_d.sym   = eq_demap_beat_i.sym;
-  assign ctl_d.last  = eq_demap_beat_i.last;
-  assign ctl_d.count = eq_demap_beat_i.count;
+  assign ctl_d.kind  = in_beat.kind;
+  assign ctl_d.sym   = in_beat.sym;
+  assign ctl_d.last  = in_beat.last;
+  assign ctl_d.count = in_beat.count;
   assign ctl_d.qam   = qam_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,7 +143,7 @@ module ssn_demap
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      sym_s1 <= eq_demap_beat_i.lane;
+      sym_s1 <= in_beat.lane;
       inv_a_s1 <= INV_A[qam_q];
       scale_mant_s1 <= scale_mant;
       scale_exp_s1 <= scale_exp;
@@ -339,9 +358,9 @@ module ssn_demap
   ) u_context (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (accept && (eq_demap_beat_i.kind != BEAT_DATA)),
+      .in_valid_i (accept && (in_beat.kind != BEAT_DATA)),
       .in_ready_o (context_ready),
-      .in_data_i  (eq_demap_beat_i.burst),
+      .in_data_i  (in_beat.burst),
       .out_valid_o(context_valid),
       .out_ready_i(context_pop),
       .out_data_o (context_head),
