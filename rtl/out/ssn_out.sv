@@ -183,12 +183,24 @@ module ssn_out
       .out_data_o ({in_beat, in_bits})
   );
 
+  // Kill bits, registered on entry so that the 256-way selects start from
+  // flops. A kill is held until the trailer passes, so a cycle late is enough.
+  logic [SEQ_N-1:0] kill_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q <= '0;
+    end else begin
+      kill_q <= ctl_kill_i;
+    end
+  end
+
   // Columns per 384-bit word: 8, 4, 2 or 1 for Z = 48 to 384
   assign per_word_log = 3'(3 - int'(in_beat.burst.desc.z));
   assign col_place = 3'(in_beat.col) & ((3'(1) << per_word_log) - 1'b1);
   assign word_done = (col_place == ((3'(1) << per_word_log) - 1'b1)) || in_beat.last_col;
   assign in_data = in_valid && (in_beat.kind == BEAT_DATA);
-  assign in_killed = ctl_kill_i[in_beat.burst.seq];
+  assign in_killed = kill_q[in_beat.burst.seq];
   assign stage_free = !stage_valid_q || (stage_third_q == 2'd2);
   assign busy = (slot_state_q[0] != SLOT_FREE) || (slot_state_q[1] != SLOT_FREE) || tvalid_q;
 
@@ -244,7 +256,7 @@ module ssn_out
   assign write_en = in_fire && in_data && !in_killed && word_done;
   assign write_addr = ADDR_W'(fill_ptr_q ? WORDS : 0) +
       ((in_beat.col == '0) ? '0 : ADDR_W'(fill_word_q));
-  assign fill_kill = (slot_state_q[fill_ptr_q] == SLOT_FILL) && ctl_kill_i[slot_info_q[fill_ptr_q].seq];
+  assign fill_kill = (slot_state_q[fill_ptr_q] == SLOT_FILL) && kill_q[slot_info_q[fill_ptr_q].seq];
 
   always_ff @(posedge clk_i) begin
     if (in_fire && in_data && !in_killed) begin
@@ -346,7 +358,7 @@ module ssn_out
 
   // Slot states
   assign start = !send_active_q && (slot_state_q[send_ptr_q] == SLOT_READY);
-  assign drop  = start && ctl_kill_i[slot_info_q[send_ptr_q].seq];
+  assign drop  = start && kill_q[slot_info_q[send_ptr_q].seq];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -399,7 +411,7 @@ module ssn_out
   assign can_load = !tvalid_q || m_axis_tready_i;
   assign send_bits = third_of(read_word, send_third_q);
   assign load = send_active_q && primed_q && can_load;
-  assign load_kill = ctl_kill_i[slot_info_q[send_slot_q].seq];
+  assign load_kill = kill_q[slot_info_q[send_slot_q].seq];
   assign load_last = (send_beat_q == slot_info_q[send_slot_q].beats - 1'b1) || load_kill;
 
   always_comb begin
