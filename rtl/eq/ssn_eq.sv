@@ -325,6 +325,9 @@ module ssn_eq
   assign ctl_out   = ctl_q[STAGES];
   assign skid_push = valid_q[STAGES] && !drop_s18;
 
+  logic unused_out_seq;
+  assign unused_out_seq = ^ctl_out.seq;
+
   // The kill bit is looked up at stage 17, so its 256-way select goes into a
   // register and not into the skid buffer's write. The pipeline never
   // stalls, so the beat of stage 17 is the one of stage 18 next cycle.
