@@ -243,3 +243,38 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - ``top_ctl_full`` and ``top_ctl_full4`` (``DESC_DEPTH`` - 1 queued at
        ``DESC_DEPTH`` outstanding, refusals with ``ERROR.CREDIT`` alone),
        ``ctl_default``.
+   * - R26
+     - Synthesis of the whole design splits each path between two units at
+       the port. Registers that drove the chest's, the equalizer's, the
+       deinterleaver's and the decoder's outputs straight missed their share
+       by 5.8 to 16.3 ps, because the receiving units' input logic was deep.
+       The output unit's ready depended on its input beat, so one path ran
+       from the decoder through ``ssn_out`` and back, and the chest's ready
+       depended on the pilot beat in the same way.
+     - medium
+     - The chest, equalizer, demapper, deinterleaver, decoder and output unit
+       take every stream through a register slice (``ssn_skid``) whose ready,
+       valid and data are flops, register the decoder's pool data and their
+       kill selects on entry, and drive every output from a flop. Each slice
+       adds one cycle.
+     - The unit tests of the six units in both simulators, ``top_qpsk``,
+       ``top_b2b_max``, ``dec_worst_z384``, ``dec_worst_z48`` and
+       ``top_nant4`` (LLR and completion bounds), and ``make synth``.
+   * - R27
+     - The noise gain walk of the chest read its 12 frequency taps with a
+       4-bit step, so ``make elab`` found a read that could pass the end of
+       the array, which simulation gives as x and a netlist as any value.
+     - low
+     - The walk reads a 16-entry window whose upper four entries are zero,
+       and the chest checker asserts that the step stays below 12 while the
+       walk runs.
+     - ``make elab`` (no warning), ``chest_main``, ``chest_head``,
+       ``chest_abort``, ``chest_kill``.
+   * - R28
+     - The RAM wrappers built a row select from a register that is never
+       reset even when the macros form a single row, and synthesis kept it,
+       so the decoder's Q memory reached the APP update through a select
+       with 384 loads.
+     - low
+     - A single row of macros drives the read data without a select.
+     - The unit tests of every unit with a macro RAM, and ``make synth``.

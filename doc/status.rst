@@ -94,6 +94,23 @@ Each line is one open item and its reason. Tests that fail today are listed in
   unit's autocorrelation product). The miss stays listed with its best figure,
   -93 ps before the SNR correction and -99 ps on the design as it stands.
   Slacks are the synthesis estimate, not routed timing.
+* Every stream input of the chest, equalizer, demapper, deinterleaver, decoder
+  and output unit now passes a register slice and every output comes from a
+  flop, but ports between large units still miss their share in the whole
+  design. In a ``make synth`` run of these units' present RTL the
+  deinterleaver's DATA valid and pool data missed by 25.9 and 13.7 ps, the
+  decoder's output valid by 15.5 ps and the output unit's ready by 8.8 ps,
+  each a register straight to its port, for which synthesis left about
+  120 ps. The same run missed the clock by 135 ps for the whole design, on the
+  demapper's product with δ (stage 7), a path that no change touched and that
+  had 24.7 ps to spare in the run before. Synthesis trades spare time for
+  area, so a unit's figures move by tens of ps from run to run, and it merges
+  register copies made to split a fan-out.
+* Synthesized alone by the script of ``make synth``, ``ssn_chest`` misses the
+  clock by 160 ps on the frequency filter's partial products, which synthesis
+  builds as ripple-carry arrays, and ``ssn_eq`` by 26 ps on the numerator's
+  product with the reciprocal (stage 14), both by the timing of the whole
+  unit.
 * ``make pnr`` does not exist yet, so nothing has been placed and routed and no
   routed netlist has been proved equal to the RTL.
 * The pilot-residual SNR now divides by each symbol's noise gain, which

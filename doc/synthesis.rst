@@ -262,6 +262,83 @@ tests pass in both simulators after the change.
        multiplier moves on its own input valid. The largest enable left
        reaches 60 flop bits. Synthesized alone, ``ssn_fft`` went from -56.7
        ps to +1.7 ps.
+   * - ``ssn_chest``
+     - ``u_out.main_q`` to ``chest_eq_h_o``, a register straight to the port
+     - -14.2 ps (whole design, at the unit's port)
+     - Synthesis splits each path between two units at the port. Every
+       input of the chest, the equalizer, the demapper, the deinterleaver,
+       the decoder and the output unit now goes into a two-entry register
+       slice (``ssn_skid``) whose ready, valid and data are flops, or
+       straight into a register, and every output of these units comes from
+       a flop. Each slice adds one cycle. In the next whole-design run the
+       chest's worst port path had 20.6 ps to spare.
+   * - ``ssn_eq``
+     - ``u_out.main_q`` to ``eq_demap_beat_o``
+     - -5.8 ps (whole design, at the unit's port)
+     - The demapper's input slice, as above. In the next whole-design run
+       the equalizer's worst port path had 6.2 ps to spare.
+   * - ``ssn_deint``
+     - ``u_pool.rd_data_o`` to ``deint_ldpc_rd_data_o``
+     - -13.8 ps (whole design, at the unit's port)
+     - The decoder's loader registers the pool data on entry and writes the
+       APP memory one cycle later. The read ready is a flop, set one cycle
+       ahead, and the DATA beat leaves through a slice. Not closed: in the
+       next whole-design run the same register still missed its share by
+       13.7 ps, and the DATA valid, now also a flop, by 25.9 ps. Both go
+       straight from a register to the port, and synthesis left them about
+       120 ps.
+   * - ``ssn_ldpc``
+     - ``u_out.u_out.head_q`` to ``ldpc_out_beat_o``
+     - -16.3 ps (whole design, at the unit's port)
+     - The output unit's ready depended on the beat through its column
+       decode and kill select, so one path ran from the decoder through
+       ``ssn_out`` and back. The output unit's input slice cuts it. The
+       decoder's read request, frees and output valid are flops now. Not
+       closed: in the next whole-design run ``ldpc_out_valid_o`` missed by
+       15.5 ps and the output unit's ready, a flop, by 8.8 ps, each straight
+       from a register to the port.
+   * - ``ssn_chest``
+     - ``pilot_chest_beat_i`` to ``pilot_chest_ready_o``, a path through the
+       unit
+     - 57.8 ps (alone)
+     - The chest's input slice. No path now runs from an input to an output
+       of the six units.
+   * - ``ssn_ldpc``
+     - ``u_core.u_q_ram.g_macros.read_row_q`` to ``wr2_app_o`` of every
+       lane, the Q memory's data through the APP update
+     - 15.0 ps (whole design), 5.3 ps (alone)
+     - The RAM wrappers built a row select even for a single row of macros,
+       from a register that is never reset, so synthesis kept it. They take
+       no select now. The edge position is counted at the write side instead
+       of being read from the Q memory, whose output pin drove all 384
+       lanes, and both offsets and both sums are formed before the sign of
+       ``Q`` picks one. No stage is added. Alone the unit's worst path
+       between registers is still this one, at 1.0 ps, and in the next
+       whole-design run it was a job queue path at -6.2 ps.
+   * - ``ssn_deint``
+     - ``u_rows.picked_q`` to ``u_rows.picked_q``, the 16-way pick
+     - 3.6 ps (whole design), 19.8 ps (alone)
+     - The rank holds age, symbol and end lane only, because the tree keeps
+       the lower candidate on a tie, and the picked chunk is excluded by a
+       one-hot copy of the index instead of a compare. The order is
+       unchanged. Alone the unit then met the clock with 38.4 ps to spare,
+       and in the next whole-design run the pick had 20.2 ps.
+   * - ``ssn_eq``
+     - ``g_lane[1].u_lane.cos_mag_s1`` to ``rot_ic_s2``, the 16 x 15
+       rotation products
+     - 7.7 ps (whole design). Synthesized alone with the input slice, the
+       unit missed by 53 ps on this path.
+     - Each product is kept as two partial products, on the upper 8 and
+       lower 7 bits of the magnitude. Stage 3 adds the four partial products
+       of each sum in one tree, with each negation taken as a complement
+       and its one added to the rounding constant. Latency is unchanged. In
+       the next whole-design run the rotation had 9.0 ps to spare, and the
+       unit's worst path was a residual square at 6.0 ps.
+   * - ``ssn_eq``
+     - ``ctl_kill_i`` to the skid buffer's write, through a 256-way select
+     - 150 ps (alone)
+     - The kill bit is looked up at stage 17 and registered. The decoder and
+       the output unit register all kill bits on entry.
 
 Every negative slack in the port column is a path that leaves or enters a unit
 through a register and a wire, timed against the share of the period that

@@ -115,7 +115,10 @@ A pass takes 1 set-up cycle, 11 fill cycles and ``Nu/2`` pair cycles, plus the
 14-stage latency once. At 840 carriers the last beat of a pass leaves 446
 cycles after the SYM beat that started it. The whole pipeline, RAM read
 enables included, holds while ``ssn_pipe`` at the output is full, so
-back-pressure from the equalizer loses nothing.
+back-pressure from the equalizer loses nothing. Beats from the pilot unit
+enter a two-entry register slice (``ssn_skid``) before the input decode, so
+``pilot_chest_ready_o`` comes straight from a flop and no path runs from the
+pilot beat to the ready. The slice adds one cycle.
 
 Header, pass and trailer tokens share the pipeline, so the output order is
 HDR, passes in symbol order, TRL. The cpe and slope of each symbol are kept in

@@ -43,7 +43,9 @@ of 48 x ``LLR_W`` bits. Stored column ``t`` of a group is pool column
 ``k·Z`` to ``(k+1)·Z - 1``. A flag per column and chunk records whether the
 chunk has been written since its column was claimed. The oldest pending chunk
 is picked and its index registered, and in the next cycle the chunk moves to
-an issue register. A picked chunk keeps its pending register until that move,
+an issue register. The pick compares age, symbol and end lane only, because
+the tree keeps the lower candidate on a tie, and the picked chunk is excluded
+by a one-hot copy of the index. A picked chunk keeps its pending register until that move,
 but takes no further part in the pick, so one chunk per cycle still passes.
 The pool engine takes one chunk per cycle from the issue register through four
 stages (address and flag, read data and side part registered, merge and add,
@@ -70,9 +72,12 @@ the specification below states.
 The decoder's read port shares the banks. When ``ldpc_deint_rd_valid_i`` is
 seen, the engine stops taking chunks in the next cycle, and reads are granted
 (``ldpc_deint_rd_ready_o`` high) once the engine's second to fourth stages
-are empty, one column per cycle for as long as the decoder keeps asking. Read data appears
-two cycles after the accepting cycle, with chunks whose flag is clear read as
-zero.
+are empty, one column per cycle for as long as the decoder keeps asking. The
+ready is a flop, set one cycle ahead from the request and from what will be
+in those stages. Read data appears two cycles after the accepting cycle, with
+chunks whose flag is clear read as zero. The flags of a read column are looked
+up one cycle after the request, beside the bank read, which is safe because
+the decoder owns that column and nothing changes its flags.
 
 Storage in flops
 ----------------
@@ -104,11 +109,13 @@ With ``G = LANES/Z`` and ``ncw = q·G + r``, the first group holds ``r``
 codewords when ``r > 0`` and every other group ``G``. A group claims its
 stored columns at the ring head when its first symbol arrives, which clears
 their written flags. When fewer columns are free, the demapper is held until
-``ssn_ldpc`` frees enough. Freed columns are counted one cycle after
-``ldpc_deint_free_valid_i``, which the decoder forms late in its cycle. Up to
-two groups can be open, one receiving symbols and one finishing its writes. The DATA beat of a group leaves, in order, once
-its last symbol has arrived and none of its chunks is pending. From then on
-the columns belong to ``ssn_ldpc`` until it frees them at the ring tail.
+``ssn_ldpc`` frees enough. Freed columns are registered on entry and counted
+one cycle later. Up to two groups can be open, one receiving symbols and one
+finishing its writes. The DATA beat of a group leaves, in order, once its last
+symbol has arrived and none of its chunks is pending. It passes a two-entry
+register slice (``ssn_skid``), so the beat and its valid come straight from
+flops. From then on the columns belong to ``ssn_ldpc`` until it frees them at
+the ring tail.
 
 .. list-table:: DATA beat fields
    :header-rows: 1

@@ -145,8 +145,10 @@ beats take the context of their header.
 Kill and reset
 --------------
 
-A DATA beat of a burst whose kill bit is set when the beat is taken is
-accepted and dropped. The header and trailer pass unchanged. Reset empties the
+Beats from the equalizer enter a two-entry register slice (``ssn_skid``), so
+``eq_demap_ready_o`` comes straight from a flop and the input decode starts
+from registers. The slice adds one cycle. A DATA beat of a burst whose kill
+bit is set when the beat is taken from the slice is accepted and dropped. The header and trailer pass unchanged. Reset empties the
 stages and the queue and drops the bursts in flight. The input ready is low
 during reset and in the first cycle after it.
 

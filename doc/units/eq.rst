@@ -12,10 +12,12 @@ maximum-ratio combining and divides by the combined channel power. Pilots are
 not passed on. Their residuals feed the burst's noise and SNR report, which
 the trailer carries to the completion record.
 
-The pipeline never stalls, because the ring port cannot wait. A beat is taken
-from the chest only while the skid buffer at the end of the pipeline has room
-for it and for everything already in flight, so back-pressure from the
-demapper reaches the chest stream and never the ring reads.
+The pipeline never stalls, because the ring port cannot wait. Beats from the
+chest first enter a two-entry register slice (``ssn_skid``), so the chest sees
+a ready that comes straight from a flop. A beat is taken from the slice only
+while the skid buffer at the end of the pipeline has room for it and for
+everything already in flight, so back-pressure from the demapper reaches the
+chest stream and never the ring reads.
 
 Ports
 -----
@@ -47,7 +49,7 @@ Ports
    * - ``eq_fft_ring_rd_en_o``, ``eq_fft_ring_rd_slot_o``, ``eq_fft_ring_rd_pair_o``
      - out
      - 1, 2, 9
-     - Ring read request, decoded from the stage 1 registers
+     - Ring read request, registered beside stage 1
    * - ``fft_eq_ring_rd_data_i``
      - in
      - ``ssn_iq_t [NANT][2]``
@@ -112,7 +114,8 @@ trailer beats are on their way to the output. Burst contexts do not travel
 down the pipeline. A small queue holds the context of each header and trailer,
 data beats take the context of the last header to leave, and a second queue
 holds the trailer results until the trailer leaves. From the chest to the
-demapper a beat takes 22 cycles when nothing waits.
+demapper a beat takes 23 cycles when nothing waits, one of them in the input
+slice.
 
 Arithmetic
 ----------
@@ -237,8 +240,8 @@ stream shows it. A slot that the FFT has handed over with its SYM beat is
 therefore freed only if the chest sends that symbol's pairs, so the chest must
 finish the pass of every symbol whose SYM beat it has taken, killed or not.
 
-A DATA beat whose burst has its kill bit set when the beat reaches stage 18 is
-dropped. Beats already in the skid buffer still leave, so a killed burst
+A DATA beat whose burst has its kill bit set when the beat reaches stage 17 is
+dropped at stage 18. Beats already in the skid buffer still leave, so a killed burst
 delivers a prefix of its carriers, then its trailer. The trailer is always
 forwarded, its noise and SNR taken over the pilots read so far.
 
@@ -357,5 +360,5 @@ one, two and four antennas (``eq_ant1``, ``eq_ant2``, ``eq_ant4``).
 The bound checker ``ssn_eq_chk`` asserts the handshakes, the beat order on the
 output, that no internal queue overflows, that ring reads go pair by pair, and
 that each slot is freed exactly once, four cycles after the chest beat that
-ends its symbol, and that no trailer is taken within 11 cycles of the one
-before.
+ends its symbol leaves the input slice, and that no trailer leaves the slice
+within 11 cycles of the one before. The common checker covers the slice.

@@ -132,11 +132,17 @@ limit, a saturated ``A`` never changes the sign of ``Q``.
 Group flow
 ----------
 
-A DATA beat is taken only while the decoder is idle. The loader reads the
-group's stored columns from the pool in ring order, at whatever rate the pool
-grants, and writes each one into the APP memory when its data arrives, sign
-extended and shifted up by ``D - LLR_W`` bits. Every pool column is freed
-(count 1) in the cycle its data arrives.
+Beats from the deinterleaver enter a two-entry register slice
+(``ssn_skid``), so ``deint_ldpc_ready_o`` comes straight from a flop. A DATA
+beat is taken from the slice only while the decoder is idle. The loader reads
+the group's stored columns from the pool in ring order, at whatever rate the
+pool grants, registers each column's data as it arrives and writes it into the
+APP memory in the next cycle, sign extended and shifted up by ``D - LLR_W``
+bits. Every pool column is freed (count 1) in the cycle its data arrives. The
+read request, the frees and every other output of the unit come straight from
+flops. Kill bits are registered on entry, and the group's own bit once more,
+so the loader acts on a kill one cycle after the port shows it and the
+decoder two cycles after.
 In the cycles between arrivals the loader writes the constant columns the run
 layers need, 0 to ``9 + Lr``: zero for columns 0 and 1 and for parity columns
 that no stream bit reached, ``+(2^(LLR_W-1) - 1)·2^(D - LLR_W)`` for filler
@@ -197,7 +203,9 @@ last edge. ``k`` is the edge's position in its layer.
      - Q memory read
    * - WR1
      - ``t_last + 5 + k``
-     - ``A = sat(Q + R_new)``, or the old ``A`` in a frozen slice
+     - ``A = sat(Q + R_new)``, or the old ``A`` in a frozen slice. The
+       position ``k`` comes from a counter, not from the Q memory, and
+       both sums are formed before the sign of ``Q`` picks one
    * - WR2, WR3
      - ``t_last + 6 + k``, ``+ 7``
      - Rotation back by ``Z - shift`` in two stages; parity and change folds

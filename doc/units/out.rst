@@ -20,7 +20,11 @@ cycle and combined with the share of the register in the next, which keeps
 the wide XOR tree out of the feedback path.
 The input waits while the CRC stage still holds the previous word, so at
 ``Z = 384`` it takes one column every three cycles, the same rate at which the
-packet leaves.
+packet leaves. Beats from the decoder enter a two-entry register slice
+(``ssn_skid``) first, so ``ldpc_out_ready_o`` comes straight from a flop and
+does not depend on the beat, and the column decode starts from registers.
+Kill bits are registered on entry, so the unit acts on a kill one cycle after
+the port shows it.
 
 The CRC register starts at 0xFFFF and runs over all ``K`` bits and the zero
 padding. The CRC field is the remainder of the payload, so the register ends
