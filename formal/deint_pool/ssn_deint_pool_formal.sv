@@ -177,7 +177,6 @@ module ssn_deint_pool_formal
   // open groups and pool pipeline agree with the runs
   logic done_tag;
   logic [1:0] fifo_count;
-  logic fifo_read;
   ssn_group_t fifo_first;
   ssn_group_t fifo_second;
   logic first_data;
@@ -186,10 +185,9 @@ module ssn_deint_pool_formal
   logic [COUNT_W-1:0] free_total;
 
   assign done_tag = u_dut.done_tag_q;
-  assign fifo_count = u_dut.u_out_fifo.count_q;
-  assign fifo_read = u_dut.u_out_fifo.read_ptr_q;
-  assign fifo_first = ssn_group_t'(u_dut.u_out_fifo.mem_q[fifo_read]);
-  assign fifo_second = ssn_group_t'(u_dut.u_out_fifo.mem_q[!fifo_read]);
+  assign fifo_count = 2'(u_dut.u_out.main_valid_q) + 2'(u_dut.u_out.spare_valid_q);
+  assign fifo_first = ssn_group_t'(u_dut.u_out.main_q);
+  assign fifo_second = ssn_group_t'(u_dut.u_out.spare_q);
   assign first_data = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
   assign second_data = (fifo_count == 2'd2) && (fifo_second.kind == BEAT_DATA);
   assign queued_count = (first_data ? COUNT_W'(fifo_first.stored_cols) : '0) +
@@ -211,7 +209,7 @@ module ssn_deint_pool_formal
       ) : u_dut.tail_q));
 
       // queued DATA beats, oldest at the hand pointer
-      assert (u_dut.u_out_fifo.write_ptr_q == (fifo_read ^ (fifo_count == 2'd1)));
+      assert (!u_dut.u_out.spare_valid_q || u_dut.u_out.main_valid_q);
       assert (fifo_count <= 2'd2);
       assert (closed_count_q == queued_count);
       assert (!first_data || fifo_first.first_col == hand_q);
