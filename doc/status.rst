@@ -159,8 +159,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * Of the 30 mutants, 27 are killed or proved equivalent and 2 are waived with
   reasons. Mutant 27 (an extra loop pass that writes past the end of a 12-tap
   array) stays open, because no equivalence run on ``ssn_chest_ant`` has
-  finished. Mutants 4 and 22 left the table when their lines were rewritten,
-  and 31 and 32 were drawn in their place.
+  finished. Mutants 4, 22, 24 and 29 left the table when their lines were
+  rewritten, and 31, 32, 33 and 35 were drawn in their place (34 was drawn
+  and left at once, because slang refuses its out-of-range generate loop).
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
