@@ -1,10 +1,11 @@
-// Binds the channel estimator's checker
+// Binds the channel estimator's checker. The pilot side is checked behind the
+// input slice, whose port handshake the common checker covers.
 bind ssn_chest ssn_chest_chk u_chk (
     .clk_i                    (clk_i),
     .rst_ni                   (rst_ni),
-    .pilot_chest_valid_i      (pilot_chest_valid_i),
-    .pilot_chest_ready_o      (pilot_chest_ready_o),
-    .pilot_chest_beat_i       (pilot_chest_beat_i),
+    .pilot_chest_valid_i      (in_valid),
+    .pilot_chest_ready_o      (in_ready),
+    .pilot_chest_beat_i       (in_beat),
     .chest_eq_valid_o         (chest_eq_valid_o),
     .chest_eq_ready_i         (chest_eq_ready_i),
     .chest_eq_beat_o          (chest_eq_beat_o),
@@ -23,5 +24,7 @@ bind ssn_chest ssn_chest_chk u_chk (
     .hist_read_i              (issue_grid && en),
     .hist_read_addr_i         (grid_next_q),
     .gain_copy_i              (en && token_q[7].pair && token_q[7].pair_idx == PAIR_W'(INTERIOR_PAIR)),
-    .gain_vector_i            (token_q[7].vector0)
+    .gain_vector_i            (token_q[7].vector0),
+    .gain_run_i               (u_gain.run_q),
+    .gain_step_i              (u_gain.step_q)
 );
