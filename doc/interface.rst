@@ -800,40 +800,47 @@ is within ±0.005 subcarrier of the true offset at 10 dB SNR or more at 1024
 points. At 512 points the half-preamble is half as long, and the error on one
 antenna is within ±0.025 subcarrier.
 
-``snr_db`` is ``10·log10(S/N)`` and ``noise`` is ``N``, both taken over the
-burst's pilots on its active antennas. ``S`` is the mean of ``|H_a(k)|^2``.
-``N`` comes from the pilot residuals ``Y_a(k) - H_a(k)·X(k)``, but a residual
-holds only part of its pilot's noise, because that pilot is one of the inputs
-of its own estimate. With weights ``w_pj`` on the pilots ``j`` of the estimate
-at pilot ``p``, a white noise of power ``σ²`` leaves
-``σ²·(|1 - w_pp|^2 + sum_{j≠p} |w_pj|^2)`` in the residual. ``N`` is
-therefore the residual power divided by this gain, summed over the same terms:
+``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
+is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
+pilots on its active antennas. The noise is measured on the preamble, whose
+odd used bins carry nothing (see `Air interface`_). With ``Q`` the sum over
+those bins of every active antenna of ``round(|Y_a(k)|^2 / 256)``, taken on the
+16-bit FFT output, and ``C = A·Nu/2`` their number (``A`` active antennas),
 
 .. math::
 
-   N = \frac{\sum_{n,k,a} |Y_a(k) - H_a(k)\,X(k)|^2}{A \cdot \sum_{n,k} G(n)}
+   N = \frac{256\,Q}{C}, \qquad
+   \mathrm{noise} = \min\left(65535,\ \mathrm{round}\left(\frac{Q}{C}\right)\right)
 
-with ``A`` the number of active antennas and both sums over the pilots ``k``
-of data symbols ``n``. Every pilot of symbol ``n`` takes the gain of an
-interior pilot, whose estimate uses frequency vector ``u = w[0]`` with its own
-grid point at tap 5:
+The signal is the pilots' received power less that noise. With ``P`` the sum
+of ``|Y_a(k)|^2`` over the pilots ``k`` of every data symbol and active antenna,
+and ``T`` the number of its terms,
 
 .. math::
 
-   G(n) = 1 - 2\,\mathrm{Re}\left(u_5 \cdot t_{n \bmod 4}[0]\right)
-        + \sum_{i=0}^{11} |u_i|^2 \, T_{(n+i+3) \bmod 4},
-   \qquad T_c = \sum_{j<v_c} |t_c[j]|^2
+   L = 10\log_{10}\frac{P\,C}{256\,Q\,T}, \qquad
+   \mathrm{snr\_db} = 10\log_{10}\left(10^{L/10} - 1\right)
 
-Here ``t_c`` is the time vector that the grid points ``g`` with
-``g mod 4 = c`` use in symbol ``n`` and ``v_c`` its pilot count, as defined in
-`Coefficients`_. The pilots at the band edges and across DC have gains of
-their own, but for the delay-window sets at every prefix, both FFT sizes, 0
-to 30 dB and 4 to 14 symbols the burst's mean gain stays within 0.5 dB of the
-exact mean, and within 0.1 dB with prefix 1/16 or 1/8 at 1024 points.
-``snr_db`` is within ±1 dB from 0 to 30 dB. A burst without pilots reports
-0 for both. A residual sum of zero reports ``noise`` 0 and ``snr_db`` 32767,
-a gain sum of zero ``noise`` 65535 and ``snr_db`` -32768, and a channel sum
-of zero ``snr_db`` -32768.
+in 1/16 dB. ``L`` is formed from base-2 logarithms of a 128-entry table and
+rounded to 1/16 dB, and for ``0 < L < 25`` dB the one is taken off by a table
+indexed by ``L``, so ``snr_db`` is exactly
+``L + round(160·log10(1 - 10^(-L/160)))`` in those units and ``L`` above. Both
+figures are independent of the coefficient sets.
+
+``snr_db`` is within ±1 dB of the true SNR from 0 to 30 dB on AWGN and on
+Rayleigh channels whose delay spread lies within the prefix, at both FFT sizes
+and every prefix, as long as the preamble's inter-carrier leakage stays at
+least 7 dB below the noise. Doppler, a sampling-frequency offset and a
+residual CFO leak the preamble's even bins into the odd ones, and that
+leakage counts as noise. It stands about 45 dB below the signal at 100 Hz or
+10 ppm and 33 dB at 40 ppm, so a burst at 300 Hz and 40 ppm is covered only
+up to about 20 dB. The figure is a per-burst estimate. At 0 dB its standard
+deviation is about 0.45 dB on two antennas at 1024 points with four data
+symbols and 0.9 dB on one antenna at 512 points.
+
+A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
+``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
+noise) reports ``snr_db`` -32768 with the computed ``noise``.
 
 Reset
 -----
