@@ -33,9 +33,6 @@ module ssn_chest
   localparam int unsigned FREQ_ADDR_W = $clog2(COEF_FREQ_VECTORS);
   localparam int unsigned PHASE_SLOTS = 8;
   localparam int unsigned FILL = COEF_FREQ_TAPS - 1;
-  localparam int unsigned INTERIOR_PAIR = 9;
-  localparam int unsigned PILOTS_1024 = 70;
-  localparam int unsigned PILOTS_512 = 35;
 
   typedef struct packed {
     logic hdr;
@@ -46,7 +43,6 @@ module ssn_chest
     logic delta;
     logic [1:0] base;
     logic [2:0] count;
-    logic [1:0] chain;
     logic [PAIR_W-1:0] pair_idx;
     logic [FREQ_ADDR_W-1:0] vector0;
     logic [FREQ_ADDR_W-1:0] vector1;
@@ -262,7 +258,6 @@ module ssn_chest
     issue.delta = start1 != start0;
     issue.base = base_q[issue_chain];
     issue.count = count_q[issue_chain];
-    issue.chain = issue_chain;
     issue.pair_idx = pair_q;
     issue.vector0 = vector0;
     issue.vector1 = vector1;
@@ -421,34 +416,6 @@ module ssn_chest
     end
   end
 
-  // Residual noise gain. Carrier 18, the first of pair 9, uses the interior
-  // vector at both FFT sizes.
-  logic [NOISE_GAIN_W-1:0] gain_sum;
-  logic [ANT_W:0] antennas;
-  logic [8:0] gain_weight;
-
-  always_comb begin
-    antennas = '0;
-    for (int a = 0; a < NANT; a++) antennas = antennas + (ANT_W + 1)'(burst_q.desc.ant[a]);
-  end
-
-  assign gain_weight = 9'(antennas) * (is_1024 ? 9'(PILOTS_1024) : 9'(PILOTS_512));
-
-  ssn_chest_gain u_gain (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (pilot_chest_valid_i && in_ready && pilot_chest_beat_i.kind == BEAT_HDR),
-      .chain_valid_i(en && token_q[2].grid),
-      .chain_i      (token_q[2].chain),
-      .count_i      (token_q[2].count),
-      .time_taps_i  (time_taps_s2),
-      .freq_valid_i (en && token_q[7].pair && token_q[7].pair_idx == PAIR_W'(INTERIOR_PAIR)),
-      .own_chain_i  (token_q[7].sym[1:0]),
-      .freq_taps_i  (freq_taps_s7[0]),
-      .weight_i     (gain_weight),
-      .sum_o        (gain_sum)
-  );
-
   // Antennas
   ssn_iq_t h_s14[NANT][2];
 
@@ -482,7 +449,7 @@ module ssn_chest
 
   assign last_token = token_q[STAGES];
   assign token_unused = ^{last_token.grid, last_token.delta, last_token.base, last_token.count,
-                          last_token.chain, last_token.vector0, last_token.vector1};
+                          last_token.vector0, last_token.vector1};
   assign out_phase = phase_q[last_token.sym[2:0]];
 
   always_comb begin
@@ -502,7 +469,6 @@ module ssn_chest
     end else if (last_token.trl) begin
       out_beat.kind  = BEAT_TRL;
       out_beat.burst = trl_burst_q;
-      out_beat.gain  = gain_sum;
       out_beat.sym   = '0;
       out_beat.pair  = '0;
       out_beat.cpe   = '0;

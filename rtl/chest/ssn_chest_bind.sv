@@ -21,7 +21,5 @@ bind ssn_chest ssn_chest_chk u_chk (
     .hist_write_i             (hist_we_q),
     .hist_write_addr_i        (hist_addr_q),
     .hist_read_i              (issue_grid && en),
-    .hist_read_addr_i         (grid_next_q),
-    .gain_copy_i              (en && token_q[7].pair && token_q[7].pair_idx == PAIR_W'(INTERIOR_PAIR)),
-    .gain_vector_i            (token_q[7].vector0)
+    .hist_read_addr_i         (grid_next_q)
 );

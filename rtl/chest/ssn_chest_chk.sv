@@ -2,30 +2,28 @@
 module ssn_chest_chk
   import ssn_pkg::*;
 (
-    input logic                                       clk_i,
-    input logic                                       rst_ni,
-    input logic                                       pilot_chest_valid_i,
-    input logic                                       pilot_chest_ready_o,
-    input ssn_pilot_t                                 pilot_chest_beat_i,
-    input logic                                       chest_eq_valid_o,
-    input logic                                       chest_eq_ready_i,
-    input ssn_chest_t                                 chest_eq_beat_o,
-    input logic                                       chest_ctl_release_valid_o,
-    input logic                                       chest_ctl_release_bank_o,
-    input logic                                       ctl_chest_coef_we_i,
-    input logic                                       ctl_chest_coef_bank_i,
-    input logic                                       busy_i,
-    input logic                                       bound_i,
-    input logic                                       bank_i,
-    input logic                                       pass_end_i,
-    input logic                                       trl_end_i,
-    input logic                                       coef_read_i,
-    input logic                                       hist_write_i,
-    input logic       [                   GRID_W-1:0] hist_write_addr_i,
-    input logic                                       hist_read_i,
-    input logic       [                   GRID_W-1:0] hist_read_addr_i,
-    input logic                                       gain_copy_i,
-    input logic       [$clog2(COEF_FREQ_VECTORS)-1:0] gain_vector_i
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    pilot_chest_valid_i,
+    input logic                    pilot_chest_ready_o,
+    input ssn_pilot_t              pilot_chest_beat_i,
+    input logic                    chest_eq_valid_o,
+    input logic                    chest_eq_ready_i,
+    input ssn_chest_t              chest_eq_beat_o,
+    input logic                    chest_ctl_release_valid_o,
+    input logic                    chest_ctl_release_bank_o,
+    input logic                    ctl_chest_coef_we_i,
+    input logic                    ctl_chest_coef_bank_i,
+    input logic                    busy_i,
+    input logic                    bound_i,
+    input logic                    bank_i,
+    input logic                    pass_end_i,
+    input logic                    trl_end_i,
+    input logic                    coef_read_i,
+    input logic                    hist_write_i,
+    input logic       [GRID_W-1:0] hist_write_addr_i,
+    input logic                    hist_read_i,
+    input logic       [GRID_W-1:0] hist_read_addr_i
 );
 
   logic out_fire;
@@ -158,26 +156,5 @@ module ssn_chest_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    chest_ctl_release_valid_o |-> chest_ctl_release_bank_o == trl_bank_q)
   else $error("release of the wrong bank");
-
-  // Noise gain: the walk copies the interior vector, and its sum is complete
-  // 19 cycles after the copy, before the trailer takes it
-  localparam int unsigned GAIN_WALK = 19;
-  logic [4:0] since_copy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_copy_q <= 5'(GAIN_WALK);
-    end else if (gain_copy_i) begin
-      since_copy_q <= '0;
-    end else if (since_copy_q < 5'(GAIN_WALK)) begin
-      since_copy_q <= since_copy_q + 1'b1;
-    end
-  end
-
-  a_gain_interior :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gain_copy_i |-> gain_vector_i == '0);
-  a_gain_complete :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   trl_end_i |-> since_copy_q >= 5'(GAIN_WALK) && !gain_copy_i);
 
 endmodule

@@ -96,9 +96,10 @@ package ssn_pkg;
   localparam int unsigned COEF_ADDR_W = 10;
   localparam int unsigned COEF_FRAC = 14;
 
-  // Pilot residual noise gain, summed over a burst's pilots and antennas
-  localparam int unsigned NOISE_GAIN_W = 32;
-  localparam int unsigned NOISE_GAIN_FRAC = 12;
+  // Preamble empty-bin power, in units of 256, summed over a burst's antennas
+  localparam int unsigned NOISE_SUM_W = 34;
+  // Odd bins next to DC (-3, -1, 1, 3) that stay out of that sum
+  localparam int unsigned NOISE_DC_BINS = 4;
 
   // Descriptor fields
   typedef enum logic [0:0] {
@@ -177,6 +178,7 @@ package ssn_pkg;
     logic [NOISE_W-1:0]      sync_noise;
     ssn_flags_t              flags;
     logic [SAT_W-1:0]        sat_count;
+    logic [NOISE_SUM_W-1:0]  pre_noise;
     logic [NOISE_W-1:0]      noise;
     logic signed [SNR_W-1:0] snr_db;
     logic [ITER_W-1:0]       iters_max;
@@ -258,7 +260,6 @@ package ssn_pkg;
     logic                      last;
     logic signed [PHASE_W-1:0] cpe;
     logic signed [SLOPE_W-1:0] slope;
-    logic [NOISE_GAIN_W-1:0]         gain;
   } ssn_chest_t;
 
   typedef struct packed {

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes ssn_eq_tables_pkg.sv: phasor, reciprocal seed, log2 and pilot sequence tables."""
+"""Writes ssn_eq_tables_pkg.sv: phasor, reciprocal seed, log2 and SNR correction tables."""
 
 import math
 import pathlib
@@ -11,16 +11,9 @@ SEED_BITS = 7
 SEED_FRAC = 10
 LOG_BITS = 7
 LOG_FRAC = 10
-NUSED = 840
-SEQ_BITS = 1024
-
-
-def pilot_sequence(count):
-    c = [1, 0, 1, 0, 0, 1, 0, 1, 0]
-    while len(c) < count:
-        n = len(c) - 9
-        c.append(c[n + 4] ^ c[n])
-    return c[:count]
+# Pilot power over noise in 1/16 dB from which the correction rounds to zero
+ONE_ENTRIES = 344
+ONE_BITS = 9
 
 
 def main():
@@ -55,12 +48,13 @@ def main():
     lines[-1] = lines[-1].rstrip(",")
     lines += ["  };", ""]
 
-    bits = pilot_sequence(NUSED) + [0] * (SEQ_BITS - NUSED)
-    text = "".join(str(b) for b in reversed(bits))
-    lines.append(f"  // Bit k is c(k) of the pilot sequence, zero past the last used carrier")
-    lines.append(f"  localparam logic [{SEQ_BITS - 1}:0] PILOT_SEQ = {{")
-    chunks = [text[i:i + 64] for i in range(0, len(text), 64)]
-    lines += [f"      {len(ch)}'b{ch}," for ch in chunks]
+    # Entry L is -round(160·log10(1 - 10^(-L/160))), entry 0 unused
+    lines.append(f"  localparam int unsigned ONE_ENTRIES = {ONE_ENTRIES};")
+    lines.append(f"  localparam logic [{ONE_BITS - 1}:0] ONE_TABLE[ONE_ENTRIES] = '{{")
+    values = [0] + [-round(160 * math.log10(1 - 10 ** (-i / 160))) for i in range(1, ONE_ENTRIES)]
+    assert max(values) < (1 << ONE_BITS)
+    lines += ["      " + ", ".join(f"{ONE_BITS}'d{v}" for v in values[i:i + 8]) + ","
+              for i in range(0, len(values), 8)]
     lines[-1] = lines[-1].rstrip(",")
     lines += ["  };", "", "endpackage", ""]
     out.write_text("\n".join(lines))

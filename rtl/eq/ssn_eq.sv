@@ -149,12 +149,11 @@ module ssn_eq
   assign eq_fft_ring_rd_slot_o = ctl_q[1].sym[RING_SLOT_W-1:0];
   assign eq_fft_ring_rd_pair_o = pair_s1;
 
-  // Stage 2: slope times bin, pilot values
+  // Stage 2: slope times bin
   ssn_iq_t [NANT-1:0][1:0] h_s2;
   logic signed [PHASE_W-1:0] cpe_s2;
   logic signed [SLOPE_W-1:0] slope_s2;
   logic [PH_W-1:0] slope_bin_s2;
-  logic [1:0] pilot_neg_s2;
   logic [NANT-1:0] mask_s2;
 
   always_ff @(posedge clk_i) begin
@@ -163,8 +162,6 @@ module ssn_eq
       cpe_s2 <= cpe_s1;
       slope_s2 <= slope_s1;
       slope_bin_s2 <= PH_W'(slope_s1 * bin_s1);
-      pilot_neg_s2[0] <= ssn_eq_tables_pkg::PILOT_SEQ[{pair_s1, 1'b0}];
-      pilot_neg_s2[1] <= ssn_eq_tables_pkg::PILOT_SEQ[{pair_s1, 1'b1}];
       mask_s2 <= mask_s1;
     end
   end
@@ -174,7 +171,6 @@ module ssn_eq
   logic [PH_W-1:0] phase_odd;
   logic [IDX_W-1:0] idx_s3[2];
   ssn_iq_t [NANT-1:0][1:0] h_s3;
-  logic [1:0] pilot_neg_s3;
   logic [NANT-1:0] mask_s3;
 
   assign phase_even = {cpe_s2, 6'b0} + slope_bin_s2 + PH_W'(1 << (PH_W - IDX_W - 1));
@@ -188,7 +184,6 @@ module ssn_eq
       idx_s3[0] <= phase_even[PH_W-1-:IDX_W];
       idx_s3[1] <= phase_odd[PH_W-1-:IDX_W];
       h_s3 <= h_s2;
-      pilot_neg_s3 <= pilot_neg_s2;
       mask_s3 <= mask_s2;
     end
   end
@@ -209,8 +204,7 @@ module ssn_eq
 
   // Lanes, carriers 2 pair and 2 pair + 1
   ssn_eqsym_t lane_sym[2];
-  logic [R2_W-1:0] lane_r2[2];
-  logic [DEN_W-1:0] lane_h2[2];
+  logic [Y2_W-1:0] lane_y2[2];
   logic lane_valid;
 
   assign lane_valid = valid_q[RING_STAGE] && (ctl_q[RING_STAGE].kind == BEAT_DATA);
@@ -226,17 +220,15 @@ module ssn_eq
     ssn_eq_lane #(
         .NANT(NANT)
     ) u_lane (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .valid_i    (lane_valid),
-        .y_i        (lane_y),
-        .h_i        (lane_h),
-        .mask_i     (mask_s3),
-        .idx_i      (idx_s3[c]),
-        .pilot_neg_i(pilot_neg_s3[c]),
-        .stat_r2_o  (lane_r2[c]),
-        .stat_h2_o  (lane_h2[c]),
-        .sym_o      (lane_sym[c])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (lane_valid),
+        .y_i      (lane_y),
+        .h_i      (lane_h),
+        .mask_i   (mask_s3),
+        .idx_i    (idx_s3[c]),
+        .stat_y2_o(lane_y2[c]),
+        .sym_o    (lane_sym[c])
     );
   end
 
@@ -259,18 +251,36 @@ module ssn_eq
     end
   end
 
-  // Burst statistics. The trailer's noise gain is held from the input until
-  // the trailer reaches the statistics, which it does before the next trailer
-  // can be taken because at most two context beats are in flight.
+  // Burst statistics. The trailer's empty-bin sum and antennas are held from
+  // the input until the trailer reaches the statistics, which it does before
+  // the next trailer can be taken because at most two context beats are in
+  // flight.
   logic result_valid;
   eq_result_t result;
-  logic [NOISE_GAIN_W-1:0] gain_q;
+  logic [NOISE_SUM_W-1:0] noise_sum_q;
+  logic [NANT-1:0] noise_ant_q;
+  logic noise_n1024_q;
+  logic [ANT_W:0] noise_antennas;
+  logic [NOISE_CNT_W-1:0] noise_count;
 
   always_ff @(posedge clk_i) begin
     if (accept && (chest_eq_beat_i.kind == BEAT_TRL)) begin
-      gain_q <= chest_eq_beat_i.gain;
+      noise_sum_q   <= chest_eq_beat_i.burst.pre_noise;
+      noise_ant_q   <= chest_eq_beat_i.burst.desc.ant[NANT-1:0];
+      noise_n1024_q <= (chest_eq_beat_i.burst.desc.nfft == NFFT_1024);
     end
   end
+
+  // Empty preamble bins: the odd used bins beyond bin 3 of every active antenna
+  always_comb begin
+    noise_antennas = '0;
+    for (int a = 0; a < NANT; a++) begin
+      noise_antennas = noise_antennas + (ANT_W + 1)'(noise_ant_q[a]);
+    end
+  end
+
+  assign noise_count = NOISE_CNT_W'(noise_antennas) * (noise_n1024_q ? NOISE_CNT_W'(NUSED_MAX / 2 - NOISE_DC_BINS)
+                                                                     : NOISE_CNT_W'(NUSED_MAX / 4 - NOISE_DC_BINS));
 
   ssn_eq_stats u_stats (
       .clk_i         (clk_i),
@@ -278,10 +288,10 @@ module ssn_eq
       .valid_i       (valid_q[STAT_STAGE]),
       .kind_i        (ctl_q[STAT_STAGE].kind),
       .pilot_i       (ctl_q[STAT_STAGE].pilot),
-      .r2_i          (lane_r2),
-      .h2_i          (lane_h2),
+      .y2_i          (lane_y2),
       .active_i      (active_q[STAT_STAGE-RING_STAGE-1]),
-      .gain_i        (gain_q),
+      .noise_sum_i   (noise_sum_q),
+      .noise_count_i (noise_count),
       .result_valid_o(result_valid),
       .result_o      (result)
   );

@@ -55,7 +55,8 @@ ssn_eqout_t
   a_result_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid |-> result_ready);
 
-  // One register holds the trailer's noise gain until the statistics take it
+  // One set of registers holds the trailer's noise terms until the statistics
+  // take them
   logic trl_accept;
   logic [ssn_eq_pkg::STAT_STAGE-1:0] trl_recent_q;
 
@@ -69,7 +70,7 @@ ssn_eqout_t
     end
   end
 
-  a_gain_held :
+  a_noise_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trl_accept |-> (trl_recent_q == '0));
 
   // Output beat order: header, data, trailer

@@ -1,8 +1,9 @@
 // One carrier of the equalizer: phase removal, MRC over the antennas and
 // division by the combined channel power. The divider normalizes the power
 // by its leading-zero count and multiplies by a Newton-refined reciprocal.
-// Pilot residual and channel power leave at stage LANE_STAT_STAGE for the
-// burst statistics, the equalized symbol and its weight at LANE_STAGES.
+// The bin power, summed over the antennas, leaves at stage LANE_STAT_STAGE
+// for the burst statistics, the equalized symbol and its weight at
+// LANE_STAGES.
 module ssn_eq_lane
   import ssn_pkg::*;
   import ssn_eq_pkg::*;
@@ -16,9 +17,7 @@ module ssn_eq_lane
     input  ssn_iq_t    [ NANT-1:0] h_i,
     input  logic       [ NANT-1:0] mask_i,
     input  logic       [IDX_W-1:0] idx_i,
-    input  logic                   pilot_neg_i,
-    output logic       [ R2_W-1:0] stat_r2_o,
-    output logic       [DEN_W-1:0] stat_h2_o,
+    output logic       [ Y2_W-1:0] stat_y2_o,
     output ssn_eqsym_t             sym_o
 );
 
@@ -27,7 +26,7 @@ module ssn_eq_lane
   localparam int unsigned QUARTER = 1 << OFS_W;
   localparam int unsigned PROD_W = 2 * IQ_W;
   localparam int unsigned SQ_W = 2 * IQ_W;
-  localparam int unsigned RSQ_W = 2 * IQ_W;
+  localparam int unsigned YSQ_W = 2 * IQ_W;
   localparam int unsigned WIDE_W = NUM_W + DEN_W - 1;
 
   logic [LANE_STAGES-1:0] valid_q;
@@ -58,7 +57,6 @@ module ssn_eq_lane
   logic sin_neg_s1;
   ssn_iq_t [NANT-1:0] y_s1;
   ssn_iq_t [NANT-1:0] h_s1;
-  logic pilot_neg_s1;
 
   assign offset = idx_i[OFS_W-1:0];
   assign quadrant = idx_i[IDX_W-1-:2];
@@ -67,9 +65,8 @@ module ssn_eq_lane
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      cos_neg_s1   <= quadrant[0] ^ quadrant[1];
-      sin_neg_s1   <= quadrant[1];
-      pilot_neg_s1 <= pilot_neg_i;
+      cos_neg_s1 <= quadrant[0] ^ quadrant[1];
+      sin_neg_s1 <= quadrant[1];
       for (int a = 0; a < NANT; a++) begin
         y_s1[a] <= mask_i[a] ? y_i[a] : '0;
         h_s1[a] <= mask_i[a] ? h_i[a] : '0;
@@ -86,8 +83,8 @@ module ssn_eq_lane
   logic signed [PROD_W-1:0] rot_is_s2[NANT];
   logic cos_neg_s2;
   logic sin_neg_s2;
+  ssn_iq_t [NANT-1:0] y_s2;
   ssn_iq_t [NANT-1:0] h_s2;
-  logic pilot_neg_s2;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
@@ -99,8 +96,8 @@ module ssn_eq_lane
       end
       cos_neg_s2 <= cos_neg_s1;
       sin_neg_s2 <= sin_neg_s1;
+      y_s2 <= y_s1;
       h_s2 <= h_s1;
-      pilot_neg_s2 <= pilot_neg_s1;
     end
   end
 
@@ -114,8 +111,8 @@ module ssn_eq_lane
   logic signed [PROD_W:0] rot_q_sum[NANT];
   logic signed [YR_W-1:0] yr_i_s3[NANT];
   logic signed [YR_W-1:0] yr_q_s3[NANT];
+  ssn_iq_t [NANT-1:0] y_s3;
   ssn_iq_t [NANT-1:0] h_s3;
-  logic pilot_neg_s3;
 
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
@@ -134,12 +131,12 @@ module ssn_eq_lane
         yr_i_s3[a] <= rot_i_sum[a][TRIG_W-1+:YR_W];
         yr_q_s3[a] <= rot_q_sum[a][TRIG_W-1+:YR_W];
       end
+      y_s3 <= y_s2;
       h_s3 <= h_s2;
-      pilot_neg_s3 <= pilot_neg_s2;
     end
   end
 
-  // Stage 4: conj(H) Y, |H|^2 terms and the pilot residual Y - H X. Each
+  // Stage 4: conj(H) Y and |H|^2 terms, unrotated bin for its power. Each
   // product of conj(H) Y is kept as two partial products, on the upper and
   // lower bits of Y, because a whole 16 x 17 product and its enable missed
   // the clock. The halves stay apart through the sums of stage 5 and are
@@ -189,30 +186,7 @@ module ssn_eq_lane
   mrc_part_t mrc_qi_s4[NANT];
   logic [SQ_W-1:0] h_ii_s4[NANT];
   logic [SQ_W-1:0] h_qq_s4[NANT];
-  logic signed [RES_W-1:0] res_i[NANT];
-  logic signed [RES_W-1:0] res_q[NANT];
-  logic signed [IQ_W-1:0] res_i_s4[NANT];
-  logic signed [IQ_W-1:0] res_q_s4[NANT];
-
-  // The residual is cut to 16 bits for the squares; only a residual beyond
-  // full scale, where the noise report saturates anyway, is touched.
-  function automatic logic signed [IQ_W-1:0] clip(logic signed [RES_W-1:0] value);
-    if (value > RES_W'((1 << (IQ_W - 1)) - 1)) return IQ_W'((1 << (IQ_W - 1)) - 1);
-    if (value < -RES_W'((1 << (IQ_W - 1)) - 1)) return -IQ_W'((1 << (IQ_W - 1)) - 1);
-    return value[IQ_W-1:0];
-  endfunction
-
-  always_comb begin
-    for (int a = 0; a < NANT; a++) begin
-      if (pilot_neg_s3) begin
-        res_i[a] = RES_W'(yr_i_s3[a]) + RES_W'(h_s3[a].i);
-        res_q[a] = RES_W'(yr_q_s3[a]) + RES_W'(h_s3[a].q);
-      end else begin
-        res_i[a] = RES_W'(yr_i_s3[a]) - RES_W'(h_s3[a].i);
-        res_q[a] = RES_W'(yr_q_s3[a]) - RES_W'(h_s3[a].q);
-      end
-    end
-  end
+  ssn_iq_t [NANT-1:0] y_s4;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
@@ -223,36 +197,35 @@ module ssn_eq_lane
         mrc_qi_s4[a] <= mrc_parts(h_s3[a].q, yr_i_s3[a]);
         h_ii_s4[a]   <= SQ_W'(h_s3[a].i * h_s3[a].i);
         h_qq_s4[a]   <= SQ_W'(h_s3[a].q * h_s3[a].q);
-        res_i_s4[a]  <= clip(res_i[a]);
-        res_q_s4[a]  <= clip(res_q[a]);
+        y_s4[a]      <= y_s3[a];
       end
     end
   end
 
-  // Stage 5: per-antenna sums and residual squares
+  // Stage 5: per-antenna sums and bin squares
   mrc_sum_t num_i_s5[NANT];
   mrc_sum_t num_q_s5[NANT];
   logic [DEN_W-1:0] den_s5[NANT];
-  logic [RSQ_W-1:0] res_ii_s5[NANT];
-  logic [RSQ_W-1:0] res_qq_s5[NANT];
+  logic [YSQ_W-1:0] y_ii_s5[NANT];
+  logic [YSQ_W-1:0] y_qq_s5[NANT];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[3]) begin
       for (int a = 0; a < NANT; a++) begin
         num_i_s5[a] <= mrc_add(mrc_ii_s4[a], mrc_qq_s4[a]);
         num_q_s5[a] <= mrc_sub(mrc_iq_s4[a], mrc_qi_s4[a]);
-        den_s5[a] <= DEN_W'(h_ii_s4[a]) + DEN_W'(h_qq_s4[a]);
-        res_ii_s5[a] <= RSQ_W'(res_i_s4[a] * res_i_s4[a]);
-        res_qq_s5[a] <= RSQ_W'(res_q_s4[a] * res_q_s4[a]);
+        den_s5[a]   <= DEN_W'(h_ii_s4[a]) + DEN_W'(h_qq_s4[a]);
+        y_ii_s5[a]  <= YSQ_W'(y_s4[a].i * y_s4[a].i);
+        y_qq_s5[a]  <= YSQ_W'(y_s4[a].q * y_s4[a].q);
       end
     end
   end
 
-  // Stage 6: antenna pairs, residual powers, joined numerators
+  // Stage 6: antenna pairs, bin powers, joined numerators
   logic signed [NUM_W-1:0] num_i_s6[NANT];
   logic signed [NUM_W-1:0] num_q_s6[NANT];
   logic [DEN_W-1:0] den_s6[PAIRS];
-  logic [R2_W-1:0] r2_s6[NANT];
+  logic [Y2_W-1:0] y2_s6[NANT];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[4]) begin
@@ -264,7 +237,7 @@ module ssn_eq_lane
         end
       end
       for (int a = 0; a < NANT; a++) begin
-        r2_s6[a] <= R2_W'(res_ii_s5[a]) + R2_W'(res_qq_s5[a]);
+        y2_s6[a] <= Y2_W'(y_ii_s5[a]) + Y2_W'(y_qq_s5[a]);
       end
       for (int a = 0; a < NANT; a++) begin
         num_i_s6[a] <= mrc_join(num_i_s5[a]);
@@ -277,7 +250,7 @@ module ssn_eq_lane
   logic signed [NUM_W-1:0] num_i_s7[PAIRS];
   logic signed [NUM_W-1:0] num_q_s7[PAIRS];
   logic [DEN_W-1:0] den_s7;
-  logic [R2_W-1:0] r2_s7[PAIRS];
+  logic [Y2_W-1:0] y2_s7[PAIRS];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[5]) begin
@@ -292,7 +265,7 @@ module ssn_eq_lane
         end
       end
       for (int p = 0; p < PAIRS; p++) begin
-        r2_s7[p] <= (2 * p + 1 < NANT) ? r2_s6[2*p] + r2_s6[2*p+1] : r2_s6[2*p];
+        y2_s7[p] <= (2 * p + 1 < NANT) ? y2_s6[2*p] + y2_s6[2*p+1] : y2_s6[2*p];
       end
     end
   end
@@ -304,7 +277,7 @@ module ssn_eq_lane
   logic signed [NUM_W-1:0] num_i_s8;
   logic signed [NUM_W-1:0] num_q_s8;
   logic [DEN_W-1:0] den_s8;
-  logic [R2_W-1:0] r2_s8;
+  logic [Y2_W-1:0] y2_s8;
 
   always_comb begin
     lzc_d = LZC_W'(DEN_W - 1);
@@ -322,12 +295,11 @@ module ssn_eq_lane
       num_i_s8 <= (PAIRS > 1) ? num_i_s7[0] + num_i_s7[PAIRS-1] : num_i_s7[0];
       num_q_s8 <= (PAIRS > 1) ? num_q_s7[0] + num_q_s7[PAIRS-1] : num_q_s7[0];
       den_s8 <= den_s7;
-      r2_s8 <= (PAIRS > 1) ? r2_s7[0] + r2_s7[PAIRS-1] : r2_s7[0];
+      y2_s8 <= (PAIRS > 1) ? y2_s7[0] + y2_s7[PAIRS-1] : y2_s7[0];
     end
   end
 
-  assign stat_r2_o = r2_s8;
-  assign stat_h2_o = den_s8;
+  assign stat_y2_o = y2_s8;
 
   // Stage 9: normalize power and numerator by the same shift
   logic [DEN_W-1:0] den_norm;

@@ -9,7 +9,6 @@ package ssn_eq_pkg;
   localparam int unsigned TRIG_W = 16;
   localparam int unsigned BIN_W = 11;
   localparam int unsigned YR_W = 17;
-  localparam int unsigned RES_W = 18;
   localparam int unsigned NUM_W = 36;
   localparam int unsigned DEN_W = 34;
   localparam int unsigned LZC_W = 6;
@@ -18,17 +17,17 @@ package ssn_eq_pkg;
   localparam int unsigned Q_W = 19;
   localparam int unsigned Q_SHIFT = 19;
   localparam int unsigned X_SHIFT = 18;
-  localparam int unsigned R2_W = 39;
+  localparam int unsigned Y2_W = 34;
   localparam int unsigned CSI_EXP_W = 4;
   localparam int unsigned CSI_MANT_W = 12;
   localparam int unsigned CSI_BASE = 8;
   localparam int unsigned CSI_EXP_LZC = DEN_W - CSI_MANT_W - CSI_BASE;
 
   // Burst statistics
-  localparam int unsigned ACC_N_W = 56;
-  localparam int unsigned ACC_S_W = 52;
+  localparam int unsigned ACC_P_W = 56;
   localparam int unsigned CNT_W = 17;
-  localparam int unsigned NOISE_SHIFT = 8;
+  localparam int unsigned NOISE_CNT_W = 11;
+  localparam int unsigned NOISE_UNIT_OCTAVES = 8;
   localparam int unsigned LOG_FRAC = 10;
   localparam logic [15:0] DB_PER_OCTAVE = 16'd49321;
 

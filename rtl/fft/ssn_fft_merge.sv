@@ -169,6 +169,10 @@ module ssn_fft_merge
         end
       end
       out_beat.burst.sat_count = total[SAT_W-1:0];
+      out_beat.burst.pre_noise = '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        out_beat.burst.pre_noise = out_beat.burst.pre_noise + evt_i[p].noise;
+      end
     end
   end
 

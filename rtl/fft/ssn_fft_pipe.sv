@@ -430,6 +430,67 @@ module ssn_fft_pipe
     end
   end
 
+  // Preamble empty-bin power. The preamble leaves the odd bins empty, so
+  // their power is noise. The four odd bins nearest DC are left out, because
+  // a DC residual ahead of the derotator moves to -CFO and lands there. Each
+  // square sits alone between registers.
+  localparam int unsigned SQ_W = 2 * IQ_W;
+  localparam int unsigned TERM_W = SQ_W - 8;
+  logic empty_bin;
+  logic empty_n1_q;
+  logic empty_n2_q;
+  logic [SQ_W-1:0] square_i_n1;
+  logic [SQ_W-1:0] square_q_n1;
+  logic [SQ_W:0] power_n1;
+  logic [TERM_W-1:0] term_n2;
+  logic [NOISE_SUM_W-1:0] noise_q;
+
+  logic near_dc;
+
+  assign near_dc = (fire_carrier >= half_used - CARRIER_W'(NOISE_DC_BINS - 1))
+      && (fire_carrier <= half_used + CARRIER_W'(NOISE_DC_BINS - 2));
+  assign empty_bin = fire && fire_used && frame_pre_q && (fire_carrier[0] ^ (fire_carrier >= half_used))
+      && !near_dc;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_n1_q <= 1'b0;
+      empty_n2_q <= 1'b0;
+    end else begin
+      empty_n1_q <= empty_bin;
+      empty_n2_q <= empty_n1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (empty_bin) begin
+      square_i_n1 <= SQ_W'(fire_iq.i * fire_iq.i);
+      square_q_n1 <= SQ_W'(fire_iq.q * fire_iq.q);
+    end
+  end
+
+  // Rounded to units of 256; the sum of two squares stays below 2^31 + 128
+  assign power_n1 = (SQ_W + 1)'(square_i_n1) + (SQ_W + 1)'(square_q_n1) + (SQ_W + 1)'(128);
+
+  always_ff @(posedge clk_i) begin
+    if (empty_n1_q) begin
+      term_n2 <= power_n1[8+:TERM_W];
+    end
+  end
+
+  logic unused_power_bits;
+  assign unused_power_bits = ^{power_n1[SQ_W], power_n1[7:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_q <= '0;
+    end else if (hdr_take) begin
+      noise_q <= '0;
+    end else if (empty_n2_q) begin
+      noise_q <= noise_q + NOISE_SUM_W'(term_n2);
+    end
+  end
+
   // Event and burst queues
   fft_event_t evt_in;
   logic evt_push;
@@ -445,8 +506,9 @@ module ssn_fft_pipe
     if (hdr_take) begin
       evt_in.kind = BEAT_HDR;
     end else if (trl_take) begin
-      evt_in.kind = BEAT_TRL;
-      evt_in.sat  = sat_q;
+      evt_in.kind  = BEAT_TRL;
+      evt_in.sat   = sat_q;
+      evt_in.noise = noise_q;
     end else if (bin_push) begin
       evt_in.kind = BEAT_DATA;
       evt_in.ant = read_ant_q;

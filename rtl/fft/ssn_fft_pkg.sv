@@ -67,13 +67,14 @@ package ssn_fft_pkg;
 
   // Event queue entry between a pipeline and the pilot merge
   typedef struct packed {
-    beat_e                kind;
-    logic [ANT_W-1:0]     ant;
-    logic                 pre;
-    logic [SYM_W-1:0]     sym;
-    logic [CARRIER_W-1:0] carrier;
-    ssn_iq_t              iq;
-    logic [SAT_W-1:0]     sat;
+    beat_e                  kind;
+    logic [ANT_W-1:0]       ant;
+    logic                   pre;
+    logic [SYM_W-1:0]       sym;
+    logic [CARRIER_W-1:0]   carrier;
+    ssn_iq_t                iq;
+    logic [SAT_W-1:0]       sat;
+    logic [NOISE_SUM_W-1:0] noise;
   } fft_event_t;
 
 endpackage
