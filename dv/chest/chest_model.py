@@ -116,24 +116,3 @@ def estimate(pilots, nsym, nfft, lookahead, time_taps, freq_taps):
             out[n, k] = np.sum(w * ht[s:s + 12])
             bound[k] = 0.51 + 0.5 * np.sum(np.abs(w.real) + np.abs(w.imag))
     return out, bound
-
-
-def noise_gain(nsym, nfft, lookahead, time_taps, freq_taps, antennas):
-    """Residual noise gain summed over the burst's pilots and antennas, from the
-    Measurements section: every pilot of pass n takes the gain of an interior
-    pilot, 1 - 2·Re(u_5·w_0) + sum_i |u_i|^2·T(chain of grid point s+i)."""
-    pilots = used(nfft) // 12
-    u = freq_taps[0]
-    total = 0.0
-    for n in range(nsym):
-        top = newest(n, lookahead, nsym)
-        power, first = [], []
-        for c in range(4):
-            m0 = top - ((top - c) % 4)
-            v = min(4, m0 // 4 + 1)
-            w = time_taps[4 * (m0 - n + 3) + v - 1, :v]
-            power.append(np.sum(np.abs(w) ** 2))
-            first.append(w[0])
-        spread = sum(abs(u[i]) ** 2 * power[(n + i + 3) % 4] for i in range(12))
-        total += pilots * antennas * (1 - 2 * (u[5] * first[n % 4]).real + spread)
-    return total

@@ -77,7 +77,7 @@ def main():
         if not bound:
             # a burst without a bound bank carries no data
             stim += ["3", "8"]
-            exp += [f"0 {seq}", f"3 {seq} 0 {bank} 0 0 0"]
+            exp += [f"0 {seq}", f"3 {seq} 0 {bank} 0"]
             continue
         phases = rng.integers(-32768, 32768, (nsym, 2))
         sent = case.get("stop", {}).get(number, nsym)
@@ -117,13 +117,7 @@ def main():
                     tol = -1.0
                 exp.append(f"1 {n} {p} {int(p == nu // 2 - 1)} {phases[n, 0]} {phases[n, 1]} {tol:.3f} " + " ".join(values))
         killed = 1 if number in [k[0] for k in case.get("kill", [])] else 0
-        # noise gain in units of 2^-12, unchecked where passes ran on missing pilots
-        antennas = bin(mask & ((1 << NANT) - 1)).count("1")
-        gain = cm.noise_gain(nsym, nfft, lookahead, tq, fq, antennas) * 2 ** 12
-        gain_tol = 2e-3 * gain + 64 * nsym
-        if killed or any(cm.newest(n, lookahead, nsym) >= sent for n in range(sent)):
-            gain_tol = -1.0
-        exp.append(f"3 {seq} {bound} {bank} {killed} {gain:.1f} {gain_tol:.1f}")
+        exp.append(f"3 {seq} {bound} {bank} {killed}")
         if case.get("reset", (None,))[0] == number:
             exp.append("5")
             # the burst is sent again after the reset, after a reload of every set
@@ -146,7 +140,7 @@ def main():
                             values += [f"{z.real:.3f}", f"{z.imag:.3f}"]
                     tol = max(bound_k[2 * p], bound_k[2 * p + 1])
                     exp.append(f"1 {n} {p} {int(p == nu // 2 - 1)} {phases[n, 0]} {phases[n, 1]} {tol:.3f} " + " ".join(values))
-            exp.append(f"3 {seq} {bound} {bank} 0 {gain:.1f} {2e-3 * gain + 64 * nsym:.1f}")
+            exp.append(f"3 {seq} {bound} {bank} 0")
     stim.append("9")
     (out / "stim.txt").write_text("\n".join(stim) + "\n")
     (out / "exp.txt").write_text("\n".join(exp) + "\n9\n")

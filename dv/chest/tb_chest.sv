@@ -5,6 +5,8 @@ module tb_chest;
 
   localparam int unsigned NANT = 2;
   localparam int unsigned WATCHDOG = 400000;
+  // Preamble noise sum on every trailer, which the chest passes on unchanged
+  localparam logic [NOISE_SUM_W-1:0] TRL_PRE_NOISE = 34'h2_9a5c_3e17;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -186,6 +188,7 @@ module tb_chest;
           beat.kind = BEAT_TRL;
           beat.burst = burst_context;
           beat.burst.crc_pass = 12'h5a5;
+          beat.burst.pre_noise = TRL_PRE_NOISE;
           send(beat);
           trl_syms.push_back(syms_sent);
           trl_sent++;
@@ -228,8 +231,6 @@ module tb_chest;
   int exp_code = -1;
   int exp_field[6];
   real exp_tol;
-  real exp_gain;
-  real exp_gain_tol;
   real exp_h[NANT][2][2];
   bit burst_killed;
   bit out_in_burst = 1'b0;
@@ -264,7 +265,6 @@ module tb_chest;
       end
       3: begin
         void'($fscanf(efd, "%d %d %d %d", exp_field[0], exp_field[1], exp_field[2], exp_field[3]));
-        void'($fscanf(efd, "%f %f", exp_gain, exp_gain_tol));
       end
       default: ;
     endcase
@@ -387,13 +387,10 @@ module tb_chest;
               || eq_beat.burst.crc_pass != 12'h5a5) begin
             fail($sformatf("expected TRL of %0d, got kind %0d", exp_field[0], eq_beat.kind));
           end
-          if (exp_gain_tol >= 0.0) begin
-            checks++;
-            if (real'(eq_beat.gain) > exp_gain + exp_gain_tol
-                || real'(eq_beat.gain) < exp_gain - exp_gain_tol) begin
-              fail($sformatf("TRL of %0d: noise gain %0d, expected %.1f +- %.1f", exp_field[0],
-                             eq_beat.gain, exp_gain, exp_gain_tol));
-            end
+          checks++;
+          if (eq_beat.burst.pre_noise != TRL_PRE_NOISE) begin
+            fail($sformatf("TRL of %0d: preamble noise %0h not passed on", exp_field[0],
+                           eq_beat.burst.pre_noise));
           end
           checks++;
           if (trl_syms.size() == 0) begin

@@ -9,7 +9,7 @@ import numpy as np
 
 IQ_MAX = 32767
 X_FRAC = 12
-NOISE_SHIFT = 8
+NOISE_UNIT = 256
 CSI_BASE = 8
 CSI_MANT = 12
 DEN_W = 34
@@ -144,18 +144,17 @@ def float_model(burst):
     den_int = np.sum(burst["hi"][:, :, act] ** 2 + burst["hq"][:, :, act] ** 2, axis=2)
     with np.errstate(divide="ignore", invalid="ignore"):
         xf = np.where(den_int > 0, num / np.maximum(den_int, 1), 0)
-    resid = yr - hq_ * burst["x"][:, :, None]
-    resid = np.clip(resid.real, -IQ_MAX, IQ_MAX) + 1j * np.clip(resid.imag, -IQ_MAX, IQ_MAX)
     pil = burst["is_pilot"]
-    n_sum = np.sum(np.abs(resid[pil]) ** 2)
-    s_sum = np.sum(np.abs(hq_[pil]) ** 2)
+    y_int = burst["yi"][:, :, act].astype(np.int64), burst["yq"][:, :, act].astype(np.int64)
+    p_sum = int(np.sum((y_int[0] ** 2 + y_int[1] ** 2)[pil]))
+    s_true = float(np.mean(np.abs(burst["h"][:, :, act][pil]) ** 2)) if pil.any() else 0.0
     count = pil.sum() * len(act)
     # Unquantized reference: the same combiner on the channel before the FFT output rounding
     h_true = burst["h"][:, :, act]
     y_true = burst["y"][:, :, act] * derot
     with np.errstate(divide="ignore", invalid="ignore"):
         x_true = np.sum(np.conj(h_true) * y_true, axis=2) / np.sum(np.abs(h_true) ** 2, axis=2)
-    return xf, den_int, n_sum, s_sum, count, x_true
+    return xf, den_int, p_sum, s_true, count, x_true
 
 
 def main():
@@ -172,7 +171,7 @@ def main():
     snr30 = amp ** 2 / 1000.0
 
     # Burst list: EVM at 30 dB, weak antenna, 512 points, kill, reset, noise report,
-    # saturated residuals
+    # large pilot bins, an empty preamble
     specs = [
         dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
         dict(nfft=1, nsym=4, ant=full, qm=6, sigma2=snr30, weak=True, kill=-1, reset=-1, evm=0),
@@ -184,16 +183,17 @@ def main():
         dict(nfft=1, nsym=4, ant=full, qm=4, sigma2=snr30, weak=False, kill=-1, reset=2, evm=0),
         dict(nfft=0, nsym=4, ant=(2 if nant > 1 else 1), qm=8, sigma2=amp ** 2 / 10, weak=False,
              kill=-1, reset=-1, evm=0, tiny=True),
-        dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=2.0 ** 27, weak=False, kill=-1, reset=-1, evm=0),
+        dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=2.0 ** 27, weak=False, kill=-1, reset=-1, evm=0,
+             pre_scale=0.25),
         dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=amp ** 2 / 100, weak=False, kill=-1, reset=-1,
-             evm=0, dead=True),
+             evm=0, dead=True, pre_scale=2.0),
         dict(nfft=0, nsym=4, ant=full, qm=4, sigma2=0.0, weak=False, kill=-1, reset=-1, evm=0,
              dead=True),
         dict(nfft=1, nsym=4, ant=full, qm=8, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=1),
         dict(nfft=1, nsym=4, ant=full, qm=4, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
              outliers=True),
         dict(nfft=0, nsym=4, ant=full, qm=2, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
-             gain=0.0),
+             pre_scale=0.0),
     ]
     out = pathlib.Path(opts.out)
     stim = [f"NB {len(specs)}"]
@@ -206,12 +206,16 @@ def main():
             spec["sigma2"] = spec["amp"] ** 2 / 1000.0
         burst = make_burst(rng, nant, spec, pilots)
         seq = (17 * index + opts.seed) & 0xFF
-        xf, den, n_sum, s_sum, count, x_true = float_model(burst)
-        # noise gain of the trailer, a random mean gain per term in units of 2^-12
-        mean_gain = spec.get("gain", 0.3 + 1.2 * rng.random())
-        gain = int(round(count * mean_gain * 2 ** 12))
+        xf, den, p_sum, s_true, count, x_true = float_model(burst)
+        # The preamble's empty bins of every active antenna (the odd bins beyond bin 3),
+        # squared and summed as the FFT does
+        terms = (burst["nu"] // 2 - 4) * len(burst["active"])
+        pre_sigma2 = spec["sigma2"] * spec.get("pre_scale", 1.0)
+        pre_i, pre_q = quantize(np.sqrt(pre_sigma2 / 2) * (rng.standard_normal(terms)
+                                                           + 1j * rng.standard_normal(terms)))
+        pre_noise = int(np.sum((pre_i.astype(np.int64) ** 2 + pre_q.astype(np.int64) ** 2 + 128) >> 8))
         stim.append(f"B {seq} {spec['nfft']} {spec['nsym']} {spec['ant']} {spec['kill']} "
-                    f"{spec['reset']} {spec['evm']} {gain}")
+                    f"{spec['reset']} {spec['evm']} {pre_noise}")
         for n in range(burst["nsym"]):
             stim.append(f"S {burst['cpe'][n]} {burst['slope'][n]}")
             for k in range(burst["nu"]):
@@ -248,27 +252,35 @@ def main():
                     evm_true[1] += abs(tx) ** 2
         if count == 0:
             # A burst without data, as a missed or late burst passes the chain
-            exp.append("T 0 0 0 0 0")
+            exp.append("T 0 0 0 0 0 0")
             continue
-        # The residuals hold the plain noise, so the report reads it divided by the mean gain
-        gain_terms = gain / 2 ** 12
-        known_noise = spec["sigma2"] * count / max(gain_terms, 1e-9) / 2 ** NOISE_SHIFT
-        tol_db = 4 * 10 * math.log10(1 + 1 / math.sqrt(count)) + 0.1
-        if n_sum == 0:
+        # Exact figures from the same sums. The level L carries the logarithm tables' error
+        # of about one unit, which the noise correction enlarges near 0 dB.
+        noise = min(65535.0, pre_noise / terms)
+        snr_tol = 0.0
+        if pre_noise == 0:
             noise, snr = 0.0, 32767.0
-        elif gain == 0:
-            noise, snr = 65535.0, -32768.0
-        elif s_sum == 0:
-            noise, snr = min(65535.0, n_sum / gain_terms / 2 ** NOISE_SHIFT), -32768.0
         else:
-            noise = min(65535.0, n_sum / gain_terms / 2 ** NOISE_SHIFT)
-            snr = 160 * math.log10(s_sum * gain_terms / (n_sum * count))
-        if s_sum == 0 or n_sum == 0 or gain == 0 or known_noise * 1.5 > 65535 or spec.get("outliers"):
-            # Degenerate or saturated report: only the exact values are checked
+            level = 160 * math.log10(p_sum * terms / (NOISE_UNIT * pre_noise * count)) if p_sum else -1e9
+            if level < -2:
+                snr = -32768.0
+            else:
+                assert level > 8, f"burst {index}: a level of {level:.1f} leaves the SNR undecided"
+                ratio = 10 ** (level / 160)
+                snr = 160 * math.log10(ratio - 1)
+                snr_tol = 1.5 * ratio / (ratio - 1) + 1
+        # Against the channel: noise variance and mean pilot channel power, within four
+        # standard deviations of the estimate
+        rho = s_true / spec["sigma2"] if spec["sigma2"] > 0 else 0.0
+        if pre_noise == 0 or rho <= 0 or spec.get("pre_scale", 1.0) != 1.0 or noise >= 65535 \
+                or spec.get("outliers"):
             known_noise = known_snr = tol_db = -1.0
         else:
-            known_snr = 160 * math.log10((s_sum / count) * (gain_terms / count) / spec["sigma2"])
-        exp.append(f"T {noise:.6f} {snr:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
+            known_noise = spec["sigma2"] / NOISE_UNIT
+            known_snr = 160 * math.log10(rho)
+            spread = math.sqrt((1 + 2 * rho) / (rho ** 2 * count) + (1 + 1 / rho) ** 2 / terms)
+            tol_db = 4 * 10 / math.log(10) * spread + 0.1
+        exp.append(f"T {noise:.6f} {snr:.6f} {snr_tol:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
     (out / "eq_stim.txt").write_text("\n".join(stim) + "\n")
     (out / "eq_exp.txt").write_text("\n".join(exp) + "\n")
     print(f"float EVM {10 * math.log10(evm_float[0] / evm_float[1]):.2f} dB, "

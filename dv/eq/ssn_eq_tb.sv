@@ -49,13 +49,13 @@ module ssn_eq_tb
   );
 
   // Stimulus and expected values
-  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_gain[$], b_sym_base[$];
+  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_pre_noise[$], b_sym_base[$];
   int s_cpe[$], s_slope[$], s_base[$];
   int carrier_data[$];
   int e_base[$], e_count[$];
   int e_sym[$], e_k[$], e_last[$], e_pair[$], e_csi[$];
   real e_xr[$], e_xi[$], e_tr[$], e_ti[$], e_tol[$];
-  real t_noise[$], t_snr[$], t_known_noise[$], t_known_snr[$], t_tol_db[$];
+  real t_noise[$], t_snr[$], t_snr_tol[$], t_known_noise[$], t_known_snr[$], t_tol_db[$];
   int nbursts;
 
   task automatic load_files();
@@ -77,7 +77,7 @@ module ssn_eq_tb
       b_kill.push_back(f[4]);
       b_reset.push_back(f[5]);
       b_evm.push_back(f[6]);
-      b_gain.push_back(f[7]);
+      b_pre_noise.push_back(f[7]);
       b_sym_base.push_back(s_cpe.size());
       nu = f[1] ? 840 : 420;
       for (int n = 0; n < f[2]; n++) begin
@@ -128,6 +128,8 @@ module ssn_eq_tb
       t_noise.push_back(r);
       code = $fscanf(fd, "%f", r);
       t_snr.push_back(r);
+      code = $fscanf(fd, "%f", r);
+      t_snr_tol.push_back(r);
       code = $fscanf(fd, "%f", r);
       t_known_noise.push_back(r);
       code = $fscanf(fd, "%f", r);
@@ -316,7 +318,7 @@ module ssn_eq_tb
             end
             if (b_kill[chest_b] == chest_n && chest_p == 0) kill[b_seq[chest_b]] <= 1'b1;
           end
-          if (chest_phase == 2) beat.gain = NOISE_GAIN_W'(b_gain[chest_b]);
+          if (chest_phase == 2) beat.burst.pre_noise = NOISE_SUM_W'(b_pre_noise[chest_b]);
           chest_beat <= beat;
         end
       end
@@ -438,8 +440,8 @@ module ssn_eq_tb
                 "burst %0d: %0d carriers, expected %0d", mon_b, mon_i, e_count[mon_b]));
           check(noise >= t_noise[mon_b] * 0.99 - 1 && noise <= t_noise[mon_b] * 1.01 + 1, $sformatf(
                 "burst %0d: noise %0.0f, expected %f", mon_b, noise, t_noise[mon_b]));
-          check(snr >= t_snr[mon_b] - 2 && snr <= t_snr[mon_b] + 2, $sformatf(
-                "burst %0d: snr %0.0f, expected %f", mon_b, snr, t_snr[mon_b]));
+          check(snr >= t_snr[mon_b] - t_snr_tol[mon_b] && snr <= t_snr[mon_b] + t_snr_tol[mon_b],
+                $sformatf("burst %0d: snr %0.0f, expected %f", mon_b, snr, t_snr[mon_b]));
           if (t_tol_db[mon_b] >= 0.0) begin
             check(
                 snr >= t_known_snr[mon_b] - 16 * t_tol_db[mon_b]

@@ -157,6 +157,20 @@ def make_burst(rng, nant, seq, opts):
     b.sat_min = min(sure, 65535)
     b.sat_max = min(maybe, 65535)
     b.exp = np.clip(b.exp.real, IQ_MIN, IQ_MAX) + 1j * np.clip(b.exp.imag, IQ_MIN, IQ_MAX)
+    # Preamble noise: power of the odd bins beyond bin 3 of the first frame in units of 256, each
+    # term rounded, within the bin tolerance and one unit of rounding per term
+    odd = (used_bins(n) % 2 != 0) & (np.abs(used_bins(n)) > 3)
+    lo = hi = 0.0
+    for a in range(nant):
+        if not (b.ant >> a) & 1:
+            continue
+        v = b.exp[a, 0, odd]
+        power = np.abs(v) ** 2
+        slack = 2 * b.tol * (np.abs(v.real) + np.abs(v.imag)) + 2 * b.tol ** 2
+        lo += np.sum(np.maximum(power - slack, 0.0) / 256 - 1)
+        hi += np.sum((power + slack) / 256 + 1)
+    b.noise_min = max(int(math.floor(lo)), 0)
+    b.noise_max = int(math.ceil(hi))
     return b
 
 
@@ -209,7 +223,7 @@ def main():
                 f"{tb['reset_burst']}\n")
         for b in bursts:
             f.write(f"{b.seq} {b.nfft} {b.cp} {b.ant} {b.nsym} {b.scale} {b.backoff} {b.pace} "
-                    f"{b.catchup} {b.kill} {b.skip} {b.tol} {b.sat_min} {b.sat_max}\n")
+                    f"{b.catchup} {b.kill} {b.skip} {b.tol} {b.sat_min} {b.sat_max} {b.noise_min} {b.noise_max}\n")
     with open(out / "fft_samples.txt", "w") as f:
         for b in bursts:
             flat = b.x.reshape(-1)

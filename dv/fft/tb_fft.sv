@@ -103,6 +103,8 @@ module tb_fft #(
   int b_tol[MAX_BURSTS];
   int b_sat_min[MAX_BURSTS];
   int b_sat_max[MAX_BURSTS];
+  longint b_noise_min[MAX_BURSTS];
+  longint b_noise_max[MAX_BURSTS];
   int b_n[MAX_BURSTS];
   int b_cpl[MAX_BURSTS];
   int b_nu[MAX_BURSTS];
@@ -202,7 +204,7 @@ module tb_fft #(
     for (int b = 0; b < nbursts; b++) begin
       code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           b_seq[b],
           b_nfft[b],
           b_cp[b],
@@ -216,7 +218,9 @@ module tb_fft #(
           b_skip[b],
           b_tol[b],
           b_sat_min[b],
-          b_sat_max[b]
+          b_sat_max[b],
+          b_noise_min[b],
+          b_noise_max[b]
       );
       b_n[b] = b_nfft[b] ? 1024 : 512;
       b_cpl[b] = b_n[b] >> (4 - b_cp[b]);
@@ -497,7 +501,15 @@ module tb_fft #(
                    b_sat_min[b],
                    b_sat_max[b]
                    ));
-            checks += 2;
+            if (longint'(pilot_beat.burst.pre_noise) < b_noise_min[b]
+                || longint'(pilot_beat.burst.pre_noise) > b_noise_max[b])
+              fail($sformatf(
+                   "pre_noise %0d outside %0d..%0d",
+                   pilot_beat.burst.pre_noise,
+                   b_noise_min[b],
+                   b_noise_max[b]
+                   ));
+            checks += 3;
           end
           $display("burst %0d seq %0d done: max error %.2f LSB of %0d, sat_count %0d%s", b,
                    b_seq[b], max_error[b], b_tol[b], pilot_beat.burst.sat_count,

@@ -16,9 +16,13 @@ SCENARIOS = ("qpsk", "qpsk_awgn", "qpsk_rayleigh", "b2b", "b2b_max", "qam64", "m
 def main():
     # With --snr-accuracy only the SNR report against the true SNR is judged
     accuracy = "--snr-accuracy" in sys.argv[1:]
+    # With --only NAME a scenario outside the list runs alone
+    names = SCENARIOS
+    if "--only" in sys.argv[1:]:
+        names = (sys.argv[sys.argv.index("--only") + 1],)
     seed = int(os.environ.get("SSN_SEED", "1"))
     failed = 0
-    for name in SCENARIOS:
+    for name in names:
         with tempfile.TemporaryDirectory() as folder:
             run = subprocess.run([sys.executable, os.path.join(HERE, "gen_burst.py"), "--scenario", name,
                                   "--seed", str(seed)], cwd=folder, capture_output=True, text=True)
@@ -34,7 +38,7 @@ def main():
                         notes.append(f"evm {model['evm_db']} dB, snr error {snr_err:+.2f} dB, "
                                      f"cfo error {cfo_err:+d}, iterations {model['fixed_iters']}")
                         if accuracy:
-                            if burst["snr_tol"] >= 0 and name != "fade":
+                            if 0 <= burst["snr_db"] <= 30:
                                 ok &= abs(snr_err) <= 1.0
                             continue
                         if burst["cfo_tol"] >= 0:

@@ -25,6 +25,9 @@ BACKOFF = rx.BACKOFF
 EVM_SCALE = 1 << 20
 
 # Path powers of the two-path Rayleigh scenarios, first path then the one 31 samples later
+# Doppler of the faster channel in the SNR scenario
+DOPPLER_HZ = 100.0
+
 TWO_PATH = {"qpsk_rayleigh": None, "rayleigh_weak_first": (-10.0, 0.0),
             "rayleigh_weak_second": (0.0, -10.0), "evm": (0.0, -3.0), "qam256_rayleigh": (0.0, -3.0)}
 
@@ -98,6 +101,25 @@ def plan(name, rng):
                          QAM64.replace("slot=1184 ", "")], 1, slot_len, 30.0, 1184, rng)
         d, o, ch = bursts[0]
         bursts[0] = (d, o, replace(ch, snr_db=10.0, extra={"undecodable": True}))
+    elif name == "snr":
+        # short low-rate bursts at 0, 10, 20 and 30 dB on AWGN, two-path Rayleigh and a
+        # faster two-path channel, one after another, for the SNR report
+        slot_len = 128
+        text = "win=256 nfft=1024 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=6000 iters=10"
+        levels = (0.0, 10.0, 20.0, 30.0)
+        bursts = listed([text] * (3 * len(levels)), 1, slot_len, 0.0, 1000, rng)
+        for n, (d, o, ch) in enumerate(bursts):
+            snr = levels[n % len(levels)]
+            kind = n // len(levels)
+            if kind == 1:
+                ch = channel.two_path(snr_db=snr, doppler_hz=50.0, sfo_ppm=10.0, seed=ch.seed, normalize=True)
+            elif kind == 2:
+                ch = channel.two_path(snr_db=snr, doppler_hz=DOPPLER_HZ, sfo_ppm=10.0, seed=ch.seed,
+                                      normalize=True)
+            else:
+                ch = replace(ch, snr_db=snr)
+            bursts[n] = (d, o, ch)
+        detect = 0x0010_2000
     elif name == "list":
         bursts = []
     else:
@@ -312,6 +334,14 @@ def main():
             h = channel.frequency_response(ch, info["gains"], d.nfft, min(t, length - 1))
             sig.append(np.abs(h[:, tx.pilot_mask(d.nfft, n)]) ** 2)
         snr_true = 10 * np.log10(np.mean(np.concatenate([s.reshape(-1) for s in sig])) / info["sigma2"])
+        # Leakage of the preamble's even bins into its empty odd bins (Doppler, sampling
+        # offset), measured on the noise-free waveform. The specification's SNR bound
+        # holds where it stays 12 dB below the noise.
+        t0 = start + d.cp_len - min(BACKOFF, d.cp_len)
+        clean = np.fft.fft(info["clean"][:, t0:t0 + d.nfft], axis=1) / np.sqrt(d.nfft)
+        empty = rx.preamble_empty(d.nfft)
+        leak = float(np.mean(np.abs(clean[:, tx.carrier_bins(d.nfft)[empty] % d.nfft]) ** 2))
+        snr_claim = 0 <= ch.snr_db <= 30 and leak <= info["sigma2"] * 10 ** -1.2
         cfo_field = regs.cfo_field(ch.cfo)
         # a fading path turns by up to the Doppler frequency, which adds to the offset seen
         cfo_tol = int(np.ceil((0.005 / d.nfft + ch.doppler_hz / channel.SAMPLE_RATE) * 2 ** 24))
@@ -366,23 +396,26 @@ def main():
                 payload_lines.append(f"{seq} {c} {check_code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         iters_lines.append(f"{seq} {d.iters if seq in opts.corrupt else -1}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
-        # the SNR bound from 0 to 30 dB. The block reports the pilot-residual SNR of the
-        # specification, so we expect the floating-point receiver's figure on the same
-        # waveform. The residual also holds the estimator's own error, and the distance of
-        # that figure from the true SNR is checked on the model. Without the model's
-        # figure, a faded third of the band leaves estimation error in the residual, so
-        # the true SNR is only checked on unfaded channels.
-        if "snr_db" in model:
-            snr_expected = model["snr_db"]
-            snr_tol = 16 if 0 <= ch.snr_db <= 30 else -1
+        # the SNR bound from 0 to 30 dB where the preamble's leakage stays 12 dB below the
+        # noise, and there the true SNR is expected. Beyond the leakage limit the block
+        # must still agree with the floating-point receiver on the same waveform.
+        if snr_claim:
+            snr_expected, snr_tol = snr_true, 16
+        elif np.isfinite(model.get("snr_db", np.nan)) and 0 <= ch.snr_db <= 30:
+            snr_expected, snr_tol = model["snr_db"], 16
         else:
-            snr_expected = snr_true
-            snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
+            snr_expected, snr_tol = snr_true, -1
         cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
+        # The block is not held to a CFO bound that the floating-point receiver misses on
+        # the same waveform; model_scenarios reports such a miss on the model.
+        cfo_check = cfo_tol
+        if cfo_tol >= 0 and "cfo" in model and abs(model["cfo"] - cfo_field) > cfo_tol:
+            cfo_check = -1
         crc_pass = d.ncw if check else 0
         cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
-                         f"{snr_tol} {cfo_field} {cfo_tol}")
+                         f"{snr_tol} {cfo_field} {cfo_check}")
         entry.update({"status": "OK", "last_sample": last_sample, "snr_true_db": round(snr_true, 2),
+                      "snr_claim": snr_claim, "leak_db": round(10 * np.log10(max(leak, 1e-30) / info["sigma2"]), 1),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "undecodable": not check, "model": model})
         summary_bursts.append(entry)

@@ -135,6 +135,12 @@ def phase_terms(z, bins, refine=True):
     return cpe, slope
 
 
+def preamble_empty(nfft):
+    """Used carriers of the preamble that carry nothing and enter the noise sum: the odd
+    bins but -3, -1, 1 and 3, where a DC residual moved by the CFO would land."""
+    return (tx.preamble_carriers(nfft) == 0) & (np.abs(tx.carrier_bins(nfft)) > 3)
+
+
 @dataclass
 class Result:
     equalized: np.ndarray
@@ -147,7 +153,10 @@ class Result:
 
     @property
     def snr_db(self):
-        return 10 * np.log10(self.signal / self.noise)
+        """The specification's SNR; a pilot power not above the noise gives -inf."""
+        if self.noise <= 0:
+            return float("inf")
+        return 10 * np.log10(self.signal / self.noise) if self.signal > 0 else float("-inf")
 
 
 def estimate(y, desc, time_taps, freq_taps, lookahead=0, tracking="latest"):
@@ -203,15 +212,12 @@ def estimate(y, desc, time_taps, freq_taps, lookahead=0, tracking="latest"):
     power = (np.abs(h) ** 2).sum(axis=0)
     eq = (np.conj(h) * yc).sum(axis=0) / np.maximum(power, 1e-30)
 
-    # pilot residuals for noise and SNR, the noise divided by the residual's noise gain
-    resid, sig, gain = [], [], 0.0
-    for n in range(desc.nsym):
-        k = np.flatnonzero(tx.pilot_mask(n_fft, n))
-        resid.append(np.abs(yc[:, n, k] - h[:, n, k] * pilots[k][None, :]) ** 2)
-        sig.append(np.abs(h[:, n, k]) ** 2)
-        gain += k.size * nant * wiener.pass_noise_gain(time_taps, freq_taps, n, desc.nsym, lookahead)
-    noise = float(np.sum([r.sum() for r in resid]) / gain)
-    signal = float(np.mean(np.concatenate([s.reshape(-1) for s in sig])))
+    # noise on the preamble's empty odd bins, signal as the pilots' power less that noise
+    empty = preamble_empty(n_fft)
+    noise = float(np.mean(np.abs(y[:, 0, empty]) ** 2))
+    pilot_power = np.concatenate([np.abs(y[:, n + 1, tx.pilot_mask(n_fft, n)]).reshape(-1) ** 2
+                                  for n in range(desc.nsym)])
+    signal = float(np.mean(pilot_power)) - noise
     return Result(equalized=eq, weight=power / noise, channel=h, noise=noise, signal=signal,
                   cpe=cpe, slope=slope)
 

@@ -80,26 +80,6 @@ def freq_taps(k, nfft, delays, power, noise, unbiased=True):
     return w / np.dot(w, np.conj(r_hg)).real if unbiased else w
 
 
-def pass_noise_gain(time, freq, n, nsym, lookahead):
-    """Noise power gain of the pilot residual in the pass of data symbol n.
-
-    A pilot's residual keeps sigma^2·(|1 - w_own|^2 + sum of |w|^2 over the other
-    pilots) of the noise, with w the pilot weights of its estimate. Every pilot of
-    the pass takes the value of an interior pilot, frequency vector 0 with its own
-    grid point at tap 5, which keeps the band-edge and DC pilots within about
-    0.1 dB of their exact mean.
-    """
-    taps, power = [], []
-    for chain in range(4):
-        syms, d = pilot_window(n, chain, nsym, lookahead)
-        w = time[time_vector_index(d, len(syms))][:len(syms)]
-        taps.append(w[0])
-        power.append(float(np.sum(np.abs(w) ** 2)))
-    u = freq[0]
-    spread = sum(abs(u[i]) ** 2 * power[(n + i + 3) % 4] for i in range(TAPS_FREQ))
-    return 1.0 - 2.0 * (u[5] * taps[n % 4]).real + spread
-
-
 def delay_window(cp_len, backoff, error=2):
     """Flat power delay profile from -error to cp_len - backoff samples after the
     timing point, the paths that the prefix holds with a timing error of up to
