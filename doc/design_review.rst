@@ -5,7 +5,8 @@ The plan was reviewed before any RTL was written by engineers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
 from R11 on, and faults that later top-level tests and synthesis showed in the
-design itself are entered from R17 on. Each row gives the failing case, its severity, what was changed,
+design itself are entered from R17 on. The redesign of the noise report
+(R26) was reviewed in the same way, and its findings are R27 to R33. Each row gives the failing case, its severity, what was changed,
 and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -216,10 +217,8 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        applies and sends the burst's sum on the trailer. The equalizer divides
        the residual sum by it in the log domain. The coefficient format is
        unchanged.
-     - ``chest_main`` (gain against the model), ``eq_ant2`` (random gains and
-       a zero gain), every top-level test's ``snr_db`` check, and
-       ``model_snr_accuracy``, which still fails where the estimator's own
-       error is large (Status page).
+     - Superseded by R26, which removed the noise gain with the pilot
+       residual.
    * - R24
      - Synthesis of the whole design missed 1,739 ps by 93 to 121 ps on the
        pilot's rotating CORDIC, the equalizer's phase rotation and sums and
@@ -243,3 +242,88 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - ``top_ctl_full`` and ``top_ctl_full4`` (``DESC_DEPTH`` - 1 queued at
        ``DESC_DEPTH`` outstanding, refusals with ``ERROR.CREDIT`` alone),
        ``ctl_default``.
+   * - R26
+     - The pilot residual divided by its noise gain also held the channel
+       estimator's own error, which the division enlarged, so ``snr_db`` read
+       1.0 to 7.2 dB below the true SNR on two-path Rayleigh at 30 dB, at
+       prefix 1/4 at 20 dB and at 300 Hz Doppler with causal sets at 25 dB
+       (7 of 21 scenarios of ``model_snr_accuracy``). The MAC would hold such
+       a link at QPSK.
+     - high
+     - The noise is measured on the preamble's empty odd bins in the FFT and
+       the signal as the pilots' received power less that noise, neither
+       depending on the coefficient sets. The chest's noise-gain path and the
+       pilot residual are gone, and the coefficient format is unchanged.
+     - ``model_snr_accuracy`` (20 of 21 scenarios, the 21st in R27),
+       ``top_snr`` (0 to 30 dB on AWGN, two-path Rayleigh and a 100 Hz
+       channel against the true SNR), ``fft``, ``eq_ant1/2/4``, and the true
+       SNR in every top-level test.
+   * - R27
+     - Doppler and sampling-offset leakage into the empty bins counts as
+       noise. At 300 Hz and 40 ppm it stands about 30 dB below the signal, so
+       the report reads 1.4 dB low at 25 dB and about 3 dB low at 30 dB. A
+       claim with a 7 dB margin let the leakage alone take 0.8 dB of the 1 dB.
+     - high
+     - The margin is 12 dB (at most 0.27 dB of bias) and the specification
+       gives the leakage figures. Leaving out the outer half of the bins
+       would cut the sampling-offset part by 6 dB but double the noise term
+       of the spread, and 10 ppm already leaks only 45 dB below the signal,
+       so it was not done. No fix was found for the Doppler part within a
+       preamble measurement, and the miss is a known issue.
+     - ``model_snr_accuracy`` fails on ``doppler_sfo`` (listed in the known
+       failures). Top-level tests beyond the margin compare with the
+       floating-point receiver instead of the true SNR.
+   * - R28
+     - At 0 dB one burst's estimate spreads with a standard deviation of
+       0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on
+       one antenna at 512 points, so 2 % to 25 % of bursts fall outside
+       ±1 dB. The quoted 10 dB figure was also wrong.
+     - high
+     - The specification gives the spread per format and SNR and states
+       where the target is met (from 10 dB on every format at 1024 points).
+       More noise terms at low SNR would need a second measurement, which
+       was not added, and the miss is a known issue.
+     - The spread formula against ``top_snr`` and ``eq_ant*`` (four standard
+       deviations against the channel).
+   * - R29
+     - ``noise`` in units of 256 saturates at 65535 below about 6 dB SNR at
+       the FFT output level.
+     - medium
+     - None in the design. The unit and the saturation are part of the
+       existing completion record, and ``snr_db`` does not use the field. The
+       specification now says where it saturates, and the Status page lists
+       it.
+     - ``eq_ant2`` (a saturating burst checked exactly).
+   * - R30
+     - DC removal sits ahead of the derotator, so at a CFO of 0.45
+       subcarrier a DC residual lands on the odd bins next to DC. A residual
+       32 dB below the signal reads the SNR 1 dB low at 30 dB.
+     - medium
+     - Bins -3, -1, 1 and 3 are left out of the sum, which removes about 94 %
+       of that leakage.
+     - ``fft`` (the sum without those bins), ``top_corners`` (CFO of ±0.45
+       subcarrier against the true SNR). The model has no DC offset, so no
+       test drives one.
+   * - R31
+     - The design did not say where the preamble frame is derotated.
+       Unrotated at a CFO of 0.45 subcarrier it would read -7 dB at 30 dB.
+     - medium
+     - None needed. The feeders derotate every sample from the burst start,
+       the preamble included, with sync's estimate. The specification now
+       names the unit.
+     - ``top_corners`` (CFO of ±0.45 subcarrier and a preamble at the
+       window's last sample, against the true SNR).
+   * - R32
+     - A burst killed before its preamble was transformed was said to report
+       noise 0 and SNR 32767, against the rule that a burst without pilot
+       terms reports 0 for both.
+     - low
+     - The text was wrong. Such a burst has no pilot terms and reports 0 for
+       both.
+     - ``eq_ant2`` (bursts without data report 0 and 0).
+   * - R33
+     - ``T`` in 17 bits would wrap above 468 symbols.
+     - low
+     - None needed. ``nsym`` has 8 bits, so ``T`` is at most 71,400. The
+       specification says so.
+     - By construction.

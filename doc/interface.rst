@@ -803,9 +803,12 @@ antenna is within ±0.025 subcarrier.
 ``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
 is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
 pilots on its active antennas. The noise is measured on the preamble, whose
-odd used bins carry nothing (see `Air interface`_). With ``Q`` the sum over
-those bins of every active antenna of ``round(|Y_a(k)|^2 / 256)``, taken on the
-16-bit FFT output, and ``C = A·Nu/2`` their number (``A`` active antennas),
+odd used bins carry nothing (see `Air interface`_) once the preamble is
+derotated by the burst's ``cfo``, as every symbol is. Bins -3, -1, 1 and 3 are
+left out, because a DC residual ahead of the derotator moves to the bin
+``-cfo`` and lands there. With ``Q`` the sum over the other odd bins of every
+active antenna of ``round(|Y_a(k)|^2 / 256)``, taken on the 16-bit FFT output,
+and ``C = A·(Nu/2 - 4)`` their number (``A`` active antennas),
 
 .. math::
 
@@ -822,25 +825,68 @@ and ``T`` the number of its terms,
    \mathrm{snr\_db} = 10\log_{10}\left(10^{L/10} - 1\right)
 
 in 1/16 dB. ``L`` is formed from base-2 logarithms of a 128-entry table and
-rounded to 1/16 dB, and for ``0 < L < 25`` dB the one is taken off by a table
-indexed by ``L``, so ``snr_db`` is exactly
-``L + round(160·log10(1 - 10^(-L/160)))`` in those units and ``L`` above. Both
-figures are independent of the coefficient sets.
-
-``snr_db`` is within ±1 dB of the true SNR from 0 to 30 dB on AWGN and on
-Rayleigh channels whose delay spread lies within the prefix, at both FFT sizes
-and every prefix, as long as the preamble's inter-carrier leakage stays at
-least 7 dB below the noise. Doppler, a sampling-frequency offset and a
-residual CFO leak the preamble's even bins into the odd ones, and that
-leakage counts as noise. It stands about 45 dB below the signal at 100 Hz or
-10 ppm and 33 dB at 40 ppm, so a burst at 300 Hz and 40 ppm is covered only
-up to about 20 dB. The figure is a per-burst estimate. At 0 dB its standard
-deviation is about 0.45 dB on two antennas at 1024 points with four data
-symbols and 0.9 dB on one antenna at 512 points.
+rounded to 1/16 dB, and the one is taken off by a table indexed by ``L``, so
+``snr_db`` is exactly ``L + round(160·log10(1 - 10^(-L/160)))`` in those
+units for ``L > 0``. The correction rounds to zero from ``L`` = 344 (21.5 dB)
+on. Both figures are independent of the coefficient sets. ``T`` is at most
+280 terms per symbol for at most 255 symbols, which its 17 bits hold.
 
 A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
 ``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
-noise) reports ``snr_db`` -32768 with the computed ``noise``.
+noise) reports ``snr_db`` -32768 with the computed ``noise``. ``noise``
+saturates whenever ``N`` exceeds 65535 units, which at the FFT output level
+happens below about 6 dB SNR. ``snr_db`` does not depend on it.
+
+The target for ``snr_db`` is ±1 dB of the true SNR from 0 to 30 dB. The error
+of the report has three parts:
+
+* A bias from the logarithm tables, within ±0.1 dB in ``L``. The noise
+  correction multiplies errors in ``L`` by ``(1 + ρ)/ρ`` (``ρ`` the linear
+  SNR), so this is ±0.2 dB at 0 dB.
+* Leakage. Doppler, a sampling-frequency offset and a residual CFO leak the
+  preamble's even bins into its odd ones, and the leakage ``I`` counts as
+  noise, so the report reads ``10·log10(1 + I/N)`` low. ``I`` stands about
+  45 dB below the signal at 100 Hz Doppler or 10 ppm, 37 dB at 300 Hz and
+  33 dB at 40 ppm.
+* The spread of a per-burst estimate, with standard deviation
+
+.. math::
+
+   \sigma \approx \frac{10}{\ln 10}\sqrt{\frac{1 + 2\rho}{\rho^2\,T} + \frac{(1 + 1/\rho)^2}{C}}
+
+.. list-table:: Standard deviation of ``snr_db``, four data symbols
+   :header-rows: 1
+
+   * - Antennas, FFT size
+     - 0 dB
+     - 10 dB
+     - 20 dB
+     - 30 dB
+   * - 4, 1024
+     - 0.31 dB
+     - 0.13 dB
+     - 0.11 dB
+     - 0.11 dB
+   * - 2, 1024
+     - 0.44 dB
+     - 0.19 dB
+     - 0.15 dB
+     - 0.15 dB
+   * - 1, 1024
+     - 0.62 dB
+     - 0.26 dB
+     - 0.22 dB
+     - 0.21 dB
+   * - 1, 512
+     - 0.88 dB
+     - 0.37 dB
+     - 0.31 dB
+     - 0.30 dB
+
+The target is therefore met in at least 99 % of bursts from 10 dB up on every
+format with one or more antennas at 1024 points, as long as the leakage stays
+at least 12 dB below the noise (a bias of at most 0.27 dB). At 0 dB, on one antenna at 512 points, and
+beyond that leakage it is not met for every burst (see the Status page).
 
 Reset
 -----

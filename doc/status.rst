@@ -68,6 +68,17 @@ Measured
      - 450 cycles
      - 446 cycles
      - ``make test`` (``chest_head``)
+   * - ``snr_db`` against the true SNR at 0, 10, 20 and 30 dB on AWGN,
+       two-path Rayleigh at 50 Hz and two-path Rayleigh at 100 Hz, twelve
+       four-symbol bursts on two antennas
+     - within ±1 dB
+     - -0.67 to +0.38 dB, within 0.05 dB of the floating-point receiver
+     - ``make test`` (``top_snr``)
+   * - Floating-point SNR report against the true SNR over the 21 model
+       scenarios
+     - within ±1 dB
+     - 20 within 0.83 dB, ``doppler_sfo`` (300 Hz, 40 ppm, 25 dB) 1.41 dB low
+     - ``make test`` (``model_snr_accuracy``)
    * - Back-to-back bursts one symbol apart at 256-QAM, Z=384
      - no sample dropped
      - no overrun, both bursts exact
@@ -96,13 +107,25 @@ Each line is one open item and its reason. Tests that fail today are listed in
   Slacks are the synthesis estimate, not routed timing.
 * ``make pnr`` does not exist yet, so nothing has been placed and routed and no
   routed netlist has been proved equal to the RTL.
-* The pilot-residual SNR now divides by each symbol's noise gain, which
-  removed the bias of 1 to 9 dB above the true SNR. The residual still holds
-  the channel estimator's own error, which the correction enlarges, so the
-  report reads 1.0 to 7.2 dB below the true SNR where that error is not small
-  against the noise (two-path Rayleigh at 30 dB, prefix 1/4 at 20 dB, 300 Hz
-  Doppler with causal sets at 25 dB). ``model_snr_accuracy`` fails on 7 of its
-  21 scenarios, against 17 before.
+* The noise report is taken on the preamble's empty odd bins, which also
+  receive the leakage of its even bins. At 300 Hz Doppler with 40 ppm
+  sampling offset that leakage stands about 30 dB below the signal, so
+  ``snr_db`` reads 1.4 dB below the true SNR at 25 dB (``doppler_sfo``) and
+  about 3 dB below it at 30 dB. ``model_snr_accuracy`` fails on that one of
+  its 21 scenarios. No fix was found within a preamble measurement.
+* ``snr_db`` is a per-burst estimate whose standard deviation at 0 dB is
+  0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on one
+  antenna at 512 points (Measurements section of the interface
+  specification), so 2 % to 25 % of such bursts read more than 1 dB off. The
+  ±1 dB target is met in 99 % of bursts only from 10 dB up at 1024 points.
+* ``noise`` keeps its unit of 256 squared FFT output units and saturates at
+  65535 below about 6 dB SNR. ``snr_db`` does not use it.
+* At 10 dB on a two-path Rayleigh burst of the SNR scenario the CFO misses
+  the specification's ±0.005 subcarrier bound in the floating-point receiver
+  (-179 against a tolerance of 110, in 2^-24 cycles per sample) and in the
+  block (-186). ``model_snr_scenario`` fails for it, and the top-level test
+  leaves the CFO of a burst unchecked where the floating-point receiver
+  misses the bound.
 * Line and branch coverage (``make coverage``) is measured on the unit
   testbenches alone, because an instrumented top-level model takes more than
   three times as long to build. The whole RTL is at 92.9 % of lines and 97.2 %

@@ -108,11 +108,10 @@ through its error at the band edges.
 
 Time and frequency filtering follow the Coefficients section exactly, with
 taps read back from the quantized words. MRC divides by ``sum |H|^2``, and
-the max-log LLRs are weighted by ``sum |H|^2 / N`` with ``N`` the pilot
-residual divided by its noise gain. The noise gain of each symbol comes from
-the taps read back from the words, as the Measurements section of the
-specification defines it, so the noise and SNR it reports are the figures of
-the specification.
+the max-log LLRs are weighted by ``sum |H|^2 / N`` with ``N`` the mean power
+of the preamble's empty odd bins beyond bin 3. The SNR is the pilots' mean
+received power less ``N``, over ``N``, so the noise and SNR it reports are the
+figures of the Measurements section of the specification in floating point.
 
 Coefficient sets
 ~~~~~~~~~~~~~~~~
@@ -213,13 +212,15 @@ Lines are plain text, fields separated by one space.
      - Codewords of ``gen_rand.py`` that run to a cap of 1 to 3 without
        converging
 
-The expected ``snr_db`` is the floating-point receiver's own figure on the
-same waveform, checked to ±1 dB where the burst's SNR lies between 0 and
-30 dB. The residual also holds the estimator's own error, which the noise gain
-does not remove, so the figure can read below the true SNR on fading channels,
-and its distance from the true SNR is checked on the model alone
-(``model_snr_accuracy``). Where the model has no figure, the true SNR is
-expected, and not with a faded antenna.
+The expected ``snr_db`` is the true SNR, checked to ±1 dB where the burst's
+SNR lies between 0 and 30 dB and the leakage of the preamble's even bins into
+its empty ones, which ``gen_burst.py`` measures on the noise-free waveform,
+stays 12 dB below the noise. Beyond that leakage the floating-point
+receiver's own figure on the same waveform is expected, to ±1 dB.
+``model_snr_accuracy`` checks the floating-point figure against the true SNR
+on every scenario between 0 and 30 dB, and ``top_snr`` checks the block's
+figure against it at 0, 10, 20 and 30 dB on AWGN and two kinds of two-path
+Rayleigh channel.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
 frequency. ``gen_rand.py`` expects the true SNR and CFO and leaves a field
 unchecked on a burst where the model's own receiver misses it (SNR by more
@@ -286,6 +287,11 @@ sampling offset, at 30 dB.
    * - ``cp``
      - The QPSK descriptor with prefix 1/4, then with prefix 1/16
      - AWGN, 20 dB
+   * - ``snr``
+     - Twelve QPSK bursts of four symbols (Z=48, E=6,000), ``DETECT.THRESHOLD``
+       = 0x2000
+     - AWGN, two paths, and two paths at 100 Hz, each at 0, 10, 20 and
+       30 dB
    * - ``missed``
      - QPSK descriptor, no burst
      - AWGN

@@ -158,33 +158,6 @@ the TRL follows them. A TRL leaving with ``burst.bound`` set pulses
 ``chest_ctl_release_valid_o`` with ``burst.bank`` one cycle later, also for
 killed bursts.
 
-Noise gain
-----------
-
-The equalizer's noise report divides the pilot residuals by their noise gain
-``G(n)``, which the taps alone fix (Measurements section of the interface
-specification). ``ssn_chest_gain`` computes it once per pass from the taps
-that go by and adds ``G(n)`` times the pass's pilot terms (70 or 35 pilots
-times the antennas in the mask) to a sum that the header clears and the TRL
-beat carries as ``gain``, in units of 2^-12.
-
-* Every grid-point token copies its four time taps and its count ``v`` at
-  stage 2. Three free-running stages square the taps, drop those at ``j >= v``
-  and add the rest into the chain's power ``T_c`` (Q6.14), kept per chain with
-  the chain's first tap.
-* Carrier 18, the first of pair 9, uses the interior vector at both FFT
-  sizes. Its twelve taps are copied at stage 7, and a walk of twelve cycles
-  squares one tap per cycle, multiplies it by the power of its chain
-  ``(n + i + 3) mod 4`` and accumulates. In parallel ``Re(u_5·t[0])`` of the
-  own chain ``n mod 4`` is formed, and ``G(n) = 1 - 2·Re + sum`` is clamped at
-  zero, scaled by the pilot terms and added to the sum with saturation.
-
-The walk ends about 30 cycles after pair 9 leaves the issue stage, long
-before the pass's last pair and before the next pass copies new chain powers,
-so nothing waits for it. The checker asserts that the walk copies only the
-interior vector and that no TRL leaves within 19 cycles of a copy. Squares and products are truncated to 14 fraction bits,
-which keeps the sum about 0.1% below the exact value.
-
 Fixed point
 -----------
 
@@ -240,10 +213,8 @@ profile) and the expected estimates from the filter equations in
 
 After a kill the testbench checks every pass for its symbol, pair order and
 ``last`` flag but not its estimates or phase terms, and a pass whose ``u(n)``
-never arrived (tolerance -1 in ``exp.txt``) likewise. Every other TRL's
-``gain`` is checked against ``noise_gain`` of ``chest_model.py``, the formula
-of the specification on the same taps in floating point, within 0.2% plus
-64 units per symbol. At each trailer it
+never arrived (tolerance -1 in ``exp.txt``) likewise. Every TRL must carry the
+``pre_noise`` that the testbench put on the incoming trailer. At each trailer it
 checks that the number of passes equals the number of SYM beats sent. The
 checker ``ssn_chest_chk`` asserts the same count at every trailer and that no
 pass ends before its own SYM beat was taken.

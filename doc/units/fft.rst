@@ -153,6 +153,18 @@ for every antenna and symbol of a burst. A bin whose I or Q component had to
 be saturated counts once in the burst's ``sat_count``, which saturates at
 65535. Only used carriers of the preamble and the data symbols are counted.
 
+The preamble leaves its odd bins empty, so their power is the noise that the
+equalizer reports (Measurements section of the interface specification). Each
+pipeline squares every saturated output on an odd used bin of the preamble of
+its active antennas, ``(I^2 + Q^2 + 128) >> 8`` in 24 bits, and sums the terms
+in a 34-bit register that the header clears. The two squares are registered
+apart from their rounded sum, and the sum apart from the accumulator, so the
+last term is in three cycles after its bin, long before the trailer. The sum
+cannot overflow, since four antennas give at most 1,664 terms below 2^23.
+Bins -3, -1, 1 and 3 are left out. DC removal sits ahead of the derotator, so
+a DC residual turns into a tone at ``-cfo``, which at a CFO of 0.45 subcarrier
+puts a third of its power into bin -1.
+
 The error against an exact transform scaled by ``2^-S`` (``S`` set bits) comes
 from three sources. A halving errs by 0 or +1/2 LSB per component. A twiddle
 product is rounded to the nearest LSB. A stored twiddle errs by at most
@@ -219,7 +231,8 @@ The stream to ``ssn_pilot`` carries, per burst:
 #. For each data symbol ``n``, the bins of its pilot carriers
    (``k mod 12 = 3·(n mod 4)``) of every active antenna, then a SYM beat with
    ``sym = n``.
-#. TRL, with ``sat_count`` increased by the burst's saturated outputs and the
+#. TRL, with ``sat_count`` increased by the burst's saturated outputs,
+   ``pre_noise`` set to the sum of the pipelines' preamble noise sums and the
    flags of all pipelines' trailers combined.
 
 Because the pipeline delivers its bins in bit-reversed order, the pilot bins
@@ -332,7 +345,10 @@ possible saturation counts. The testbench feeds both pipelines, consumes the
 pilot stream with random back-pressure, reads every symbol from the ring as
 the equalizer does, frees the slot after a random hold, and checks every bin
 it sees. It changes ``BACKOFF`` at random once every pipeline has taken a
-burst's header, which must not move that burst's window.
+burst's header, which must not move that burst's window. On every trailer of a burst
+that was not killed it checks ``pre_noise`` against the same sum over the
+expected odd preamble bins, within the bin tolerance carried through the
+squares and one unit of rounding per term.
 
 .. list-table::
    :header-rows: 1
