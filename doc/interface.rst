@@ -805,8 +805,8 @@ is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
 pilots on its active antennas. The noise is measured on the preamble, whose
 odd used bins carry nothing (see `Air interface`_) once the preamble is
 derotated by the burst's ``cfo``, as every symbol is. Bins -3, -1, 1 and 3 are
-left out, because a DC residual ahead of the derotator moves to the bin
-``-cfo`` and lands there. With ``Q`` the sum over the other odd bins of every
+left out, because a DC residual ahead of the derotator moves to the
+frequency ``-cfo`` and lands there. With ``Q`` the sum over the other odd bins of every
 active antenna of ``round(|Y_a(k)|^2 / 256)``, taken on the 16-bit FFT output,
 and ``C = A·(Nu/2 - 4)`` their number (``A`` active antennas),
 
@@ -834,7 +834,7 @@ on. Both figures are independent of the coefficient sets. ``T`` is at most
 A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
 ``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
 noise) reports ``snr_db`` -32768 with the computed ``noise``. ``noise``
-saturates whenever ``N`` exceeds 65535 units, which at the FFT output level
+saturates whenever ``Q/C`` exceeds 65535, which at the FFT output level
 happens below about 6 dB SNR. ``snr_db`` does not depend on it.
 
 The target for ``snr_db`` is ±1 dB of the true SNR from 0 to 30 dB. The error
@@ -883,10 +883,10 @@ of the report has three parts:
      - 0.31 dB
      - 0.30 dB
 
-The target is therefore met in at least 99 % of bursts from 10 dB up on every
-format with one or more antennas at 1024 points, as long as the leakage stays
-at least 12 dB below the noise (a bias of at most 0.27 dB). At 0 dB, on one antenna at 512 points, and
-beyond that leakage it is not met for every burst (see the Status page).
+The target is therefore met in at least 99 % of bursts from 10 dB up at 1024
+points, as long as the leakage stays at least 12 dB below the noise (a bias
+of at most 0.27 dB). At 0 dB, on one antenna at 512 points and beyond that
+leakage it is not met for every burst (see the Status page).
 
 Reset
 -----
