@@ -56,5 +56,11 @@ bind ssn_fft_pipe ssn_fft_pipe_chk u_pipe_chk (
     .read_pend_q  (read_pend_q),
     .sym_due_q    (sym_due_q),
     .bin_push     (bin_push),
-    .evt_in_ready (evt_in_ready)
+    .evt_in_ready (evt_in_ready),
+    .hdr_take     (hdr_take),
+    .trl_take     (trl_take),
+    .killed_q     (killed_q),
+    .empty_bin    (empty_bin),
+    .empty_n1_q   (empty_n1_q),
+    .empty_n2_q   (empty_n2_q)
 );

@@ -18,7 +18,13 @@ module ssn_fft_pipe_chk
     input logic     read_pend_q,
     input logic     sym_due_q,
     input logic     bin_push,
-    input logic     evt_in_ready
+    input logic     evt_in_ready,
+    input logic     hdr_take,
+    input logic     trl_take,
+    input logic     killed_q,
+    input logic     empty_bin,
+    input logic     empty_n1_q,
+    input logic     empty_n2_q
 );
 
   // Input register, ten butterflies, five rotations and four multipliers
@@ -74,5 +80,12 @@ module ssn_fft_pipe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chain_tag.valid |-> !read_active_q && !read_pend_q && !sym_due_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) bin_push |-> evt_in_ready);
+
+  // The preamble noise sum is not cleared under a term in flight, and a burst
+  // that was not killed has it complete when the trailer takes it
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hdr_take |-> !empty_bin && !empty_n1_q && !empty_n2_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trl_take && !killed_q |-> !empty_bin && !empty_n1_q && !empty_n2_q);
 
 endmodule
