@@ -165,8 +165,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * Of the 30 mutants, 27 are killed or proved equivalent and 2 are waived with
   reasons. Mutant 27 (an extra loop pass that writes past the end of a 12-tap
   array) stays open, because no equivalence run on ``ssn_chest_ant`` has
-  finished. Mutants 4 and 22 left the table when their lines were rewritten,
-  and 31 and 32 were drawn in their place.
+  finished. Mutants 4, 21 and 22 left the table when their lines were
+  rewritten or removed, and 31, 32 and 33 were drawn in their place (33 is
+  killed by ``out_l384``).
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
@@ -185,4 +186,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the mutants 4.4, with the proofs beside the tests. The tail of that
   ``make test`` was one compiler job of the 384-lane decoder's coverage
   build, which now builds without coverage. The run after that change has
-  not been timed.
+  not been timed. ``top_snr`` has been added since and shares the top-level
+  Verilator build. On a loaded machine it ran 6 minutes in the simulator and
+  9 in Verilator.
