@@ -11,8 +11,10 @@ SEED_BITS = 7
 SEED_FRAC = 10
 LOG_BITS = 7
 LOG_FRAC = 10
-# Pilot power over noise in 1/16 dB from which the correction rounds to zero
-ONE_ENTRIES = 344
+# Pilot power over noise in 1/16 dB from which the correction rounds to zero;
+# the table is padded with zeros to a power of two
+ONE_LAST = 343
+ONE_ENTRIES = 512
 ONE_BITS = 9
 
 
@@ -48,11 +50,13 @@ def main():
     lines[-1] = lines[-1].rstrip(",")
     lines += ["  };", ""]
 
-    # Entry L is -round(160·log10(1 - 10^(-L/160))), entry 0 unused
+    # Entry L is -round(160·log10(1 - 10^(-L/160))) up to ONE_LAST, entry 0 unused
     lines.append(f"  localparam int unsigned ONE_ENTRIES = {ONE_ENTRIES};")
     lines.append(f"  localparam logic [{ONE_BITS - 1}:0] ONE_TABLE[ONE_ENTRIES] = '{{")
-    values = [0] + [-round(160 * math.log10(1 - 10 ** (-i / 160))) for i in range(1, ONE_ENTRIES)]
-    assert max(values) < (1 << ONE_BITS)
+    values = [0] + [-round(160 * math.log10(1 - 10 ** (-i / 160))) for i in range(1, ONE_LAST + 1)]
+    assert max(values) < (1 << ONE_BITS) and values[ONE_LAST] > 0
+    assert -round(160 * math.log10(1 - 10 ** (-(ONE_LAST + 1) / 160))) == 0
+    values += [0] * (ONE_ENTRIES - len(values))
     lines += ["      " + ", ".join(f"{ONE_BITS}'d{v}" for v in values[i:i + 8]) + ","
               for i in range(0, len(values), 8)]
     lines[-1] = lines[-1].rstrip(",")
