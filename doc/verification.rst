@@ -382,8 +382,13 @@ These run in CI, as scripts (``sims=python``).
        within tolerance, decodes every decodable burst and fails on the
        undecodable one.
    * - ``model_snr_accuracy``
-     - The model's SNR report within 1 dB of the true SNR on every scenario
-       but ``fade``. This fails today (see `Known failures`_).
+     - The model's SNR report within 1 dB of the true SNR on every burst of
+       every scenario between 0 and 30 dB. This fails today on
+       ``doppler_sfo`` (see `Known failures`_).
+   * - ``model_snr_scenario``
+     - The checks of ``model_scenarios`` on the ``snr`` scenario alone. This
+       fails today on the CFO of its 10 dB two-path burst (see `Known
+       failures`_).
 
 Note that py3gpp derives the shift set from the information length and picks
 set 7 at Z=48, so at that size the check drives py3gpp's encoder core with
@@ -935,8 +940,9 @@ Known failures
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
-whose report reads more than 1 dB below the true SNR where the estimator's own
-error is not small against the noise, and the coverage figures and cover bins
+whose report reads 1.4 dB below the true SNR at 300 Hz Doppler with 40 ppm
+sampling offset, ``model_snr_scenario``, whose floating-point CFO misses its
+bound on one 10 dB two-path burst, and the coverage figures and cover bins
 below target (see Coverage).
 
 Coverage
