@@ -670,6 +670,10 @@ End to end, default build unless stated (``dv/top/tests.txt``,
    * - ``top_formats``
      - ``formats``
      - Both bursts exact with a coefficient set each
+   * - ``top_snr``
+     - ``snr``
+     - Every ``snr_db`` within 1 dB of the true SNR at 0 to 30 dB on three
+       channels
    * - ``top_nant1``, ``top_nant4``
      - ``qpsk`` with ``--nant 1`` and ``--nant 4``, builds ``NANT`` = 1 and 4
      - Payload and completion on every antenna count
@@ -888,11 +892,11 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``
+       ``model_snr_accuracy``, ``model_snr_scenario``
    * - CI, both simulators
      - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
-       ``top_qam256_rayleigh``, ``top_formats``, ``top_missed``,
+       ``top_qam256_rayleigh``, ``top_formats``, ``top_snr``, ``top_missed``,
        ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
        ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
        ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
