@@ -187,5 +187,5 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``make test`` was one compiler job of the 384-lane decoder's coverage
   build, which now builds without coverage. The run after that change has
   not been timed. ``top_snr`` has been added since and shares the top-level
-  Verilator build. On a loaded machine it ran 6 minutes in the simulator and
-  9 in Verilator.
+  Verilator build. On a loaded machine it ran 3 to 6 minutes in the
+  simulator and 7 to 9 in Verilator.
