@@ -108,11 +108,10 @@ through its error at the band edges.
 
 Time and frequency filtering follow the Coefficients section exactly, with
 taps read back from the quantized words. MRC divides by ``sum |H|^2``, and
-the max-log LLRs are weighted by ``sum |H|^2 / N`` with ``N`` the pilot
-residual divided by its noise gain. The noise gain of each symbol comes from
-the taps read back from the words, as the Measurements section of the
-specification defines it, so the noise and SNR it reports are the figures of
-the specification.
+the max-log LLRs are weighted by ``sum |H|^2 / N`` with ``N`` the mean power
+of the preamble's empty odd bins beyond bin 3. The SNR is the pilots' mean
+received power less ``N``, over ``N``, so the noise and SNR it reports are the
+figures of the Measurements section of the specification in floating point.
 
 Coefficient sets
 ~~~~~~~~~~~~~~~~
@@ -213,13 +212,15 @@ Lines are plain text, fields separated by one space.
      - Codewords of ``gen_rand.py`` that run to a cap of 1 to 3 without
        converging
 
-The expected ``snr_db`` is the floating-point receiver's own figure on the
-same waveform, checked to ±1 dB where the burst's SNR lies between 0 and
-30 dB. The residual also holds the estimator's own error, which the noise gain
-does not remove, so the figure can read below the true SNR on fading channels,
-and its distance from the true SNR is checked on the model alone
-(``model_snr_accuracy``). Where the model has no figure, the true SNR is
-expected, and not with a faded antenna.
+The expected ``snr_db`` is the true SNR, checked to ±1 dB where the burst's
+SNR lies between 0 and 30 dB and the leakage of the preamble's even bins into
+its empty ones, which ``gen_burst.py`` measures on the noise-free waveform,
+stays 12 dB below the noise. Beyond that leakage the floating-point
+receiver's own figure on the same waveform is expected, to ±1 dB.
+``model_snr_accuracy`` checks the floating-point figure against the true SNR
+on every scenario between 0 and 30 dB, and ``top_snr`` checks the block's
+figure against it at 0, 10, 20 and 30 dB on AWGN and two kinds of two-path
+Rayleigh channel.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
 frequency. ``gen_rand.py`` expects the true SNR and CFO and leaves a field
 unchecked on a burst where the model's own receiver misses it (SNR by more
@@ -286,6 +287,11 @@ sampling offset, at 30 dB.
    * - ``cp``
      - The QPSK descriptor with prefix 1/4, then with prefix 1/16
      - AWGN, 20 dB
+   * - ``snr``
+     - Twelve QPSK bursts of four symbols (Z=48, E=6,000), ``DETECT.THRESHOLD``
+       = 0x2000
+     - AWGN, two paths, and two paths at 100 Hz, each at 0, 10, 20 and
+       30 dB
    * - ``missed``
      - QPSK descriptor, no burst
      - AWGN
@@ -376,8 +382,13 @@ These run in CI, as scripts (``sims=python``).
        within tolerance, decodes every decodable burst and fails on the
        undecodable one.
    * - ``model_snr_accuracy``
-     - The model's SNR report within 1 dB of the true SNR on every scenario
-       but ``fade``. This fails today (see `Known failures`_).
+     - The model's SNR report within 1 dB of the true SNR on every burst of
+       every scenario between 0 and 30 dB. This fails today on
+       ``doppler_sfo`` (see `Known failures`_).
+   * - ``model_snr_scenario``
+     - The checks of ``model_scenarios`` on the ``snr`` scenario alone. This
+       fails today on the CFO of its 10 dB two-path burst (see `Known
+       failures`_).
 
 Note that py3gpp derives the shift set from the information length and picks
 set 7 at Z=48, so at that size the check drives py3gpp's encoder core with
@@ -659,6 +670,10 @@ End to end, default build unless stated (``dv/top/tests.txt``,
    * - ``top_formats``
      - ``formats``
      - Both bursts exact with a coefficient set each
+   * - ``top_snr``
+     - ``snr``
+     - Every ``snr_db`` within 1 dB of the true SNR at 0 to 30 dB on three
+       channels
    * - ``top_nant1``, ``top_nant4``
      - ``qpsk`` with ``--nant 1`` and ``--nant 4``, builds ``NANT`` = 1 and 4
      - Payload and completion on every antenna count
@@ -877,11 +892,11 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``
+       ``model_snr_accuracy``, ``model_snr_scenario``
    * - CI, both simulators
      - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
-       ``top_qam256_rayleigh``, ``top_formats``, ``top_missed``,
+       ``top_qam256_rayleigh``, ``top_formats``, ``top_snr``, ``top_missed``,
        ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
        ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
        ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
@@ -929,8 +944,9 @@ Known failures
 
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
-whose report reads more than 1 dB below the true SNR where the estimator's own
-error is not small against the noise, and the coverage figures and cover bins
+whose report reads 1.4 dB below the true SNR at 300 Hz Doppler with 40 ppm
+sampling offset, ``model_snr_scenario``, whose floating-point CFO misses its
+bound on one 10 dB two-path burst, and the coverage figures and cover bins
 below target (see Coverage).
 
 Coverage

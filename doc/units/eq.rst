@@ -9,7 +9,7 @@ pair ``p`` of data symbol ``n`` starts a read of the same pair from ring slot
 of that beat. Each of the two carriers then goes through its own lane
 pipeline, which removes the phase terms, combines the antennas by
 maximum-ratio combining and divides by the combined channel power. Pilots are
-not passed on. Their residuals feed the burst's noise and SNR report, which
+not passed on. Their power feeds the burst's noise and SNR report, which
 the trailer carries to the completion record.
 
 The pipeline never stalls, because the ring port cannot wait. Beats from the
@@ -41,7 +41,7 @@ Ports
      - in
      - ``ssn_chest_t``
      - HDR, one DATA beat per carrier pair with ``cpe`` and ``slope``, TRL
-       with the noise gain ``gain``
+       with the preamble noise sum ``burst.pre_noise``
    * - ``chest_eq_h_i``
      - in
      - ``ssn_iq_t [NANT][2]``
@@ -97,7 +97,7 @@ Pipeline
        to the skid buffer
 
 Inside a lane, stage 1 looks up ``exp(-jθ)``, stages 2 and 3 rotate the bins,
-stages 4 and 5 form ``conj(H)·Y``, ``|H|²`` and the pilot residual, stages 6
+stages 4 and 5 form ``conj(H)·Y``, ``|H|²`` and the bin power ``|Y|²``, stages 6
 and 7 sum over the antennas, stage 8 counts the leading zeros of the channel
 power, stage 9 normalizes, stages 10 to 13 form the reciprocal and stages 14
 and 15 multiply, round and saturate. Every multiplier sits alone between
@@ -194,41 +194,44 @@ their context unchanged, except that the trailer gets ``noise`` and
 Noise and SNR
 -------------
 
-For each pilot carrier ``k`` with value ``X = 1 - 2c(k)`` and each active
-antenna the lane forms the residual ``Yr_a - H_a·X``, saturated to 16 bits per
-component so that its square fits one 16-bit multiplier. Over the burst three
-sums are kept: the residual power (56 bits), the channel power
-``|H_a|²`` (52 bits) and the number of terms (17 bits). Any header or trailer
+The report follows the Measurements section of the interface specification.
+The noise comes from the preamble's empty odd bins beyond bin 3, which the FFT
+squares and sums into the trailer's ``pre_noise`` (``Q``, 34 bits in units of
+256 FFT output units squared). The equalizer adds the signal side. For each
+pilot carrier and active antenna the lane squares the components of the
+unrotated 16-bit ring bin in stage 5, each square in its own 16 x 16
+multiplier. The rotation leaves the magnitude alone, so nothing is lost by
+squaring before it. Over the burst two sums are kept: the pilot power
+``P`` (56 bits) and the number of terms ``T`` (17 bits). Any header or trailer
 clears them.
 
-A residual keeps only part of its pilot's noise, so the chest sums the
-residual's noise gain over the same terms and sends it on the trailer
-(``gain``, 32 bits with 12 fraction bits, as defined in the Measurements
-section of the interface specification). We take it from the trailer beat at
-the input and hold it in one register until the trailer reaches the
-statistics at stage 11. At most two context beats are in flight, so the next
-trailer cannot overwrite it first, and the checker asserts that no two
-trailers are taken within those stages. At the trailer the noise report is
+At the trailer the number of preamble terms is ``C = A·(Nu/2 - 4)`` (416 or
+206 per active antenna), taken from the trailer's descriptor. Then
 
 .. math::
 
-   \mathrm{noise} = \min\left(65535,\ \mathrm{round}\left(\frac{\sum |Yr_a - H_a X|^2}{\mathrm{gain}·256}\right)\right)
+   \mathrm{noise} = \min\left(65535,\ \mathrm{round}\left(\frac{Q}{C}\right)\right), \qquad
+   L = 10\log_{10}\frac{P\,C}{256\,Q\,T}
 
 so one unit of ``noise`` is 256 FFT output units squared, a noise of 16 LSB
-rms per carrier and antenna reading as 1. The division is a multiplication by
-the gain's reciprocal, taken by the same seed table and Newton step as
-above. The field is 16 bits, and a plain count of squared FFT units would
-saturate at about 18 dB below a typical FFT output level, so the scale keeps
-the report useful down to 0 dB SNR.
+rms per carrier and antenna reading as 1. The division by ``C`` is a
+multiplication by its reciprocal from the same seed table and Newton step as
+the combiner's. ``L`` is the pilot power over the noise. Each of the four
+values is normalized by its leading-zero count, and ``log2`` is the bit
+position plus a 128-entry table of ``log2(1 + f)`` in 10 fraction bits. The sum
+of the logarithms times ``160·log10(2) = 49321/1024`` is rounded to 1/16 dB.
 
-``snr_db`` is ``10·log10(S/N)`` in 1/16 dB over the same terms, that is
-``10·log10(ΣS·gain / (ΣN·terms))``. Each of the four values is normalized by
-its leading-zero count, and ``log2`` is the bit position plus a 128-entry
-table of ``log2(1 + f)`` in 10 fraction bits. The sum of the logarithms times
-``160·log10(2) = 49321/1024`` is rounded to the report. A burst without pilot
-terms reports 0 for both. Otherwise a residual sum of zero reports noise 0
-and SNR 32767, then a gain of zero noise 65535 and SNR -32768, then a channel
-sum of zero SNR -32768.
+The pilot power holds the noise as well, so one more stage takes it off:
+``snr_db = L - D[L]`` for ``0 < L < 344``, where ``D`` is a generated table
+of ``-round(160·log10(1 - 10^(-L/160)))`` (``ONE_TABLE``, 9 bits, padded with
+zeros to 512 entries), and ``snr_db = L`` from 344 (21.5 dB) on, where the
+correction rounds to zero. For example ``L = 48`` (3 dB, pilot power twice
+the noise) gives ``D = 48`` and 0 dB. The trailer arithmetic takes ten
+pipeline stages.
+
+A burst without pilot terms reports 0 for both. Otherwise ``Q`` of zero
+reports noise 0 and SNR 32767, and ``L <= 0``, a pilot power not above the
+noise (``P = 0`` among them), reports the computed noise and SNR -32768.
 
 Slots, kill and reset
 ---------------------
@@ -331,11 +334,15 @@ the output range. The testbench checks every carrier against it within
 
 with ``A`` active antennas, the last term being one LSB of rotation rounding
 carried through the combiner. It checks ``csi`` exactly, the packing, the
-symbol numbers and ``last``, the noise within 1% plus one unit and the SNR
-within 2/16 dB of the floating-point sums over the same pilots and the
-trailer's gain, and, where the report is neither saturated nor degenerate,
-both against the noise variance that the generator used divided by the mean
-gain, within four standard deviations of the estimate.
+symbol numbers and ``last``. It checks the noise within 1% plus one unit and
+the SNR against the floating-point formula on the same pilot bins and the
+trailer's ``pre_noise``, within 1.5 units of ``L`` carried through the noise
+correction plus one. Where the report is neither saturated nor degenerate it
+checks both against the noise variance and the mean pilot channel power that
+the generator used, within four standard deviations of the estimate. The
+generator draws each trailer's ``pre_noise`` from the empty preamble bins of
+every active antenna, with the burst's noise, rounded and summed as the FFT
+does.
 
 The testbench emulates the ring as the FFT fills it: a symbol is written into
 its slot only while the slot is free, at random delays, and the chest sends a
@@ -349,11 +356,10 @@ one killed at its second symbol, one cut by a reset at its third symbol, one
 at 10 dB with six carriers in fades deep enough to saturate ``x`` (checked
 exactly), one whose noise saturates the report, and two without any channel,
 one with noise in the bins (SNR -32768) and one silent (noise 0, SNR 32767),
-one with two pilot residuals large enough to saturate in both lanes, and one
-whose trailer brings a gain of zero (noise 65535, SNR -32768). Every other
-trailer brings the number of terms times a random mean gain from 0.3 to 1.5.
-Every
-burst has at least four symbols, so pilots of every phase are seen. The
+one with pilot bins near full scale in both lanes, and one whose preamble is
+silent (noise 0, SNR 32767). The burst whose noise saturates the report and
+the one with noise in the bins have a preamble noise a quarter and twice that
+of the data, so that their level is far from 0 dB. Every burst has at least four symbols, so pilots of every phase are seen. The
 demapper side stalls at random, sometimes for over 100 cycles. The test runs at
 one, two and four antennas (``eq_ant1``, ``eq_ant2``, ``eq_ant4``).
 
