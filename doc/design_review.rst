@@ -243,3 +243,16 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - ``top_ctl_full`` and ``top_ctl_full4`` (``DESC_DEPTH`` - 1 queued at
        ``DESC_DEPTH`` outstanding, refusals with ``ERROR.CREDIT`` alone),
        ``ctl_default``.
+   * - R26
+     - The loader started filler columns at the largest channel LLR
+       (``+31`` at ``LLR_W`` 6), below the largest check message (62). A
+       codeword whose other bits are confidently wrong drives a message of
+       33 or more against a filler bit, flips that known zero, and its checks
+       then pass the wrong sign on.
+     - medium
+     - Filler columns start at the largest APP value, which no check message
+       can take below zero, in the loader and in the bit-exact model.
+     - ``ldpc_filler`` and ``ldpc_filler_llr5``, whose codewords each carry a
+       message above the old filler level against a filler bit. Run on a
+       copy of the design with the previous loader, both fail (58 of about
+       4,600 checks, every one a hard decision of a filler-test codeword).

@@ -921,8 +921,9 @@ when the stream wraps). One iteration processes these layers in increasing
 order. Layered offset min-sum is used with the decoder width
 ``D = max(LLR_W, 6)`` and the offset ``c = 2^(D-6)``, which is 0.5 nat in every
 build. The APP value ``A`` of a column has ``D + 3`` bits and starts at its
-input LLR times ``2^(D - LLR_W)``. Check messages ``R`` start at 0. For each
-edge of layer ``l``, in the order of an iteration:
+input LLR times ``2^(D - LLR_W)``, except on the filler columns ``kb`` to 9,
+where it starts at the largest APP value ``+(2^(D+2) - 1)``. Check messages
+``R`` start at 0. For each edge of layer ``l``, in the order of an iteration:
 
 #. ``Q = sat(A - R_old)``, with ``sat`` to ``±(2^(D+2) - 1)``.
 #. Over the layer's edges of one check row, ``min1`` and ``min2`` are the

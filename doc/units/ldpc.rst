@@ -127,7 +127,11 @@ degree-one column flips once the other edges of its check row reach 33. At
 ``LLR_W = 7`` a message reaches 125 against 63. The APP range is four times
 the largest check magnitude, so the sum of a channel LLR and a few strong
 messages fits before it saturates. Because ``|R_old|`` stays below the APP
-limit, a saturated ``A`` never changes the sign of ``Q``.
+limit, a saturated ``A`` never changes the sign of ``Q``. A filler column
+starts at the largest APP value, so its ``Q`` and ``A`` stay above
+``2^(D+2) - 2^(D+1)`` and its bit never flips. Started at its channel-LLR
+value of 31 (``LLR_W = 6``), a filler bit would be overturned by a message
+of 62.
 
 Group flow
 ----------
@@ -139,9 +143,9 @@ extended and shifted up by ``D - LLR_W`` bits. Every pool column is freed
 (count 1) in the cycle its data arrives.
 In the cycles between arrivals the loader writes the constant columns the run
 layers need, 0 to ``9 + Lr``: zero for columns 0 and 1 and for parity columns
-that no stream bit reached, ``+(2^(LLR_W-1) - 1)·2^(D - LLR_W)`` for filler
-columns ``kb`` to 9. A load of a 42-layer group therefore takes about 55 cycles when the pool
-never stalls.
+that no stream bit reached, and the largest APP value ``+(2^(D+2) - 1)`` for
+filler columns ``kb`` to 9. A load of a 42-layer group therefore takes about
+55 cycles when the pool never stalls.
 
 After the decode the information columns 0 to ``kb - 1`` are read once more and
 their sign bits written to a hard-decision buffer (``kb`` cycles). The group

@@ -43,13 +43,24 @@ class Codeword:
         info = ldpc.attach_crc(rng.integers(0, 2, kb * z - 16))
         cw = ldpc.encode(info, z, kb)
         stream = ldpc.rate_match(cw, z, kb, e)
+        layers = ldpc.layers_run(z, kb, e)
         if mode == "random":
             llr = rng.integers(-top, top + 1, e)
+        elif mode == "oppose":
+            # random LLRs drawn until some check message against a filler bit
+            # exceeds the filler's channel-LLR level, which must not flip it
+            level = top * 2 ** (ldpc.decoder_width(llr_w) - llr_w)
+            for _ in range(50):
+                llr = rng.integers(-top, top + 1, e)
+                app = ldpc.rate_recover(llr, z, kb, e, llr_w)
+                if ldpc.filler_opposition(app, z, kb, layers, iters, llr_w)[0] > level:
+                    break
+            else:
+                raise RuntimeError(f"no frame opposes a filler bit, z={z} kb={kb} e={e}")
         elif mode == "flip":
             # every LLR right at full confidence but one bit of a degree-one
             # parity column, which only its single check can correct
             llr = np.where(stream == 0, top, -top)
-            layers = ldpc.layers_run(z, kb, e)
             col = int(rng.integers(14, ldpc.SYS_COLS + layers))
             pos = (kb - 2 + col - ldpc.SYS_COLS) * z + int(rng.integers(0, z))
             assert pos < e
@@ -61,7 +72,6 @@ class Codeword:
             scale = 0.5 * 2.0 ** (llr_w - 6)
             llr = np.clip(np.round(scale * 2 * y / sigma2), -top, top).astype(np.int64)
         self.app = ldpc.rate_recover(llr, z, kb, e, llr_w)
-        layers = ldpc.layers_run(z, kb, e)
         hard, count, conv = ldpc.decode_fixed(self.app, z, kb, layers, iters, llr_w)
         if mode == "flip":
             run = (ldpc.SYS_COLS + layers) * z
@@ -150,6 +160,8 @@ def main():
     parser.add_argument("--lanes", type=int, default=384)
     parser.add_argument("--llr-w", type=int, default=6)
     parser.add_argument("--out", default=os.environ.get("SSN_RUN_DIR", "."))
+    parser.add_argument("--filler", action="store_true",
+                        help="the layer sweep, then codewords whose checks oppose their filler bits")
     opts = parser.parse_args()
     rng = np.random.default_rng(opts.seed)
     lanes = opts.lanes
@@ -165,6 +177,17 @@ def main():
         e = e_for_layers(96, kb, layers, rng, wrapped)
         ncw = int(rng.integers(1, group96 + 1)) if group96 > 1 else 1
         w.burst(96, kb, e, int(rng.integers(3, 9)), ncw)
+
+    # Checks that oppose the filler bits, after the layer sweep that every run times
+    if opts.filler:
+        for kb in (6, 8, 9):
+            for layers in (30, 42):
+                e = e_for_layers(96, kb, layers, rng)
+                w.burst(96, kb, e, 10, group96, modes=["oppose"] * group96)
+        w.burst(48, 6, 2208, 8, lanes // 48, modes=["oppose"] * (lanes // 48))
+        w.write(pathlib.Path(opts.out))
+        return
+
     w.burst(96, 8, 48 * 96, 6, group96)
     w.burst(96, 10, 9240, 8, 1)
     w.burst(96, 9, 2400, 1, group96, snr=1.0)

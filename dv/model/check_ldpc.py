@@ -37,7 +37,7 @@ def py3gpp_encode(info, z, kb):
     return nrLDPCEncode(msg[:, None], 2, algo="thangaraj")[:, 0].astype(np.int64)
 
 
-def reference_decode(app_in, z, layers, iters, llr_w):
+def reference_decode(app_in, z, kb, layers, iters, llr_w):
     """Literal scalar reading of the decoder rules, for small cases."""
     width = max(llr_w, 6)
     offset = 2 ** (width - 6)
@@ -45,6 +45,8 @@ def reference_decode(app_in, z, layers, iters, llr_w):
     amax = 2 ** (width + 2) - 1
     sat = lambda x: max(-amax, min(amax, x))  # noqa: E731
     a = [int(x) * 2 ** (width - llr_w) for x in np.asarray(app_in).reshape(-1)]
+    for x in range(kb * z, ldpc.SYS_COLS * z):
+        a[x] = amax
     bg = ldpc.base_graph(z)
     r_msg = {}
     for it in range(1, iters + 1):
@@ -170,7 +172,7 @@ def main():
         llr = channel_llrs(ldpc.rate_match(cw, z, kb, e), snr, scale, llr_w, rng)
         app = ldpc.rate_recover(llr, z, kb, e, llr_w)
         got = ldpc.decode_fixed(app, z, kb, layers, iters, llr_w)
-        ref = reference_decode(app, z, layers, iters, llr_w)
+        ref = reference_decode(app, z, kb, layers, iters, llr_w)
         expect(np.array_equal(got[0], ref[0]) and got[1:] == ref[1:],
                f"decode_fixed vs literal w={llr_w} snr={snr}: {got[1:]} {ref[1:]}")
 

@@ -1,7 +1,7 @@
 // Group loader. Copies a group's stored columns from the column pool into the
 // APP memory and fills every other column the layers need with its constant
-// (zero for punctured and unreached columns, the largest positive LLR for
-// filler). Each pool column is freed as soon as its data has arrived, and a
+// (zero for punctured and unreached columns, the APP's largest positive value
+// for filler). Each pool column is freed as soon as its data has arrived, and a
 // dropped group is freed whole in the cycle after it is taken.
 module ssn_ldpc_load
   import ssn_pkg::*;
@@ -40,7 +40,9 @@ module ssn_ldpc_load
 
   localparam logic [POOL_COL_W-1:0] POOL_LAST = POOL_COL_W'(POOL_COLS - 1);
   localparam int unsigned SHIFT = dec_shift(LLR_W);
-  localparam logic [APP_W-1:0] FILLER = APP_W'((2 ** (LLR_W - 1) - 1) * 2 ** SHIFT);
+  // Filler bits are known zeros, so they start above anything that a check
+  // message can take away and never change sign
+  localparam logic [APP_W-1:0] FILLER = APP_W'(2 ** (APP_W - 1) - 1);
 
   logic busy_q;
   logic [POOL_COL_W-1:0] pool_col_q;

@@ -204,7 +204,7 @@ def layer_index(z):
     return _INDEX[z]
 
 
-def _decode(app, z, layers, iters, check_update, amax):
+def _decode(app, z, layers, iters, check_update, amax, observe=None):
     batch = app.ndim == 3
     a_all = app.reshape(-1, COLS * z).copy()
     frames = a_all.shape[0]
@@ -214,28 +214,33 @@ def _decode(app, z, layers, iters, check_update, amax):
     count = np.full(frames, iters)
     conv = np.zeros(frames, dtype=bool)
 
+    # Only the frames still running are decoded, a stopped frame keeps its state
     for it in range(1, iters + 1):
-        changed = np.zeros(frames, dtype=bool)
-        bad = np.zeros(frames, dtype=bool)
+        run = np.flatnonzero(active)
+        a_run = a_all[run]
+        changed = np.zeros(run.size, dtype=bool)
+        bad = np.zeros(run.size, dtype=bool)
         for l, idx in enumerate(index):
-            a = a_all[:, idx]
-            q = a - r_msg[l]
+            a = a_run[:, idx]
+            q = a - r_msg[l][run]
             if amax is not None:
                 q = np.clip(q, -amax, amax)
             r_new = check_update(q)
+            if observe is not None:
+                observe(idx, r_new, run)
             a_new = q + r_new
             if amax is not None:
                 a_new = np.clip(a_new, -amax, amax)
             hard = a_new < 0
             changed |= np.any(hard != (a < 0), axis=(1, 2))
             bad |= np.any(np.logical_xor.reduce(hard, axis=1), axis=1)
-            keep = active[:, None, None]
-            a_all[:, idx] = np.where(keep, a_new, a)
-            r_msg[l] = np.where(keep, r_new, r_msg[l])
-        done = active & ~changed & ~bad
+            a_run[:, idx] = a_new
+            r_msg[l][run] = r_new
+        a_all[run] = a_run
+        done = run[~changed & ~bad]
         count[done] = it
         conv[done] = True
-        active &= ~done
+        active[done] = False
         if not active.any():
             break
 
@@ -265,25 +270,46 @@ def decoder_width(llr_w):
     return max(llr_w, 6)
 
 
-def decode_fixed(app_in, z, kb, layers, iters, llr_w):
+def decode_fixed(app_in, z, kb, layers, iters, llr_w, observe=None):
     """Bit-exact layered offset min-sum of the specification.
 
     app_in holds the llr_w-bit decoder input and has shape (52, z) or
     (frames, 52, z). It enters scaled by 2^(D - llr_w), and the offset is
-    2^(D - 6). Returns the hard decisions of the 52·z codeword bits, the
-    iteration count and the convergence flag (arrays over frames for a batch).
+    2^(D - 6). Filler columns kb to 9 start at the APP's largest value, which
+    no check message can overturn. Returns the hard decisions of the 52·z
+    codeword bits, the iteration count and the convergence flag (arrays over
+    frames for a batch).
     """
-    del kb
     width = decoder_width(llr_w)
     mag_top = 2 ** width - 1
     amax = 2 ** (width + 2) - 1
     offset = 2 ** (width - 6)
     app = np.asarray(app_in, dtype=np.int64) * 2 ** (width - llr_w)
+    app[..., kb:SYS_COLS, :] = amax
 
     def update(q):
         return _min_sum(q, np.minimum(np.abs(q), mag_top), offset, 0)
 
-    return _decode(app, z, layers, iters, update, amax)
+    return _decode(app, z, layers, iters, update, amax, observe)
+
+
+def filler_opposition(app_in, z, kb, layers, iters, llr_w):
+    """Strongest check message against a filler bit during decode_fixed, per frame.
+
+    This is the largest -R on an edge of columns kb to 9, in decoder LSBs (0
+    where every such message agrees with the known zero).
+    """
+    frames = np.asarray(app_in).reshape(-1, COLS * z).shape[0]
+    peak = np.zeros(frames, dtype=np.int64)
+
+    def observe(idx, r_new, run):
+        filler = (idx[:, 0] // z >= kb) & (idx[:, 0] // z < SYS_COLS)
+        if filler.any():
+            against = (-r_new[:, filler]).max(axis=(1, 2))
+            peak[run] = np.maximum(peak[run], against)
+
+    decode_fixed(app_in, z, kb, layers, iters, llr_w, observe)
+    return peak
 
 
 def decode_float(app_in, z, kb, layers, iters, offset=0.0, scale=1.0):
