@@ -978,21 +978,22 @@ codes:
 Every frame carries random information bits and their CRC, and is encoded,
 rate matched, interleaved and mapped as above. It then passes a complex AWGN
 channel, whose SNR is Es/N0 per QAM symbol. Each SNR point draws its frames
-from a fixed seed. The decoder (96 lanes, ``LLR_W`` = 6) takes the LLRs of the
-demapper's scaling rule for a flat channel of unit gain, with the noise given
-to it in the header's ``sync_noise``. The reference decodes the same frames
+from a fixed seed. The decoder (96 lanes) is measured at every ``LLR_W`` (5, 6
+and 7) on the same frames, and each build must meet the target. It takes the
+LLRs of the demapper's scaling rule for a flat channel of unit gain, with the
+noise given to it in the header's ``sync_noise``. The reference decodes the same frames
 from the exact max-log LLRs in nats with floating-point layered offset
 min-sum. It uses the same layers, schedule, stopping rule and iteration cap
 (10), and an offset of 0.5 nat, which is the decoder's offset. A frame
 is in error when any of its information bits is wrong. For each decoder the
 SNR at FER 1e-2 is interpolated linearly in log FER between the two points that
 bracket it, and the gap is the decoder's SNR minus the reference's. ``make
-fer`` runs the sweep outside CI and also compares every decision of the
-decoder with the bit-exact model.
+fer`` runs the sweep outside CI with the bit-exact model and compares the
+decoder's decisions with the model's on part of the frames.
 
-Plain min-sum without an offset is decoded too, for information only. It is
-far weaker than offset min-sum at rate 1/5, so measuring the gap against it
-would hide the cost of the fixed-point arithmetic.
+Plain min-sum without an offset can be decoded too, for information only. It
+is far weaker than offset min-sum at rate 1/5, so measuring the gap against
+it would hide the cost of the fixed-point arithmetic.
 
 Requests that meet
 ------------------

@@ -39,10 +39,14 @@ Measured
      - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
-       at FER 1e-2, 2,000 frames per point
+       at FER 1e-2, 2,000 frames per point, Z=96, ``kb``=10
      - within 0.2 dB
-     - 0.10 dB at QPSK rate 1/5 (-2.91 against -3.01 dB), 0.04 dB at 256-QAM rate
-       2/3 (19.41 against 19.37 dB), both on Z=96, ``kb``=10, ``LLR_W`` 6
+     - QPSK rate 1/5 at -3.01 dB floating point: 0.19 dB at ``LLR_W`` 5
+       (-2.82 dB), 0.10 dB at 6 (-2.91 dB), 0.05 dB at 7 (-2.95 dB). 256-QAM
+       rate 2/3 at 19.37 dB: 0.07 dB at 5 (19.44 dB), 0.04 dB at 6
+       (19.41 dB), -0.01 dB at 7 (19.35 dB). The figures are the bit-exact
+       model's on every frame, and the RTL gave the model's decisions,
+       iteration counts and flags on the first 200 frames of every point
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles
@@ -123,12 +127,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   on the Synthesis page. The FFT's margins are now on arithmetic paths, +1.7 ps
   on a twiddle multiply when the unit is synthesized alone, which is thin for
   layout.
-* The 5-bit decoder build is the weakest: in the bit-exact model at QPSK rate
-  1/5 it fails 1.2 % of frames at -2.8 dB where floating-point offset min-sum
-  fails 0.1 %. The frame error rate run covers only the default ``LLR_W`` of 6.
-* Filler columns are loaded at ``+(2^(LLR_W-1)-1)``, below the largest check
-  message, so in principle a check message can overrule a known filler bit.
-  No test shows it.
+* The 5-bit decoder build meets the frame error rate target at QPSK rate 1/5
+  by 0.01 dB (0.19 dB against 0.2 dB), which is about the statistical spread
+  of an interpolated crossing on 2,000 frames per point. Its loss against the
+  6-bit build comes from the channel LLR step of 1 nat, because the decoder's
+  arithmetic is the same at both widths.
+* ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
+  frames over the three widths) and takes the frame error rates from the
+  bit-exact model, which the RTL matched on every one of those frames.
 * On a 64-QAM burst at 30 dB (``top_qam64``, seed 1) a codeword whose hard
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
@@ -139,11 +145,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * The column pool ownership proof is bounded at 16 cycles. Its k-induction did
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
-* Of the 30 mutants, 27 are killed or proved equivalent and 2 are waived with
-  reasons. Mutant 27 (an extra loop pass that writes past the end of a 12-tap
-  array) stays open, because no equivalence run on ``ssn_chest_ant`` has
-  finished. Mutants 4 and 22 left the table when their lines were rewritten,
-  and 31 and 32 were drawn in their place.
+* Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
+  reasons. The proof of mutant 27 (an extra loop pass that writes past the end
+  of a 12-tap array) covers ``ssn_chest_ant`` up to the mutated array with
+  its multipliers taken as opaque boxes, and the frequency filter behind it
+  is left out, being the same source on both sides. Mutants 4 and 22 left the
+  table when their lines were rewritten, and 31 and 32 were drawn in their
+  place.
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator

@@ -913,16 +913,27 @@ Decoder frame error rate
 ------------------------
 
 The accuracy target of the interface specification (section Frame error rate)
-is measured by ``make fer``, outside CI. ``dv/fer/run_fer.py`` generates
-2,000 frames per SNR point for each of the two codes with ``dv/model/fer.py``,
-runs the decoder alone (``tb_fer``, 96 lanes, ``LLR_W`` = 6) on the demapper's
-fixed-point LLRs in Verilator, and decodes the same frames with floating-point
-layered offset min-sum (offset 0.5 nat) on exact max-log LLRs, and with plain
-min-sum for information. It interpolates each decoder's SNR at FER 1e-2 and
-fails when the gap exceeds 0.2 dB, when a point does not bracket 1e-2, or when
-any decision, iteration count or flag of the RTL differs from the bit-exact
-model. ``fer_smoke`` runs six frames of the QPSK code at -3.0 dB through the
-same testbench in CI and compares them with the bit-exact model.
+is measured by ``make fer``, outside CI, at ``LLR_W`` 5, 6 and 7.
+``dv/fer/run_fer.py`` generates 2,000 frames per SNR point for each of the two
+codes with ``dv/model/fer.py``. The channel of a point does not depend on the
+LLR width, so every width decodes the same frames. The floating-point layered
+offset min-sum (offset 0.5 nat) decodes them once on exact max-log LLRs, and
+the bit-exact model decodes every frame at each width on the demapper's
+fixed-point LLRs. The model's frame errors give each width's FER.
+
+The decoder RTL (``tb_fer``, 96 lanes, one Verilator build per width) decodes
+the first 200 frames of every point at every width, a tenth of the sweep, and
+its decisions, iteration counts and convergence flags must equal the model's
+on every one of them. The RTL is the slow part, about 0.2 s of CPU per QPSK
+frame in Verilator against about 0.02 s for the model's decode, so running it
+on every frame would make the sweep about four times as long.
+``--rtl-frames`` sets the share, up to every frame.
+
+The run interpolates each decoder's SNR at FER 1e-2 and fails when a width's
+gap exceeds 0.2 dB, when a point does not bracket 1e-2, or when the RTL
+differs from the model on any frame it decoded. Plain min-sum is added with
+``--minsum``. ``fer_smoke`` runs six frames of the QPSK code at -3.0 dB
+through the same testbench in CI and compares them with the bit-exact model.
 
 Known failures
 --------------

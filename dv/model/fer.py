@@ -111,23 +111,27 @@ def demap_float(symbols, sigma2, qm):
 
 # Frames
 class Point:
-    """Frames of one code and SNR, with both decoders' inputs."""
+    """Frames of one code and SNR, with both decoders' inputs.
 
-    def __init__(self, code, snr_db, frames, llr_w, seed=1, step_shift=0):
+    The channel does not depend on the LLR width, so one point serves every
+    width through fixed(llr_w). With llr_w given, app_fixed holds that width's
+    decoder input.
+    """
+
+    def __init__(self, code, snr_db, frames, llr_w=None, seed=1, step_shift=0):
         qm, z, kb, e = CODES[code]
         self.code, self.snr_db, self.llr_w = code, snr_db, llr_w
         self.qm, self.z, self.kb, self.e = qm, z, kb, e
+        self.step_shift = step_shift
         self.layers = ldpc.layers_run(z, kb, e)
         rng = np.random.default_rng(frame_seed(code, snr_db, seed))
         sigma2 = 10 ** (-snr_db / 10)
-        csi = csi_word(CHANNEL_POWER)
+        self.csi = csi_word(CHANNEL_POWER)
         sync_noise, halvings = noise_report(sigma2, CHANNEL_POWER)
         self.header = (sync_noise, halvings)
-        order = ldpc.arrival_order(e, qm)
-        top = 2 ** (llr_w - 1) - 1
         self.info = np.zeros((frames, kb * z), dtype=np.uint8)
-        self.app_fixed = np.zeros((frames, ldpc.COLS, z), dtype=np.int64)
         self.app_float = np.zeros((frames, ldpc.COLS, z))
+        self.equalized = []
         filler = np.zeros(ldpc.COLS, dtype=bool)
         filler[kb:ldpc.SYS_COLS] = True
         for f in range(frames):
@@ -138,11 +142,8 @@ class Point:
             y = sym + noise[0] + 1j * noise[1]
             x_i = np.clip(np.rint(y.real * 4096), -32767, 32767).astype(np.int64)
             x_q = np.clip(np.rint(y.imag * 4096), -32767, 32767).astype(np.int64)
-            llr_q = demap_fixed(x_i, x_q, qm, llr_w, csi, sync_noise, halvings,
-                                step_shift=step_shift)
+            self.equalized.append((x_i, x_q))
             self.info[f] = info
-            self.app_fixed[f] = ldpc.rate_recover(tx.deinterleave(llr_q, qm), z, kb, e, llr_w,
-                                                  order)
             app = np.zeros(ldpc.COLS * z)
             pos = ldpc.buffer_index(z, kb)[np.arange(e) % ldpc.ncb(z, kb)]
             np.add.at(app, pos, tx.deinterleave(demap_float(y, sigma2, qm), qm))
@@ -150,14 +151,29 @@ class Point:
             # Filler bits are known zeros: a large finite LLR keeps min-sum exact
             app[filler] = 1e3
             self.app_float[f] = app
-        assert np.all(self.app_fixed[:, filler] == top)
+        self.app_fixed = None if llr_w is None else self.fixed(llr_w)
+
+    def fixed(self, llr_w):
+        """Decoder input of every frame at one LLR width, shape (frames, 52, z)."""
+        qm, z, kb, e = self.qm, self.z, self.kb, self.e
+        order = ldpc.arrival_order(e, qm)
+        sync_noise, halvings = self.header
+        app_fixed = np.zeros((len(self.equalized), ldpc.COLS, z), dtype=np.int64)
+        for f, (x_i, x_q) in enumerate(self.equalized):
+            llr_q = demap_fixed(x_i, x_q, qm, llr_w, self.csi, sync_noise, halvings,
+                                step_shift=self.step_shift)
+            app_fixed[f] = ldpc.rate_recover(tx.deinterleave(llr_q, qm), z, kb, e, llr_w, order)
+        assert np.all(app_fixed[:, kb:ldpc.SYS_COLS] == 2 ** (llr_w - 1) - 1)
+        return app_fixed
 
     def frame_errors(self, hard):
         return np.any(hard.reshape(hard.shape[0], -1)[:, :self.kb * self.z] != self.info, axis=1)
 
-    def decode_model(self):
-        hard, count, conv = ldpc.decode_fixed(self.app_fixed, self.z, self.kb, self.layers, ITERS,
-                                              self.llr_w)
+    def decode_model(self, llr_w=None, app_fixed=None):
+        llr_w = self.llr_w if llr_w is None else llr_w
+        app_fixed = self.app_fixed if app_fixed is None else app_fixed
+        hard, count, conv = ldpc.decode_fixed(app_fixed, self.z, self.kb, self.layers, ITERS,
+                                              llr_w)
         return hard, count, conv
 
     def decode_float(self, offset=0.0):
@@ -167,19 +183,21 @@ class Point:
 
 
 # Arithmetic variants of the fixed-point decoder
-def decode_variant(app_in, z, layers, iters, app_w, check_w, offset, in_shift=0):
+def decode_variant(app_in, z, kb, layers, iters, app_w, check_w, offset, in_shift=0):
     """Layered offset min-sum with chosen widths, for locating a loss.
 
     app_w is the APP and Q width, check_w the width of a check magnitude, and
     offset is in LSBs. in_shift scales the channel LLRs up by 2^in_shift before
     decoding, which gives the arithmetic finer steps than the channel LLRs.
-    With app_w = LLR_W + 2, check_w = LLR_W - 1, offset 1 and in_shift 0 this
-    is the decoder of the specification.
+    Filler columns start at the APP's largest value. With app_w = D + 3,
+    check_w = D, offset 2^(D - 6) and in_shift D - LLR_W this is the decoder
+    of the specification.
     """
     amax = 2 ** (app_w - 1) - 1
     cmax = 2 ** check_w - 1
-    a_all = (np.asarray(app_in, dtype=np.int64) << in_shift).reshape(-1, ldpc.COLS * z)
-    a_all = np.clip(a_all, -amax, amax)
+    a_all = np.asarray(app_in, dtype=np.int64) << in_shift
+    a_all[..., kb:ldpc.SYS_COLS, :] = amax
+    a_all = np.clip(a_all.reshape(-1, ldpc.COLS * z), -amax, amax)
     frames = a_all.shape[0]
     index = ldpc.layer_index(z)[:layers]
     r_msg = [np.zeros((frames,) + idx.shape, dtype=np.int64) for idx in index]
@@ -268,7 +286,7 @@ def main():
             hard, _, _ = ldpc.decode_float(point.app_fixed * step, z, kb, point.layers, ITERS, o)
             counts.append(int(point.frame_errors(hard).sum()))
         for var in variants:
-            hard = decode_variant(point.app_fixed, z, point.layers, ITERS, *var)
+            hard = decode_variant(point.app_fixed, z, kb, point.layers, ITERS, *var)
             counts.append(int(point.frame_errors(hard).sum()))
         for c, n in zip(columns, counts):
             table[c].append((snr, n, opts.frames))
