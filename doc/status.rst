@@ -128,8 +128,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   on a twiddle multiply when the unit is synthesized alone, which is thin for
   layout.
 * The 5-bit decoder build meets the frame error rate target at QPSK rate 1/5
-  by 0.01 dB (0.19 dB against 0.2 dB), which is about the statistical spread
-  of an interpolated crossing on 2,000 frames per point. Its loss against the
+  by 0.01 dB (0.19 dB against 0.2 dB). That margin is below the statistical
+  spread of a crossing interpolated from 38 and 17 frame errors, which is
+  roughly 0.03 dB from the Poisson spread of the counts. Its loss against the
   6-bit build comes from the channel LLR step of 1 nat, because the decoder's
   arithmetic is the same at both widths.
 * ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
