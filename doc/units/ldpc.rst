@@ -426,6 +426,12 @@ cycles or more at 42 layers.
      - ``LANES`` = 96
      - The ``ldpc_l96`` content with 5-bit and 7-bit LLRs, the noisy ones
        scaled by 1/2 and 2 as the demapper's step
+   * - ``ldpc_filler``, ``ldpc_filler_llr5``
+     - ``LANES`` = 96, ``LLR_W`` = 6 and 5
+     - The layer sweep of ``ldpc_l96``, then random codewords at ``kb`` 6, 8
+       and 9 (Z = 96 and 48) that the generator keeps only where the model
+       sends a check message larger than the filler's channel-LLR level
+       against a filler bit
    * - ``ldpc_table``
      - none
      - Reruns the schedule search, compares it with the committed table and
