@@ -59,6 +59,10 @@ $(ELAB_BUILDS): elab-%:
 	@echo "elaboration: $*"
 	@$(ELAB_CMD) $(ELAB_MACROS) $(addprefix -G ,$(PARAMS_$*)) -F $(RTL_LIST)
 
+# Verilator builds share one compiler cache, so a model or runtime object that another build
+# already compiled is not compiled again
+export SSN_CCACHE_DIR := $(abspath $(BUILD))/ccache
+
 # Verilator models are built with coverage unless COVERAGE=0, for make coverage
 COVERAGE ?= 1
 TEST_OPTIONS := $(if $(filter 1,$(COVERAGE)),--coverage)

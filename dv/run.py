@@ -246,7 +246,9 @@ class Suite:
         obj.parent.mkdir(parents=True, exist_ok=True)
         cmd = ["bash", str(ROOT / "dv" / "vlt.sh"), "build", str(obj), test["top"],
                str(ROOT / test["flist"])] + verilator_options(test, self.coverage) + param_args(test)
-        code, task.wall, task.cpu = self.runner.run(cmd, ROOT, log, BUILD_TIMEOUT)
+        env = dict(os.environ)
+        env.setdefault("SSN_CCACHE_DIR", str(self.build / "ccache"))
+        code, task.wall, task.cpu = self.runner.run(cmd, ROOT, log, BUILD_TIMEOUT, env)
         task.obj = obj
         task.log = log
         if code != 0 and not self.runner.stopping:

@@ -9,10 +9,18 @@ if [[ $mode == build ]]; then
   flist=$(realpath "$1")
   shift
   mkdir -p "$obj"
+
+  # Every model compiles the same runtime library, so share its objects
+  cache=()
+  if [[ -n ${SSN_CCACHE_DIR:-} ]] && command -v ccache > /dev/null; then
+    export CCACHE_DIR=$SSN_CCACHE_DIR
+    cache=(-MAKEFLAGS OBJCACHE=ccache)
+  fi
+
   exec verilator --binary --timing --assert -O1 -j 4 \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     --x-assign unique --x-initial unique \
-    "$@" -F "$flist" --top-module "$top" --Mdir "$obj" -o "V$top"
+    "${cache[@]}" "$@" -F "$flist" --top-module "$top" --Mdir "$obj" -o "V$top"
 fi
 seed=$1
 run=$2
