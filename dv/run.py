@@ -22,6 +22,8 @@ PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "ASSERTION FAILED")
 DURATIONS = ROOT / "dv" / "durations.txt"
 COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
+# Modules built once per decoder lane, whose points the top-level builds leave to the unit builds
+COVERAGE_TOP_OPTIONS = (str(ROOT / "dv" / "coverage_top.vlt"),)
 COVERAGE_FILE = "coverage.dat"
 
 # A Verilator build compiles with four jobs, so it takes two run slots. Its
@@ -133,10 +135,16 @@ class Runner:
             self.kill(pid)
 
 
+def is_top(test):
+    return test.get("flist", "").startswith("dv/top/")
+
+
 def covered(test, coverage):
-    """Coverage goes on the unit testbenches' Verilator builds only. An instrumented top-level
-    model took more than three times as long to build, which CI's half hour cannot hold."""
-    return coverage and test["coverage"] != "0" and not test["flist"].startswith("dv/top/")
+    """Coverage goes on every unit testbench and on the top-level testbenches of the default
+    build. The top level's other parameter sets are built without it to save build time."""
+    if not coverage or test["coverage"] == "0":
+        return False
+    return not is_top(test) or not test["params"].strip()
 
 
 def build_key(test, coverage):
@@ -152,7 +160,8 @@ def param_args(test):
 def verilator_options(test, coverage):
     options = shlex.split(test["vlt"])
     if covered(test, coverage):
-        options += [option for option in COVERAGE_OPTIONS if option not in options]
+        wanted = COVERAGE_OPTIONS + (COVERAGE_TOP_OPTIONS if is_top(test) else ())
+        options += [option for option in wanted if option not in options]
     return options
 
 
