@@ -407,6 +407,12 @@ package ssn_top_ctl_pkg;
       end
     endtask
 
+    // A burst counts at the status its case expected, which the plan does not hold
+    function void sample_coverage(exp_burst eb);
+      if (csb.special.exists(eb.model_seq)) eb.status = csb.special[eb.model_seq].status;
+      cov.sample(eb);
+    endfunction
+
     task finish(int overrun_low = 0, int overrun_high = 0);
       bit [31:0] value;
       while (!sb.finished()) @(posedge vif.clk);
@@ -420,8 +426,11 @@ package ssn_top_ctl_pkg;
       axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
       axil.read_ok(REG_ERROR, value);
       check((value & 32'h0000_00FF) == 0, $sformatf("ERROR 0x%03h at the end", value));
-      foreach (all[i]) if (!all[i].dropped) check(all[i].done, $sformatf(
-            "burst %0d never completed", all[i].model_seq));
+      foreach (all[i])
+        if (!all[i].dropped) begin
+          check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));
+          sample_coverage(all[i]);
+        end
 
       // A pop of the empty queue
       axil.write_expect(REG_CPL_POP, 32'd0, RESP_SLVERR, "pop of an empty queue");
