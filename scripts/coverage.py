@@ -16,7 +16,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 KNOWN = ROOT / "dv" / "known_failures.txt"
 TARGET = 90.0
 METRICS = ("line", "branch")
-TOP_BENCHES = ("tb_top", "tb_top_ctl")
+TOP_BENCHES = ("tb_top",)
 
 # Cover points of the test plan whose bins the testbench does not list itself
 PLAN_BINS = {

@@ -7,4 +7,8 @@ ssn_top_tb_lat.sv
 ssn_top_tb_evm.sv
 ssn_top_tb_chk.sv
 ssn_top_tb_bind.sv
+ctl/ssn_top_ctl_pkg.sv
+ctl/ssn_top_ctl_probe.sv
+ctl/ssn_top_ctl_chain.sv
+ctl/ssn_top_ctl_bind.sv
 tb_top.sv

@@ -2,6 +2,7 @@
 module tb_top
   import ssn_pkg::*;
   import ssn_top_tb_pkg::*;
+  import ssn_top_ctl_pkg::*;
 #(
     parameter int unsigned NANT = 2,
     parameter int unsigned LLR_W = 6,
@@ -65,10 +66,17 @@ module tb_top
     #0.1 pins.rst_n = 1'b0;
   end
 
+  // A control case (+case=NAME) runs in the same model as the other tests
   initial begin
-    top_env env;
-    env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
-    env.run();
+    if ($test$plusargs("case=")) begin
+      ctl_env env;
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env.run();
+    end else begin
+      top_env env;
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env.run();
+    end
     $finish;
   end
 endmodule

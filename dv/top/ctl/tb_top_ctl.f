@@ -1,14 +1,0 @@
--F ../../../rtl/ssn.f
--F ../../../rtl/common/macros/macros.f
--F ../../../rtl/ssn_chk.f
-../ssn_top_tb_if.sv
-../ssn_top_tb_pkg.sv
-ssn_top_ctl_pkg.sv
-../ssn_top_tb_lat.sv
-../ssn_top_tb_evm.sv
-../ssn_top_tb_chk.sv
-../ssn_top_tb_bind.sv
-ssn_top_ctl_probe.sv
-ssn_top_ctl_chain.sv
-ssn_top_ctl_bind.sv
-tb_top_ctl.sv
