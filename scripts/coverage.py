@@ -28,6 +28,7 @@ PLAN_BINS = {
 HITS_LINE = re.compile(r"^coverage:((?: \S+=\d+)*)\s*$")
 TALLY_LINE = re.compile(r"^coverage ([a-z ]+): (\d+) of (\d+) bins hit(?:, missing((?: \S+)+))?\s*$")
 SUMMARY_LINE = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)% \(\s*(\d+)/\s*(\d+)\)\s*$")
+PROCEDURAL = re.compile(r"^\s*(always\w*|initial|final|function|task)\b", re.MULTILINE)
 
 
 class Failure(Exception):
@@ -294,11 +295,19 @@ def check(rows, build):
     print(f"Line and branch coverage of the RTL, {len(runs)} Verilator runs merged, "
           f"{sum(r['points'] for r in rules)} points excluded by {len(rules)} rules")
     print(f"{'unit':<10} {'lines':>16} {'branches':>16}")
+    top_covered = any(row.get("top") in TOP_BENCHES for row in runs)
     for unit in units + ["all"]:
         subset = {key: count for key, count in kept.items()
                   if unit == "all" or parse_key(key)["f"].startswith(f"rtl/{unit}/")}
         if not subset:
-            # A unit that no instrumented testbench reaches counts as 0%
+            # A unit of instances and continuous assignments alone has no line or
+            # branch point. It passes when an instrumented top-level build, which
+            # holds every RTL file, has run. Any other unit without points counts as 0%.
+            sources = [path for path in wanted if unit != "all" and unit_of(path) == unit]
+            structural = not any(PROCEDURAL.search(path.read_text()) for path in sources)
+            if sources and structural and top_covered:
+                print(f"{unit:<10} {'no statement or branch':>33}")
+                continue
             shortfalls.append((f"coverage:{unit}:lines", "no point measured"))
             print(f"{unit:<10} {'no point measured':>33}*")
             continue
