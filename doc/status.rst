@@ -72,6 +72,13 @@ Measured
      - no sample dropped
      - no overrun, both bursts exact
      - ``make test`` (``top_b2b_max``)
+   * - Line and branch coverage of every unit
+     - 90 %
+     - lines 95.0 % (``ssn_pilot``) to 100 %, branches 91.9 % (``ssn_chest``)
+       to 100 %, whole RTL 98.6 % and 97.3 %. ``rtl/top`` has no statement
+       or branch.
+     - ``make coverage`` on the Verilator runs of ``make test``, run as four
+       filtered passes (see the Verification page, section Coverage)
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
      - -99 ps for the whole design (every unit meets the clock alone)
@@ -103,16 +110,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
   against the noise (two-path Rayleigh at 30 dB, prefix 1/4 at 20 dB, 300 Hz
   Doppler with causal sets at 25 dB). ``model_snr_accuracy`` fails on 7 of its
   21 scenarios, against 17 before.
-* Line and branch coverage (``make coverage``) is measured on the unit
-  testbenches alone, because an instrumented top-level model takes more than
-  three times as long to build. The whole RTL is at 92.9 % of lines and 97.2 %
-  of branches, but ``ssn_ingress`` (75.0 % of lines), ``ssn_sync`` (80.5 %) and
-  ``ssn_out`` (88.1 %) are below 90 %, partly because elaboration-time
-  functions count as lines that never run, and ``rtl/top`` is not measured.
-  Five cover bins are not hit: three antennas of four, Z=192 with ``kb`` 6,
-  Z=48 with ``kb`` 9, and the ``LATE`` and ``DROP`` statuses, which only the
-  control testbench produces and whose runs sample no covergroup. All of these
-  are listed in ``dv/known_failures.txt``.
+* The decoder's rotator (``ssn_ldpc_rotate``) carries no line or branch
+  coverage in any build, because its points made the 96-lane decoder build
+  take 19 CPU minutes against 2. Every decoder test checks its output bit for
+  bit, but its lines are not measured.
+* Three cover bins are not hit by any top-level run: three antennas of four,
+  Z=192 with ``kb`` 6 and Z=48 with ``kb`` 9. They are listed in
+  ``dv/known_failures.txt``.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
@@ -148,9 +152,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
   half has not been run.
-* Eight top-level tests that need a Verilator build of their own or a long
+* Nine top-level tests that need a Verilator build of their own or a long
   Verilator run (``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
-  ``top_corners``, three ``top_ctl_`` tests and ``rand_late_window``) run in
+  ``top_corners``, four ``top_ctl_`` tests and ``rand_late_window``) run in
   the simulator only in CI and in Verilator in the long tier.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
@@ -159,7 +163,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * ``.ci/run`` took 40 minutes on an 8-core machine, with only one
   equivalence job beside it in its first minutes, over the half-hour aim: lint 1.1, elaboration 0.1, ``make test``
   34.3 (198 CPU-minutes, 111 of them in Verilator builds), coverage 0.1 and
-  the mutants 4.4, with the proofs beside the tests. The tail of that
-  ``make test`` was one compiler job of the 384-lane decoder's coverage
-  build, which now builds without coverage. The run after that change has
-  not been timed.
+  the mutants 4.4, with the proofs beside the tests. Since then the CI tier
+  needs 31 Verilator builds instead of 33, the builds share a compiler cache,
+  and the top-level build carries coverage (see the Verification page,
+  section Continuous integration). No whole ``.ci/run`` has been timed after
+  these changes.

@@ -600,15 +600,18 @@ Plus arguments
      - Cycle limit. By default 19 cycles per sample of the files plus
        300,000.
 
-Control testbench
-~~~~~~~~~~~~~~~~~
+Control cases
+~~~~~~~~~~~~~
 
-``tb_top_ctl`` in ``dv/top/ctl`` reuses these classes and adds event probes:
+The control, error and reset cases run in ``tb_top`` too, so they share its
+Verilator model. With ``+case=<name>`` the testbench starts the control
+environment of ``dv/top/ctl`` in place of the usual one, and ``<name>`` selects
+a directed sequence, listed with the tests below. That environment reuses
+these classes and reads two event probes, which are bound in every run:
 ``ssn_top_ctl_probe`` at the pins and the demapper output, and
 ``ssn_top_ctl_chain`` inside ``ssn_ctl`` (window openings and the bank bound,
 takes, kills, trailers and overrun pulses). Its sample driver puts random data
-on the ports between samples. ``+case=<name>`` selects a directed sequence,
-listed with the tests below. Every case ends by checking ``CNT_COMPLETED``,
+on the ports between samples. Every case ends by checking ``CNT_COMPLETED``,
 ``QUEUE``, ``CPL0``, ``ERROR`` and ``CNT_OVERRUN``, and that a pop of the empty
 queue is refused with ``ERROR.POP_EMPTY``.
 
@@ -721,8 +724,8 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
        one burst as random bits (in ``llr7`` that same codeword)
 
-Control cases (``dv/top/ctl/tests.txt``) run ``tb_top_ctl`` on 512-point QPSK
-bursts at Z=96, prefix 1/16.
+Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
+512-point QPSK bursts at Z=96, prefix 1/16.
 
 .. list-table::
    :header-rows: 1
@@ -930,23 +933,30 @@ Known failures
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
 whose report reads more than 1 dB below the true SNR where the estimator's own
-error is not small against the noise, and the coverage figures and cover bins
-below target (see Coverage).
+error is not small against the noise, and three cover bins that no top-level
+run hits (see Cover points).
 
 Coverage
 --------
 
-``make test`` builds the Verilator model of every unit testbench with line and
-branch coverage and keeps one ``coverage.dat`` per run. The top-level models
-are built without it, because an instrumented top level took more than three
-times as long to build, which CI's half hour cannot hold. The figures are
-therefore those of the unit tests, and a line that only the top level reaches
-(``rtl/top``) counts as not measured. The points sit on the RTL only, because
-``dv/coverage.vlt`` turns them off in the testbenches, the bound checkers and
-the macro models. It also leaves out the decoder's rotator
-(``ssn_ldpc_rotate``), whose case statement is generated once per lane and
-level. Its points made its share of the model's C++ five times larger, and
-every decoder test checks its output bit for bit.
+``make test`` builds the Verilator model of every unit testbench, and the
+top-level model of the default build, with line and branch coverage, and keeps
+one ``coverage.dat`` per run. Every top-level test on the default parameters
+counts, the directed, random and control tests alike. Top-level models of
+other parameter sets (a ``params=`` field in ``tests.txt``) are built without
+coverage to save their build time, and so is ``ldpc_l384`` (``coverage=0``).
+The points sit on the RTL only, because ``dv/coverage.vlt`` turns them off in
+the testbenches, the bound checkers and the macro models.
+
+Two decoder modules are built once per lane, and their points dominate an
+instrumented model. The check node unit (``ssn_ldpc_cnu``) held 37,632 of the
+54,005 points of the top-level model at 384 lanes, so ``dv/coverage_top.vlt``
+turns it off in the top-level builds only. The decoder's unit builds at 96
+lanes measure it. The rotator (``ssn_ldpc_rotate``) generates its case
+statement once per lane and level. With its points the 96-lane decoder build
+took 19 CPU minutes against 2 without, so ``dv/coverage.vlt`` turns it off in
+every build and its lines are not measured. Every decoder test checks its
+output bit for bit, but the rotator's coverage stays a known issue.
 
 ``make coverage`` then reads ``results.json`` of that pass and fails when the
 pass did not finish, ran only part of the suite, was built without coverage,
@@ -956,13 +966,34 @@ parameter set from each point, so a line counts as covered when any instance
 in any build executed it. ``verilator_coverage --report summary`` gives the
 figures per unit (the folders under ``rtl/``) and for the whole RTL. A
 branch is one arm of an ``if`` or ``case``, and a line is a statement block.
+``rtl/top`` holds only the unit instances and continuous assignments, which
+carry no line or branch point. Such a unit passes when its files hold no
+procedural block and an instrumented top-level run exists, and any other unit
+without points fails.
 
-Points that no test can reach go into ``dv/coverage_exclusions.txt``, one line
-each with the file, a scope and the reason. A scope is ``function:NAME`` (every
-line of a function) or ``match:REGEX`` (every line whose text matches). An
-exclusion that matches no point fails the target, so stale lines do not pile
-up. For example, the RAM wrapper's shape functions run only at elaboration,
-where Verilator counts nothing, so their lines are excluded.
+Points that no simulation can count go into ``dv/coverage_exclusions.txt``,
+one line each with the file, a scope and the reason. A scope is
+``function:NAME`` (every line of a function) or ``match:REGEX`` (every line
+whose text matches). An exclusion that matches no point fails the target, so
+stale lines do not pile up. Only points that no simulation can count are excluded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - The shape functions of both RAM wrappers, ``fill_pattern`` of the fine
+       timing
+     - Constant functions that only set localparams at elaboration, where
+       Verilator counts nothing
+   * - Case arms that end in ``return``: the CORDIC angle tables of the
+       ingress derotator and of the sync unit's vectoring, ``term`` of the
+       fine timing, ``third_of`` of the output unit, and the control unit's
+       register access decode and E-multiple check
+     - Verilator never counts such an arm. In a small model a function with
+       three of them ran 20 times and every arm read 0, while the same case
+       with assignments counted 5, 5 and 10. The function's own line is
+       counted.
 
 The target is 90 % of lines and of branches, for the whole RTL and for every
 unit. A figure below it fails ``make coverage`` unless ``dv/known_failures.txt``
@@ -971,17 +1002,75 @@ the whole RTL) with the figure and its reason. To see the uncovered lines,
 ``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
 sources with a count on every line.
 
+The figures below merge every Verilator run of the CI tier, the 24
+top-level runs of the default build and every unit testbench, 114 runs in
+all. They were run as four filtered passes of ``dv/run.py --coverage`` and
+merged by the functions of ``make coverage``, with the exclusions above. The
+simulator's runs, which count only for the cover points, were not all
+repeated, and no whole ``make test`` has been run since the top level got its
+coverage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``chest``
+     - 100.0 % (71 of 71)
+     - 91.9 % (125 of 136)
+   * - ``common``
+     - 100.0 % (25 of 25)
+     - 100.0 % (62 of 62)
+   * - ``ctl``
+     - 99.1 % (105 of 106)
+     - 98.7 % (156 of 158)
+   * - ``deint``
+     - 99.1 % (110 of 111)
+     - 98.8 % (251 of 254)
+   * - ``demap``
+     - 100.0 % (58 of 58)
+     - 97.1 % (68 of 70)
+   * - ``eq``
+     - 98.0 % (96 of 98)
+     - 98.0 % (192 of 196)
+   * - ``fft``
+     - 100.0 % (76 of 76)
+     - 98.5 % (199 of 202)
+   * - ``ingress``
+     - 100.0 % (51 of 51)
+     - 93.8 % (90 of 96)
+   * - ``ldpc``
+     - 98.8 % (82 of 83)
+     - 98.4 % (185 of 188)
+   * - ``out``
+     - 100.0 % (39 of 39)
+     - 98.9 % (91 of 92)
+   * - ``pilot``
+     - 95.0 % (96 of 101)
+     - 96.7 % (178 of 184)
+   * - ``sync``
+     - 97.6 % (121 of 124)
+     - 96.0 % (261 of 272)
+   * - ``top``
+     - no statement
+     - no branch
+   * - Whole RTL
+     - 98.6 % (930 of 943)
+     - 97.3 % (1,858 of 1,910)
+
 Cover points
 ~~~~~~~~~~~~
 
-``top_coverage`` samples every completed burst of a ``tb_top`` or
-``tb_top_ctl`` test and prints the hits per bin at the end of the test, with
+``top_coverage`` samples every completed burst of a ``tb_top`` test, the
+control cases included, where a burst counts at the status its case expected.
+It prints the hits per bin at the end of the test, with
 the bins of format, lifting size, prefix and channel also counted from its own
 table because Verilator reports ``get_coverage()`` as 0. ``make coverage``
-adds up the hit lines of every top-level run in both simulators and fails on a
-run that printed none or on a line it cannot read. Every bin of the table
-below must be hit, and a missed bin fails the target unless
-``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
+adds up the hit lines of every top-level run in both simulators, on every
+parameter set, and fails on a run that printed none or on a line it cannot
+read. Every bin of the table below must be hit, and a missed bin fails the
+target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -1043,6 +1132,17 @@ there:
   and serves every test with the same top, file list, options and
   parameters. A generator runs once per test and seed, and both simulators
   read copies of its files.
+* Tests choose their case with plus arguments, never with defines, so that
+  tests of one parameter set share a model. The control cases run in
+  ``tb_top`` with ``+case=``, and CI builds one top-level model in Verilator.
+  A top-level parameter set that only one CI test would use runs in the
+  simulator alone in CI and in Verilator in the long tier.
+* Every Verilator build compiles through ccache, with the cache in
+  ``$(BUILD)/ccache``, shared by ``make test``, ``make mutants`` and the
+  other targets. Each model compiles the same runtime library, about 30 CPU
+  seconds with coverage and most of a small unit build, so it is compiled
+  once per set of compiler options. Without ccache on the path the builds
+  compile everything, as before.
 * ``make mutants`` runs the mutants with an equivalence proof first, then
   the longest. Within a mutant the shortest runs go first and the first
   failure stops the rest, because it already kills the mutant.
@@ -1088,11 +1188,39 @@ unit testbenches.
      - over the half-hour aim
 
 The last part of that ``make test`` was a single compiler job of the 384-lane
-decoder's coverage build (over 17 CPU minutes). That test now builds without
-coverage (``coverage=0`` in its line of ``tests.txt``), and the decoder's
-figures come from its other builds. The run after that change has not been
-timed, so the half-hour aim is still not shown to be met, and the eight
-long-tier Verilator runs stay in the long tier.
+decoder's coverage build, which now builds without coverage. Since that run
+the CI tier needs 31 Verilator builds instead of 33 (the control cases share
+``tb_top``'s model, and ``top_ctl_full4`` runs in the simulator only), the
+builds share the compiler cache, and the top-level build carries coverage.
+These parts were measured with ``dv/run.py`` on a machine that other jobs
+kept at a load of 25 to 50 on its 8 cores, so the CPU times below can read
+high and no wall time is given. The simulator's runs (56 CPU minutes in the
+run above) and the generators were not measured again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - After
+   * - Eight unit builds with coverage (``ingress_*``, ``out_*``, ``sync_*``,
+       ``fifo_ram``), cache empty at the start
+     - 5.8 CPU minutes
+     - 3.4 CPU minutes
+   * - Top-level Verilator builds of the CI tier
+     - 3 without coverage, about 13 CPU minutes each
+     - 1 with coverage (``tb_top``, control cases included), 18.3 CPU
+       minutes
+   * - The 24 top-level Verilator runs of the default build
+     - 23 CPU minutes for every Verilator run, unit and top level
+     - 22.7 CPU minutes with coverage, top level alone
+   * - Every unit build with coverage (29 builds), one empty cache per pass
+     - not measured alone (111 CPU minutes for all 33 builds)
+     - 35.7 CPU minutes
+
+No whole ``.ci/run`` has been timed since, so the half-hour aim is still not
+shown to be met, and the nine long-tier Verilator runs stay in the long
+tier.
 
 Corner cases of the requirements
 --------------------------------
