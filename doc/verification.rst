@@ -888,15 +888,15 @@ Tiers and simulators of the other tests:
        ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
        ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
        ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
-       ``top_ctl_reset``, ``top_ctl_full``, ``top_ctl_full4``
+       ``top_ctl_reset``, ``top_ctl_full``
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
        its own. ``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
        ``top_corners``, ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``,
-       ``top_ctl_drop`` and ``rand_late_window`` run in the simulator in CI
-       and in Verilator in the long tier (the same lines with ``_verilator``
-       added to their names), to keep CI within half an hour
+       ``top_ctl_drop``, ``top_ctl_full4`` and ``rand_late_window`` run in the
+       simulator in CI and in Verilator in the long tier (the same lines with
+       ``_verilator`` added to their names), to keep CI within half an hour
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
