@@ -10,7 +10,8 @@ import tempfile
 HERE = os.path.dirname(os.path.abspath(__file__))
 SCENARIOS = ("qpsk", "qpsk_awgn", "qpsk_rayleigh", "b2b", "b2b_max", "qam64", "missed",
              "window_end", "cfo_pos", "cfo_neg", "fade", "nonconv", "rayleigh_weak_first",
-             "rayleigh_weak_second", "evm", "qam256_rayleigh", "doppler_sfo", "n512", "cp", "formats", "corners")
+             "rayleigh_weak_second", "evm", "qam256_rayleigh", "doppler_sfo", "n512", "cp", "formats", "corners",
+             "late", "drop")
 
 
 def main():

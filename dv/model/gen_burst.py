@@ -98,6 +98,22 @@ def plan(name, rng):
                          QAM64.replace("slot=1184 ", "")], 1, slot_len, 30.0, 1184, rng)
         d, o, ch = bursts[0]
         bursts[0] = (d, o, replace(ch, snr_db=10.0, extra={"undecodable": True}))
+    elif name == "late":
+        # the middle descriptor is posted after its window opened, with its burst on the air
+        slot_len = 128
+        text = "win=256 nfft=512 cp=1/16 nsym=4 qam=4 z=96 kb=10 iters=10 ncw=1 e=3080"
+        bursts = listed([text] * 3, 1, slot_len, 20.0, 1000, rng)
+        d, o, ch = bursts[1]
+        bursts[1] = (d, o, replace(ch, extra={"late": True}))
+    elif name == "drop":
+        # the payload of the middle burst is held until its last sample, which overruns the history
+        slot_len = 128
+        bursts = listed(["win=256 nfft=512 cp=1/16 nsym=8 qam=4 z=96 kb=10 iters=10 ncw=4 e=1540",
+                         "win=256 nfft=512 cp=1/16 nsym=24 qam=256 z=48 kb=6 iters=10 ncw=192 e=384",
+                         "win=256 nfft=512 cp=1/16 nsym=4 qam=4 z=96 kb=10 iters=10 ncw=1 e=3080"],
+                        3, slot_len, 30.0, 1000, rng)
+        d, o, ch = bursts[1]
+        bursts[1] = (d, o, replace(ch, extra={"hold": True}))
     elif name == "list":
         bursts = []
     else:
@@ -303,14 +319,25 @@ def main():
             entry["status"] = "MISSED"
             summary_bursts.append(entry)
             continue
+        if ch.extra.get("late"):
+            # Posted once its window has opened, between the window start and the preamble, so
+            # the block must not look at the burst. Without pilots snr_db reads 0.
+            post_at = window + max(1, off // 2)
+            cpl_lines.append(f"{seq} {regs.LATE} {regs.FLAG_LATE} 0 0 0 0 0 -1")
+            iters_lines.append(f"{seq} 0")
+            entry.update({"status": "LATE", "post_at": post_at})
+            summary_bursts.append(entry)
+            continue
+        hold = bool(ch.extra.get("hold"))
 
         # measurements the completion must report
+        ants = [a for a in range(nant) if d.ant >> a & 1]
         last_sample = start + b.samples.size - 1
         mid = [start + (n + 1) * (d.nfft + d.cp_len) + d.cp_len + d.nfft // 2 for n in range(d.nsym)]
         sig = []
         for n, t in enumerate(mid):
             h = channel.frequency_response(ch, info["gains"], d.nfft, min(t, length - 1))
-            sig.append(np.abs(h[:, tx.pilot_mask(d.nfft, n)]) ** 2)
+            sig.append(np.abs(h[ants][:, tx.pilot_mask(d.nfft, n)]) ** 2)
         snr_true = 10 * np.log10(np.mean(np.concatenate([s.reshape(-1) for s in sig])) / info["sigma2"])
         cfo_field = regs.cfo_field(ch.cfo)
         # a fading path turns by up to the Doppler frequency, which adds to the offset seen
@@ -320,7 +347,7 @@ def main():
         model = {}
         if not opts.no_check:
             t_taps, f_taps = wiener.from_words(sets[d.coef]["words"])
-            out = rx.receive(received, d, t_taps, f_taps, sets[d.coef]["lookahead"],
+            out = rx.receive(received[ants], d, t_taps, f_taps, sets[d.coef]["lookahead"],
                              window_start=window, backoff=BACKOFF,
                              threshold=detect & 0xFFFF, min_power=detect >> 16, llr_w=opts.llr_w)
             if out["detected"]:
@@ -340,7 +367,7 @@ def main():
             if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
                     decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
-            if "evm_db" in model:
+            if "evm_db" in model and not hold:
                 evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
                                  f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
                 ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
@@ -350,7 +377,8 @@ def main():
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
 
         # data of an undecodable codeword is unknown, so only its framing is checked
-        check = 0 if ch.extra.get("undecodable") else 1
+        # and a held burst loses samples, so only its framing is checked as well
+        check = 0 if ch.extra.get("undecodable") or hold else 1
         # The model's decoder tells whether a codeword meets the convergence rule. Where
         # that depends on the exact LLRs (check 2) the testbench leaves the bit unchecked.
         converged = model.get("fixed_converged", [True] * d.ncw)
@@ -380,10 +408,16 @@ def main():
             snr_tol = 16 if 0 <= ch.snr_db <= 30 and ch.fade_antenna < 0 else -1
         cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
         crc_pass = d.ncw if check else 0
-        cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
+        status, flags = regs.OK, 0
+        if hold:
+            # Every packet is delivered. crc_pass is counted from the packets with crc_ok, and
+            # the pilots of the lost samples leave snr_db unknown, but the CFO comes from the
+            # preamble, which is taken before the hold.
+            status, flags, crc_pass, snr_tol = regs.DROP, regs.FLAG_DROP, -1, -1
+        cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
                          f"{snr_tol} {cfo_field} {cfo_tol}")
-        entry.update({"status": "OK", "last_sample": last_sample, "snr_true_db": round(snr_true, 2),
-                      "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
+        entry.update({"status": regs.STATUS_NAMES[status], "hold": hold, "last_sample": last_sample,
+                      "snr_true_db": round(snr_true, 2), "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "undecodable": not check, "model": model})
         summary_bursts.append(entry)
 

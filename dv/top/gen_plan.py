@@ -27,8 +27,15 @@ def main():
         start = burst["preamble_start"]
         kind = "none" if start is None else burst.get("channel", CHANNELS.get(summary["scenario"], "awgn"))
         last = burst.get("last_sample")
+        # The block never looks at a late burst, so it has no timing
+        if "post_at" in burst:
+            start = last = None
         lines.append(f"burst {burst['seq']} {kind} {burst['window_start']} "
                      f"{-1 if start is None else start} {-1 if last is None else last}")
+        if "post_at" in burst:
+            lines.append(f"late {burst['seq']} {burst['post_at']}")
+        if burst.get("hold"):
+            lines.append(f"hold {burst['seq']}")
     with open(os.path.join(opts.dir, "plan.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")
 
