@@ -58,6 +58,7 @@ module ssn_top_tb_lat
     latency = cycle - cycle_of(index);
     t.llr_seen++;
     if (latency > t.llr_worst) t.llr_worst = int'(latency);
+    if (!t.llr_bounded) return;
     if (latency > llr_worst_all) llr_worst_all = int'(latency);
     check(latency <= longint'(LLR_BOUND), $sformatf(
           "burst seq %0d data symbol %0d: LLRs %0d cycles after the last sample of symbol %0d",

@@ -67,6 +67,7 @@ package ssn_top_tb_pkg;
     int            nsym;
     longint        last_sample;
     bit            cpl_bounded;
+    bit            llr_bounded = 1'b1;
     int            llr_seen = 0;
     int            llr_worst = -1000000;
     bit            cpl_seen = 0;
@@ -259,6 +260,9 @@ package ssn_top_tb_pkg;
     int        sent_cut = 0;
     int        crc_seen = 0;
     int        timeout_cycles = 0;
+    longint    post_at = -1;
+    longint    post_cycle = -1;
+    bit        hold = 0;
   endclass
 
   localparam int CPL_FLAG_ABORTED = 8;
@@ -352,6 +356,16 @@ package ssn_top_tb_pkg;
             void'($sscanf(line, "%s %d %d", key, a, b));
             if (a >= bursts.size()) $fatal(1, "timeout of burst %0d before its burst line", a);
             bursts[a].timeout_cycles = b;
+          end
+          "late": begin
+            void'($sscanf(line, "%s %d %d", key, a, la));
+            if (a >= bursts.size()) $fatal(1, "late post of burst %0d before its burst line", a);
+            bursts[a].post_at = la;
+          end
+          "hold": begin
+            void'($sscanf(line, "%s %d", key, a));
+            if (a >= bursts.size()) $fatal(1, "hold of burst %0d before its burst line", a);
+            bursts[a].hold = 1'b1;
           end
           "abort": begin
             void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
@@ -870,6 +884,12 @@ package ssn_top_tb_pkg;
       for (int i = packets.size() - 1; i >= 0; i--)
         if (packets[i].model_seq == eb.model_seq) packets.delete(i);
 
+      // A late burst counts t_done from its take, which follows the post
+      if (eb.post_at >= 0)
+        check(eb.post_cycle >= 0 && t_done <= now_cycle - eb.post_cycle, $sformatf(
+              "burst %0d posted late: t_done %0d, posted %0d cycles before the record was read",
+              eb.model_seq, t_done, now_cycle - eb.post_cycle));
+
       // The timeout fires no earlier than TIMEOUT cycles after t_done starts,
       // and the record follows the kill
       if (eb.timeout_cycles > 0)
@@ -923,6 +943,11 @@ package ssn_top_tb_pkg;
     bit hold_ready = 0;
     longint hold_cycle = 0;
 
+    // Hold that overruns the history: from the first beat of a packet of
+    // burst drop_seq until the environment releases it
+    int drop_seq = -1;
+    bit drop_hold = 0;
+
     function new(virtual ssn_top_tb_if vif, top_scoreboard sb);
       this.vif = vif;
       this.sb = sb;
@@ -954,6 +979,10 @@ package ssn_top_tb_pkg;
           current.keep.push_back(vif.m_tkeep);
           current.last.push_back(vif.m_tlast);
           current.data.push_back(vif.m_tdata);
+          if (drop_seq >= 0 && int'(vif.m_tuser[7:0]) == drop_seq && !vif.m_tlast) begin
+            drop_hold = 1'b1;
+            drop_seq = -1;
+          end
           if (vif.m_tlast) begin
             sb.packet(current);
             current = null;
@@ -967,7 +996,7 @@ package ssn_top_tb_pkg;
         end
 
         // Random ready with occasional long stalls
-        if (hold_ready) begin
+        if (hold_ready || drop_hold) begin
           vif.m_tready <= 1'b0;
         end else if (stall > 0) begin
           stall--;
@@ -1175,6 +1204,7 @@ package ssn_top_tb_pkg;
     int timeout_cycles = 0;
     longint watchdog_cycles = 0;
     int timeouts_done = 0;
+    int first_rest = 0;
     exp_burst all[$];
 
     function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
@@ -1288,6 +1318,7 @@ package ssn_top_tb_pkg;
                                          eb.desc.to_text()));
       if (resp != RESP_OKAY) return;
       eb.dut_seq = next_seq;
+      eb.post_cycle = longint'(vif.cycle);
       next_seq = (next_seq + 1) % 256;
       axil.read_ok(REG_QUEUE, queue_word);
       check(queue_word[31:24] == 8'(eb.dut_seq), $sformatf("QUEUE.LAST_SEQ %0d after a post, expected %0d",
@@ -1301,7 +1332,10 @@ package ssn_top_tb_pkg;
         t.nsym = eb.desc.nsym;
         t.last_sample = eb.last_sample;
         t.cpl_bounded = ((eb.desc.z == 3 && eb.desc.qam == 3 && eb.desc.iters == 10) ||
-                         (cpl_bound_every && eb.desc.iters <= 10)) && eb.timeout_cycles == 0;
+                         (cpl_bound_every && eb.desc.iters <= 10)) && eb.timeout_cycles == 0 &&
+            !eb.hold;
+        // A held burst backs its LLRs up, so only its completion is timed
+        t.llr_bounded = !eb.hold;
         timing_by_seq[eb.dut_seq] = t;
       end
       sb.posted(eb);
@@ -1355,6 +1389,8 @@ package ssn_top_tb_pkg;
     // as soon as a completion frees its entry
     task post_rest(int from);
       for (int i = from; i < descs.items.size(); i++) begin
+        while (descs.items[i].post_at >= 0 && drivers[0].index <= descs.items[i].post_at)
+          @(posedge vif.clk);
         post(descs.items[i]);
         if (descs.items[i].abort == ABORT_QUEUE) abort(descs.items[i], 1, 2);
         if (descs.items[i].abort == ABORT_CHAIN) begin
@@ -1417,6 +1453,23 @@ package ssn_top_tb_pkg;
       foreach (descs.items[i]) if (descs.items[i].timeout_cycles > 0) timeout_in_chain(descs.items[i]);
     endtask
 
+    // A burst whose payload is held from its first beat to its last sample.
+    // The chain backs up into the history, which must overrun.
+    task hold_in_chain(exp_burst eb);
+      while (eb.dut_seq < 0) @(posedge vif.clk);
+      pmon.drop_seq = eb.dut_seq;
+      while (!pmon.drop_hold) @(posedge vif.clk);
+      $display("[%0t] payload held for burst %0d at sample %0d, its last sample is %0d", $time,
+               eb.model_seq, drivers[0].index, eb.last_sample);
+      while (drivers[0].index <= eb.last_sample) @(posedge vif.clk);
+      pmon.drop_hold = 1'b0;
+      $display("[%0t] payload released", $time);
+    endtask
+
+    task run_holds();
+      foreach (descs.items[i]) if (descs.items[i].hold) hold_in_chain(descs.items[i]);
+    endtask
+
     task watchdog();
       repeat (watchdog_cycles) @(posedge vif.clk);
       $display("TEST FAILED: watchdog after %0d cycles, %0d completions and %0d packets seen, %0d bursts and %0d packets outstanding",
@@ -1474,7 +1527,26 @@ package ssn_top_tb_pkg;
 
     task final_checks();
       bit [31:0] value;
-      axil.read_check(REG_CNT_OVERRUN, 32'd0, '1, "no sample lost");
+      int holds = 0;
+      int lates = 0;
+      foreach (all[i])
+        if (!all[i].dropped) begin
+          if (all[i].hold) holds++;
+          if (all[i].status == int'(ST_LATE)) lates++;
+        end
+      if (holds == 0) begin
+        axil.read_check(REG_CNT_OVERRUN, 32'd0, '1, "no sample lost");
+      end else begin
+        axil.read_ok(REG_CNT_OVERRUN, value);
+        check(value >= 1, "CNT_OVERRUN 0 after a hold that overruns the history");
+      end
+      // Counters restart at reset, so they are compared only in a run without one
+      if (reset_burst < 0) begin
+        axil.read_check(REG_CNT_DROP, 32'(holds), '1, "CNT_DROP");
+        axil.read_check(REG_CNT_LATE, 32'(lates), '1, "CNT_LATE");
+        axil.read_check(REG_IRQ_STATUS, 32'(holds > 0) << IRQ_DROP, 32'(1) << IRQ_DROP,
+                        "IRQ_STATUS.DROP");
+      end
       axil.read_check(REG_CNT_COMPLETED, 32'(sb.since_reset), '1, "completions since reset");
       axil.read_check(REG_QUEUE, 32'd0, 32'h003F_3F3F, "queues empty at the end");
       axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "no completion left");
@@ -1532,11 +1604,14 @@ package ssn_top_tb_pkg;
       $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
       if (random_refused > 0) post_refused(random_refused);
       if (refused_z > 0) post_refused(refused_z, 1);
-      foreach (descs.items[i]) if (i < depth) post(descs.items[i]);
+      // A late descriptor and those behind it are posted while the samples run
+      first_rest = depth;
+      foreach (descs.items[i]) if (descs.items[i].post_at >= 0 && i < first_rest) first_rest = i;
+      foreach (descs.items[i]) if (i < first_rest) post(descs.items[i]);
       // The first descriptor is taken at once, and so is the one after a
       // burst that was killed, so those aborts may find it in the chain
       foreach (descs.items[i])
-        if (i < depth && descs.items[i].abort == ABORT_QUEUE) begin
+        if (i < first_rest && descs.items[i].abort == ABORT_QUEUE) begin
           // One simulator evaluates both sides of the test, so items[-1] is never named
           bit after_kill = i == 0;
           if (i > 0) after_kill = descs.items[i-1].abort != ABORT_NONE;
@@ -1556,7 +1631,7 @@ package ssn_top_tb_pkg;
       end
 
       foreach (descs.items[i])
-        if (i < depth && descs.items[i].abort == ABORT_CHAIN) begin
+        if (i < first_rest && descs.items[i].abort == ABORT_CHAIN) begin
           automatic exp_burst eb = descs.items[i];
           fork
             abort_in_chain(eb);
@@ -1565,11 +1640,12 @@ package ssn_top_tb_pkg;
       if (reset_burst < 0) begin
         fork
           run_timeouts();
+          run_holds();
         join_none
       end
-      if (descs.items.size() > depth) begin
+      if (descs.items.size() > first_rest) begin
         fork
-          post_rest(depth);
+          post_rest(first_rest);
         join_none
       end
 
