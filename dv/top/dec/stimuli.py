@@ -42,6 +42,12 @@ STIMULI = {
         "desc": ["nsym=4 qam=16 z=192 kb=9 ncw=5 e=2112 iters=10",
                  "nsym=5 qam=256 z=192 kb=6 ncw=3 e=10240 iters=10"],
     },
+    # The two pairs of lifting size and kb that no other stimulus sends: Z=192
+    # with kb 6 in groups of 2, Z=48 with kb 9 in a full group and one more
+    "lift_cross": {
+        "desc": ["nsym=4 qam=256 z=192 kb=6 ncw=3 e=1536 iters=10",
+                 "nsym=4 qam=64 z=48 kb=9 ncw=9 e=528 iters=10"],
+    },
     # The largest format with every iteration run
     "worst_z384": {
         "desc": ["nsym=12 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10"],
