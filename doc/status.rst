@@ -101,18 +101,20 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the channel estimator's own error, which the correction enlarges, so the
   report reads 1.0 to 7.2 dB below the true SNR where that error is not small
   against the noise (two-path Rayleigh at 30 dB, prefix 1/4 at 20 dB, 300 Hz
-  Doppler with causal sets at 25 dB). ``model_snr_accuracy`` fails on 7 of its
-  21 scenarios, against 17 before.
+  Doppler with causal sets at 25 dB). ``model_snr_accuracy`` fails on the same 7
+  of its 23 scenarios (``late`` and ``drop`` joined and pass), against 17 of
+  21 before the correction.
 * Line and branch coverage (``make coverage``) is measured on the unit
   testbenches alone, because an instrumented top-level model takes more than
   three times as long to build. The whole RTL is at 92.9 % of lines and 97.2 %
   of branches, but ``ssn_ingress`` (75.0 % of lines), ``ssn_sync`` (80.5 %) and
   ``ssn_out`` (88.1 %) are below 90 %, partly because elaboration-time
   functions count as lines that never run, and ``rtl/top`` is not measured.
-  Five cover bins are not hit: three antennas of four, Z=192 with ``kb`` 6,
-  Z=48 with ``kb`` 9, and the ``LATE`` and ``DROP`` statuses, which only the
-  control testbench produces and whose runs sample no covergroup. All of these
-  are listed in ``dv/known_failures.txt``.
+  Every cover bin of the test plan is now reached by a CI test: the last five
+  (three antennas of four, Z=192 with ``kb`` 6, Z=48 with ``kb`` 9, ``LATE``
+  and ``DROP``) by ``top_nant4_ant3``, ``dec_lift_cross``, ``top_late`` and
+  ``top_drop``, as their hit lines show in both simulators. No full ``make
+  test`` and ``make coverage`` pass has been run since they were added.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98

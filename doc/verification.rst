@@ -196,6 +196,7 @@ Lines are plain text, fields separated by one space.
      - Framing only: ``seq``, ``slot``, ``cw``, ``last_cw``, ``aborted``,
        beat count, ``tkeep`` and ``tlast``
      - Bursts marked undecodable (``--undecodable``, scenario ``nonconv``)
+       and the held burst of scenario ``drop``
    * - 1
      - Everything, data bytes included
      - Every other codeword
@@ -306,10 +307,30 @@ sampling offset, at 30 dB.
      - 256-QAM, Z=48, E=576, cap 16, undecodable, then at once the 64-QAM
        descriptor at Z=384
      - AWGN, 10 dB then 30 dB
+   * - ``late``
+     - Three 512-point QPSK bursts (Z=96, prefix 1/16, 4 symbols). The second
+       descriptor is posted once its window has opened, half-way to its
+       preamble, and its burst is on the air.
+     - AWGN, 20 dB
+   * - ``drop``
+     - A 4-codeword QPSK burst, 192 codewords of 256-QAM at Z=48 over 24
+       symbols whose payload is held, and a QPSK burst, 512 points, three
+       symbols apart
+     - AWGN, 30 dB
    * - ``list``
      - Descriptors from ``--desc``, ``--guard`` symbols apart, one coefficient
        set per FFT size and prefix
      - AWGN, 25 dB unless ``--snr``
+
+A late burst expects ``LATE`` with the late flag, no packet, ``crc_pass``,
+``cw_done``, ``iters_max`` and ``snr_db`` 0 (the block sees no pilot), and
+its CFO is not checked. ``summary.json`` gives the sample after which the
+testbench posts it, and ``plan.txt`` a ``late`` line. The held burst of
+``drop`` expects ``DROP`` with the drop flag, every packet checked for
+framing only (check code 0), ``cw_done`` equal to ``ncw``, ``crc_pass``
+counted from the packets with ``crc_ok``, no ``snr_db`` and the CFO of its
+preamble, which is measured before the hold. ``plan.txt`` marks it with a
+``hold`` line. Neither burst has an ``evm.txt`` entry.
 
 .. list-table:: Options of ``gen_burst.py``
    :header-rows: 1
@@ -335,7 +356,8 @@ sampling offset, at 30 dB.
        SNR, with ``crc_pass`` expected 0
    * - ``--nant``
      - Antenna ports of the build (1, 2 or 4). A descriptor with the default
-       mask takes all of them.
+       mask takes all of them. The model's receiver uses the antennas of the
+       burst's mask.
    * - ``--llr-w``
      - LLR width of the build, for the model's receiver
    * - ``--no-check``
@@ -403,7 +425,8 @@ calls.
      - Reads ``plan.txt``, ``desc.hex``, ``coef_<set>.hex``, ``ant<a>.hex``,
        ``marks.txt``, ``payload.txt``, ``cpl.txt`` and ``iters.txt`` into
        expected bursts, with the aborts and ``TIMEOUT`` values that
-       ``gen_rand.py`` adds to ``plan.txt``
+       ``gen_rand.py`` adds to ``plan.txt`` and the late posts and held
+       payloads of ``gen_burst.py``
    * - ``top_desc``
      - A descriptor, with constraints for every legal range of the
        specification, its register words and its firmware notation
@@ -422,8 +445,9 @@ calls.
        ends the ports carry zeros.
    * - ``payload_monitor``
      - Drives ``m_axis_tready`` (70 % high by default, with a random stall of
-       20 to 400 cycles about once in 1,000 cycles, and the hold of a burst
-       ended by ``TIMEOUT``), collects packets and checks ``tkeep``,
+       20 to 400 cycles about once in 1,000 cycles, the hold of a burst
+       ended by ``TIMEOUT``, and the hold of a burst from its first beat to
+       its last sample), collects packets and checks ``tkeep``,
        ``tlast`` and a constant ``tuser`` within a packet, except
        ``aborted`` on the last beat of a cut packet
    * - ``status_monitor``
@@ -454,8 +478,10 @@ It then checks ``BUILD`` against the build's parameters, writes ``SLOT_LEN``,
 coefficient set into the bank the summary names, commits it with its
 lookahead, checks ``COEF_STATUS`` and posts the descriptors, at most
 ``DESC_DEPTH`` before the samples start and the rest as completions free
-their entries. Sample 0 of the files is driven only after the first posts, so
-a window never opens before its coefficients are valid.
+their entries. A late descriptor and those after it wait for the samples,
+the late one until its sample from ``summary.json`` has been driven. Sample 0
+of the files is driven only after the first posts, so a window never opens
+before its coefficients are valid.
 
 What is compared
 ~~~~~~~~~~~~~~~~
@@ -492,18 +518,22 @@ Completion records are compared with ``cpl.txt`` in post order.
        the record's write, as the bound monitor measures them at the ports.
        For a burst killed before its last sample, 0 or at most the cycles
        since the abort (killed before its preamble decision, it has no data),
-       and above the register value for a burst ended by ``TIMEOUT``.
+       and above the register value for a burst ended by ``TIMEOUT``. For a
+       late burst, at most the cycles from its post to the record's read.
    * - Packets of the burst
      - All received before its record is read
 
 Posts are answered ``OKAY`` and ``QUEUE.LAST_SEQ`` must show the new number.
-At the end of a test ``CNT_OVERRUN`` is 0, ``CNT_COMPLETED`` equals the
+At the end of a test ``CNT_OVERRUN`` is 0 (at least 1 after a held burst),
+``CNT_COMPLETED`` equals the
 records read since the last reset, ``QUEUE`` shows nothing queued,
 outstanding or waiting, ``CPL0.VALID`` is 0, ``ERROR`` bits 0 to 7 are clear,
 every burst not dropped by a reset has completed, and the EVM monitor has
 compared every burst that ``evm.txt`` asks for. ``ERROR.SLOT`` is not
 checked, because the first mark after reset comes before ``SLOT_LEN`` samples
-in every scenario.
+in every scenario. In a test without a reset ``CNT_LATE`` and ``CNT_DROP``
+must equal the expected ``LATE`` and ``DROP`` records, and
+``IRQ_STATUS.DROP`` must be set exactly when there was one.
 
 The EVM monitor counts the equalized carriers of every burst and checks their
 number and symbol order. Where ``evm.txt`` gives an allowed difference, the
@@ -522,8 +552,9 @@ sample of data symbol ``m`` is ``P + (m + 2)·L - 1``.
 
 * LLR latency: on the ``demap_deint`` beat with ``last`` set for data symbol
   ``n`` (``n + 3 < nsym``), the cycles since the last sample of symbol
-  ``n + 3``. Bound 3,000 on every burst. A burst that completes OK must have
-  a figure for each of its ``nsym - 3`` symbols.
+  ``n + 3``. Bound 3,000 on every burst but a held one, whose LLRs back up
+  behind its payload. A burst that completes OK must have a figure for each
+  of its ``nsym - 3`` symbols.
 * Completion latency: on the burst's trailer at ``out_ctl_valid``, the cycles
   since its last sample. Bound 12,000 where the target applies (Z = 384,
   256-QAM, cap 10), and with ``+bound_every_burst`` on every burst with a cap
@@ -566,6 +597,13 @@ record. After the first access the testbench writes ``SLOT_NEXT`` with the
 number of the next mark, checks that the queues are empty and
 ``CNT_COMPLETED`` is 0, configures the block again, reloads the coefficients,
 and posts the descriptors after burst ``n``, which must then complete exactly.
+
+The block has one clock domain and one reset, so ``top_reset`` and the four
+resets of ``top_ctl_reset`` are the resets in mid-traffic that the
+requirements ask for. Both present a read and a write in the first cycle
+after reset ends. ``top_ctl_reset`` also releases reset in a cycle that
+carries a sample set, which must be counted in ``SAMPLE_COUNT``, and with
+``m_axis_tready`` high.
 
 Plus arguments
 ~~~~~~~~~~~~~~
@@ -662,12 +700,25 @@ End to end, default build unless stated (``dv/top/tests.txt``,
    * - ``top_nant1``, ``top_nant4``
      - ``qpsk`` with ``--nant 1`` and ``--nant 4``, builds ``NANT`` = 1 and 4
      - Payload and completion on every antenna count
+   * - ``top_nant4_ant3``
+     - ``list`` on build ``NANT`` = 4: a 512-point QPSK burst on antennas 0, 1
+       and 3, then a 16-QAM burst on antennas 1 to 3
+     - Payload and completion with three antennas of four
    * - ``top_missed``
      - ``missed``, ``+random_missed=3 +random_refused=4 +slot_len=2000``
      - ``MISSED`` or ``COEF_MISSING`` with flag and no packet, refused posts
    * - ``top_reset``
      - ``b2b``, ``+reset_burst=0``
      - No record for the dropped burst, queues empty, the next burst exact
+   * - ``top_late``
+     - ``late``
+     - ``LATE`` record, no packet of the late burst although its preamble
+       lies ahead in its window, the bursts around it exact, ``CNT_LATE``
+   * - ``top_drop``
+     - ``drop``
+     - ``DROP`` record with every packet of the held burst, ``CNT_OVERRUN``
+       at least 1, ``CNT_DROP`` and ``IRQ_STATUS.DROP``, the bursts around it
+       exact
 
 In ``top_missed`` the block's own slot timer starts slots every 2,000 samples
 after the single mark, so the random windows lie in noise at 2,200, 6,200
@@ -697,6 +748,10 @@ converge: their packets are checked for framing and flags, not data, and their
      - A Z=384 codeword as random bits at cap 16, at once 11 codewords at
        Z=48, then a Z=96 burst as random bits at cap 16, at once Z=192, no
        guard symbols
+   * - ``dec_lift_cross``
+     - 3 codewords at Z=192 (``kb`` 6, 256-QAM, E=1,536), then 9 at Z=48
+       (``kb`` 9, 64-QAM, E=528), the two pairs no other decoder stimulus
+       sends
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
@@ -882,16 +937,18 @@ Tiers and simulators of the other tests:
      - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
        ``top_qam256_rayleigh``, ``top_formats``, ``top_missed``,
-       ``top_reset``, ``dec_groups``, ``dec_worst_z384``, ``dec_worst_z48``,
+       ``top_reset``, ``top_late``, ``top_drop``, ``dec_groups``,
+       ``dec_lift_cross``, ``dec_worst_z384``, ``dec_worst_z48``,
        ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
        ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
        ``top_ctl_reset``, ``top_ctl_full``, ``top_ctl_full4``
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
-       its own. ``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
-       ``top_corners``, ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``,
-       ``top_ctl_drop`` and ``rand_late_window`` run in the simulator in CI
+       its own. ``top_nant1``, ``top_nant4``, ``top_nant4_ant3``,
+       ``build_lanes96_llr5``, ``top_corners``, ``top_ctl_coef_timeout``,
+       ``top_ctl_timeout_decode``, ``top_ctl_drop`` and ``rand_late_window``
+       run in the simulator in CI
        and in Verilator in the long tier (the same lines with ``_verilator``
        added to their names), to keep CI within half an hour
    * - Long, both simulators
@@ -899,7 +956,8 @@ Tiers and simulators of the other tests:
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
        ``top_cp``, ``top_nant4_qam64``, more seeds (``top_rayleigh_long``,
        ``top_evm_long``, ``top_qam256_rayleigh_long``, ``top_corners_long``,
-       ``top_formats_long``, ``top_nant1_long``), the decoder's
+       ``top_formats_long``, ``top_nant1_long``, ``top_late_long``,
+       ``top_drop_long``), the decoder's
        ``dec_groups_long``, ``dec_group_z48``, ``dec_group_z96``,
        ``dec_group_z192``, ``dec_worst_z384_long``, ``dec_worst_z48_long``,
        ``dec_worst_small_cap16`` (the smallest codewords at cap 16),
@@ -930,8 +988,8 @@ Known failures
 Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
 CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
 whose report reads more than 1 dB below the true SNR where the estimator's own
-error is not small against the noise, and the coverage figures and cover bins
-below target (see Coverage).
+error is not small against the noise, and the coverage figures below target
+(see Coverage).
 
 Coverage
 --------
@@ -974,10 +1032,12 @@ sources with a count on every line.
 Cover points
 ~~~~~~~~~~~~
 
-``top_coverage`` samples every completed burst of a ``tb_top`` or
-``tb_top_ctl`` test and prints the hits per bin at the end of the test, with
-the bins of format, lifting size, prefix and channel also counted from its own
-table because Verilator reports ``get_coverage()`` as 0. ``make coverage``
+``top_coverage`` samples every completed burst of a ``tb_top`` test and
+prints the hits per bin at the end of the test, with the bins of format,
+lifting size, prefix and channel also counted from its own table because
+Verilator reports ``get_coverage()`` as 0. ``tb_top_ctl`` prints the same
+report, but its cases check their records by rules of their own and sample
+nothing, so the bins below come from ``tb_top`` runs alone. ``make coverage``
 adds up the hit lines of every top-level run in both simulators and fails on a
 run that printed none or on a line it cannot read. Every bin of the table
 below must be hit, and a missed bin fails the target unless
@@ -992,19 +1052,20 @@ below must be hit, and a missed bin fails the target unless
    * - Format
      - QAM order 4, 16, 64, 256, crossed with FFT size 512 and 1024
      - 1024 points: ``top_qpsk``, ``dec_groups``, ``top_qam64``,
-       ``top_b2b_max``. 512 points: ``top_ctl_*`` (QPSK), ``top_formats``
-       (16-QAM), ``top_ctl_drop`` (256-QAM). 64-QAM at 512 points only in the
+       ``top_b2b_max``. 512 points: ``top_late`` (QPSK), ``top_formats``
+       (16-QAM), ``top_drop`` (256-QAM). 64-QAM at 512 points only in the
        random tests.
    * - Lifting size
      - Z 48, 96, 192, 384 crossed with ``kb`` 6, 8, 9, 10
-     - ``dec_groups``, ``dec_nonconv_switch``, ``build_*`` reach part of the
+     - ``dec_groups``, ``dec_nonconv_switch``, ``dec_lift_cross`` (Z=192
+       with ``kb`` 6, Z=48 with ``kb`` 9), ``build_*`` reach part of the
        cross, the random tests draw all of it
    * - Stream
      - E short of the buffer, equal, wrapped once, wrapped more than once
      - ``dec_groups`` (wrapped), the random tests
    * - Cyclic prefix
      - 1/16, 1/8, 1/4 crossed with FFT size
-     - ``top_formats``, ``top_cp``, ``top_n512``, ``top_ctl_*``, ``top_qpsk``
+     - ``top_formats``, ``top_cp``, ``top_n512``, ``top_late``, ``top_qpsk``
    * - Channel
      - AWGN, two-path Rayleigh, CFO, faded antenna, no burst, sampling offset
      - ``top_qpsk``, ``top_rayleigh``, ``top_corners``, ``top_missed``. The
@@ -1013,15 +1074,15 @@ below must be hit, and a missed bin fails the target unless
    * - Status
      - ``OK``, ``MISSED``, ``LATE``, ``COEF_MISSING``, ``ABORTED``,
        ``TIMEOUT``, ``DROP``
-     - ``top_missed``, ``top_ctl_abort``, ``top_ctl_coef_timeout``,
-       ``top_ctl_drop``, the random tests
+     - ``top_missed``, ``top_late`` (``LATE``), ``top_drop`` (``DROP``), the
+       random tests
    * - Abort
      - None, in the queue, in the chain
-     - ``top_ctl_abort``, the random tests
+     - The random tests
    * - Antennas
      - 1 to 4 in the burst's mask
-     - 1, 2 and 4: ``top_nant1``, ``top_qpsk``, ``top_nant4``. 3 only in the
-       random tests.
+     - 1 to 4: ``top_nant1``, ``top_qpsk``, ``top_nant4_ant3``,
+       ``top_nant4``
 
 Continuous integration
 ----------------------
