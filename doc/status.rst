@@ -158,9 +158,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   coverage in any build, because its points made the 96-lane decoder build
   take 19 CPU minutes against 2. Every decoder test checks its output bit for
   bit, but its lines are not measured.
-* Three cover bins are not hit by any top-level run: three antennas of four,
-  Z=192 with ``kb`` 6 and Z=48 with ``kb`` 9. They are listed in
-  ``dv/known_failures.txt``.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
