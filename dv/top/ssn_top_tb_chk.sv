@@ -74,9 +74,21 @@ module ssn_top_tb_chk
   a_m_keep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid_o && !m_axis_tlast_o |-> m_axis_tkeep_o == '1);
-  a_m_known :
+  // Control outputs are known from the first edge after reset ends, also in a
+  // netlist that starts from X
+  a_control_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown(m_axis_tvalid_o) && !$isunknown(s_axil_bvalid_o) && !$isunknown(s_axil_rvalid_o));
+      !$isunknown({s_axis_ant_tready_o, s_axil_awready_o, s_axil_wready_o, s_axil_arready_o,
+                   s_axil_bvalid_o, s_axil_rvalid_o, m_axis_tvalid_o, irq_o}));
+  a_bresp_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_bvalid_o |-> !$isunknown(s_axil_bresp_o));
+  a_rresp_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_rvalid_o |-> !$isunknown({s_axil_rresp_o, s_axil_rdata_o}));
+  a_payload_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axis_tvalid_o |-> !$isunknown({m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o}));
 
   // Sample ports are never back-pressured; ready may rise at the first edge
   // after reset ends

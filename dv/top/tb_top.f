@@ -6,5 +6,6 @@ ssn_top_tb_pkg.sv
 ssn_top_tb_lat.sv
 ssn_top_tb_evm.sv
 ssn_top_tb_chk.sv
+ssn_top_tb_pin_bind.sv
 ssn_top_tb_bind.sv
 tb_top.sv

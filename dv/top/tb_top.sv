@@ -18,12 +18,17 @@ module tb_top
   logic [2:0] prot;
   always @(posedge clk) prot <= 3'($urandom);
 
+  // A netlist has its parameters built in
+`ifdef SSN_NETLIST
+  ssn_top u_dut (
+`else
   ssn_top #(
       .NANT      (NANT),
       .LLR_W     (LLR_W),
       .LANES     (LANES),
       .DESC_DEPTH(DESC_DEPTH)
   ) u_dut (
+`endif
       .clk_i              (clk),
       .rst_ni             (pins.rst_n),
       .s_axis_ant_tvalid_i(pins.ant_tvalid[NANT-1:0]),

@@ -7,6 +7,7 @@ ssn_top_ctl_pkg.sv
 ../ssn_top_tb_lat.sv
 ../ssn_top_tb_evm.sv
 ../ssn_top_tb_chk.sv
+../ssn_top_tb_pin_bind.sv
 ../ssn_top_tb_bind.sv
 ssn_top_ctl_probe.sv
 ssn_top_ctl_chain.sv

@@ -1,0 +1,7 @@
+-F ../../../rtl/common/macros/macros.f
+../../../rtl/common/ssn_pkg.sv
+../ssn_top_tb_if.sv
+../ssn_top_tb_pkg.sv
+../ssn_top_tb_chk.sv
+../ssn_top_tb_pin_bind.sv
+../tb_top.sv
