@@ -24,7 +24,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth clean check-tools
+.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth gls clean check-tools
 
 all: lint test elab
 
@@ -94,6 +94,21 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_TABLE)
+
+# Gate-level run, outside CI: the 96-lane build synthesized for simulation and
+# started from X, one QPSK burst checked at the pins against the model
+GLS_DIR := $(abspath $(BUILD))/gls
+GLS_SCENARIO ?= qpsk
+
+gls:
+	rm -rf $(GLS_DIR)
+	mkdir -p $(GLS_DIR)/run
+	$(GLS_SYNTH_CMD) > $(GLS_DIR)/synth.log 2>&1 || { tail -n 20 $(GLS_DIR)/synth.log; exit 1; }
+	cd $(GLS_DIR)/run && SSN_ROOT=$(CURDIR) $(PYTHON) $(CURDIR)/dv/model/gen_burst.py \
+	  --scenario $(GLS_SCENARIO) --seed 1 && SSN_ROOT=$(CURDIR) $(PYTHON) $(CURDIR)/dv/top/gen_plan.py
+	$(GLS_SIM_CMD) > $(GLS_DIR)/sim.log 2>&1 || { tail -n 40 $(GLS_DIR)/sim.log; exit 1; }
+	@grep -q "TEST PASSED" $(GLS_DIR)/sim.log || { tail -n 40 $(GLS_DIR)/sim.log; exit 1; }
+	@grep "TEST PASSED" $(GLS_DIR)/sim.log
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done
