@@ -133,6 +133,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   builds as ripple-carry arrays, and ``ssn_eq`` by 26 ps on the numerator's
   product with the reciprocal (stage 14), both by the timing of the whole
   unit.
+* The gate-level run (``make gls``) does not pass. On the netlist of the
+  96-lane build, synthesized from the tree before the unit boundary slices,
+  the decoder's input ready went unknown about 3,000 cycles after the burst's
+  last sample, and the unknown reached the completion path, the kill bits
+  and ``irq_o``, so the burst never completed. The RTL passes the same burst.
+  Whether a register or RAM word that is never written since reset drives the
+  decoder's control, which a real chip could take as any value, or only the
+  cell models' pessimism, is not known yet, so this counts as a possible hang.
 * ``make pnr`` does not exist yet, so nothing has been placed and routed and no
   routed netlist has been proved equal to the RTL.
 * The noise report is taken on the preamble's empty odd bins, which also

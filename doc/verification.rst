@@ -1011,6 +1011,35 @@ differs from the model on any frame it decoded. Plain min-sum is added with
 ``--minsum``. ``fer_smoke`` runs six frames of the QPSK code at -3.0 dB
 through the same testbench in CI and compares them with the bit-exact model.
 
+Gate-level run
+--------------
+
+``make gls`` runs outside CI. It synthesizes the 96-lane build (``LANES`` 96,
+other parameters at their defaults) for simulation, at low effort because only
+its function matters here, and runs ``tb_top`` on the netlist with the ASAP7
+platform's cell models, timing checks off, and our own models of the RAM
+macros. The stimulus is the ``qpsk`` scenario on seed 1, one burst at Z=96.
+The netlist starts from X, and the reset is asserted 0.1 ns into the run.
+
+A netlist keeps only the ports of ``ssn_top``, so ``dv/top/gls/tb_top_gls.f``
+binds the pin checks alone (``ssn_top_tb_pin_bind.sv``, which takes the antenna
+count from a port width) and defines ``SSN_NETLIST`` so that ``tb_top``
+instantiates the block without parameters. The scoreboard compares payload
+and completion records as in every top-level test. The latency and EVM
+monitors look inside the block and are not bound, so neither figure is
+checked at gate level. ``a_control_known`` and the other X checks of
+``ssn_top_tb_chk`` assert from the first edge after reset that every ready and
+valid, ``irq_o`` and the AXI4-Lite responses are known, and they run in the
+RTL tests too.
+
+The one run so far (on the tree before the unit boundary slices) did not pass.
+It ran cleanly until about 3,000 cycles after the burst's last sample, when
+the decoder's input ready to the deinterleaver went unknown, followed within
+five cycles by the decoder's read, free and output valids, ``out_ctl_valid``,
+the kill bits and ``irq_o``, and the completion never arrived. The Status page
+lists it. A run of the whole chip to that point took about 30 minutes on a
+loaded machine.
+
 Known failures
 --------------
 
