@@ -18,3 +18,18 @@ SYNTH_EFFORT ?= medium
 SYNTH_CMD = gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
   $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_EFFORT) "$(SYNTH_UNITS)" $(SYNTH_PARAMS)
 SYNTH_TABLE = $(PYTHON) tools/synth_table.py $(SYNTH_DIR) $(SYNTH_UNITS)
+
+# Layout of one unit: make pnr sets PNR_UNIT, PNR_UNIT_DIR and PNR_UNIT_PARAMS.
+# The flow runs under laypnr, from gatesyn's netlist of the unit, and eqcheck
+# proves the routed netlist against the RTL.
+PNR_CORES ?= 3
+PNR_SYNTH_EFFORT ?= medium
+PNR_EQ_WALL ?= 3600
+PNR_FLOW_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
+PNR_SYNTH_CMD = gatesyn --run-record $(PNR_UNIT_DIR)/synth_run.json tools/pnr_synth.tcl $(PNR_UNIT) $(RTL_LIST) \
+  $(PNR_SDC) $(PNR_UNIT_DIR)/synth $(PNR_CORES) $(PNR_SYNTH_EFFORT) $(PNR_UNIT_PARAMS)
+PNR_FLOW_CMD = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_UNIT_DIR)/flow -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_UNIT_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
+  NUM_CORES=$(PNR_CORES) PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v
+PNR_EQ_CMD = tools/pnr_eq.sh $(PNR_UNIT) $(PNR_UNIT_DIR)/synth $(PNR_FLOW_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq \
+  $(PNR_EQ_WALL) $(PNR_CORES)
