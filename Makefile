@@ -24,7 +24,7 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth clean check-tools
+.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth pnr pnr-unit clean check-tools
 
 all: lint test elab
 
@@ -94,6 +94,47 @@ synth:
 	mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_TABLE)
+
+# Layout unit by unit at the 96-lane build, outside CI
+PNR_DIR := $(abspath $(BUILD))/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_SDC := pnr/ssn_unit.sdc
+PNR_BUILD := NANT=2 LLR_W=6 LANES=96 DESC_DEPTH=16
+PNR_UNITS ?= ssn_out ssn_demap ssn_ingress ssn_ctl ssn_pilot ssn_eq ssn_fft ssn_deint ssn_sync ssn_chest ssn_ldpc
+
+# Build parameters that ssn_top passes to each unit
+PNR_TAKES_ssn_ctl := NANT LLR_W LANES DESC_DEPTH
+PNR_TAKES_ssn_ingress := NANT
+PNR_TAKES_ssn_sync := NANT
+PNR_TAKES_ssn_fft := NANT
+PNR_TAKES_ssn_pilot := NANT
+PNR_TAKES_ssn_chest := NANT
+PNR_TAKES_ssn_eq := NANT
+PNR_TAKES_ssn_demap := LLR_W
+PNR_TAKES_ssn_deint := LANES LLR_W
+PNR_TAKES_ssn_ldpc := LANES LLR_W
+PNR_TAKES_ssn_out := LANES
+PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
+PNR_UNIT_PARAMS = $(filter $(addsuffix =%,$(PNR_TAKES_$(PNR_UNIT))),$(PNR_BUILD))
+
+# One unit at a time; a failed step is noted and the table tells which
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "$$unit: a step failed"; \
+	done
+	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+pnr-unit:
+	@test -n "$(PNR_TAKES_$(PNR_UNIT))" || { echo "unknown unit: $(PNR_UNIT)"; exit 1; }
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_DIR)/flow
+	@echo "synthesis: $(PNR_UNIT) $(PNR_UNIT_PARAMS)"
+	@$(PNR_SYNTH_CMD) > $(PNR_UNIT_DIR)/synth.log 2>&1 || { tail -n 20 $(PNR_UNIT_DIR)/synth.log; exit 1; }
+	@echo "layout: $(PNR_UNIT)"
+	@$(PNR_FLOW_CMD) > $(PNR_UNIT_DIR)/flow.log 2>&1 || { tail -n 20 $(PNR_UNIT_DIR)/flow.log; exit 1; }
+	@echo "equivalence: $(PNR_UNIT)"
+	@$(PNR_EQ_CMD) > $(PNR_UNIT_DIR)/eq.log 2>&1 || { tail -n 20 $(PNR_UNIT_DIR)/eq.log; exit 1; }
 
 check-tools:
 	@for t in $(TOOL_COMMANDS); do command -v $$t > /dev/null || { echo "missing tool: $$t"; exit 1; }; done
