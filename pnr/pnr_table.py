@@ -94,7 +94,10 @@ def unit_row(folder, unit):
     read_text(reports / "5_route_drc.rpt")
     figures = signoff(reports / "6_signoff.rpt")
     minutes, peak_gb = run_time(logs)
-    proof, proof_seconds = equivalence(folder / unit / "eq" / "equivalence.rpt")
+    try:
+        proof, proof_seconds = equivalence(folder / unit / "eq" / "equivalence.rpt")
+    except ReportError as error:
+        proof, proof_seconds = f"not run ({error})", 0
 
     row = {
         "cells": int(metric(final, final_json, "finish__design__instance__count__stdcell")),
