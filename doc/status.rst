@@ -94,8 +94,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   unit's autocorrelation product). The miss stays listed with its best figure,
   -93 ps before the SNR correction and -99 ps on the design as it stands.
   Slacks are the synthesis estimate, not routed timing.
-* ``make pnr`` does not exist yet, so nothing has been placed and routed and no
-  routed netlist has been proved equal to the RTL.
+* ``make pnr`` lays out the units one at a time at the 96-lane build. On the
+  RTL before the current round of pipelining, ``ssn_out``, ``ssn_demap``,
+  ``ssn_ingress``, ``ssn_ctl``, ``ssn_pilot``, ``ssn_eq``, ``ssn_fft`` and
+  ``ssn_deint`` each routed clean, met setup at WC and hold at BC, and were
+  proved equal to their RTL. ``ssn_sync``, ``ssn_ldpc`` and ``ssn_chest`` have
+  not been laid out yet. The figures are on the Synthesis page.
+* The equivalence check after layout lets each constant x of the RTL take any
+  value in the netlist, because every unit's RTL holds at least one.
 * The pilot-residual SNR now divides by each symbol's noise gain, which
   removed the bias of 1 to 9 dB above the true SNR. The residual still holds
   the channel estimator's own error, which the correction enlarges, so the

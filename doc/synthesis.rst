@@ -309,3 +309,255 @@ wherever the wrapper maps them. The arrays that stay in flops are these.
 The channel estimator's enable (``en`` in ``ssn_chest``) comes straight from
 the output slice's ``spare_valid_q`` and meets the clock with 810 ps to spare
 through its tree, by an earlier run. It was left as it is.
+
+Layout
+------
+
+``make pnr`` places and routes the design unit by unit, at the 96-lane build
+(``LANES`` 96, ``NANT`` 2, ``LLR_W`` 6, ``DESC_DEPTH`` 16). The full 384-lane
+size goes through ``make synth`` only. Each unit is synthesized on its own, with
+the build parameters that ``ssn_top`` passes to it (``ssn_ctl`` takes all
+four, ``ssn_deint`` and ``ssn_ldpc`` take ``LANES`` and ``LLR_W``, ``ssn_out``
+takes ``LANES``, ``ssn_demap`` takes ``LLR_W`` and the other units take
+``NANT``). The netlist then goes through the stock OpenROAD-flow-scripts flow
+on the asap7 platform with the RAM macros placed, and the routed netlist is
+proved equal to the unit's RTL. Every unit uses the same ``pnr/config.mk`` and
+``pnr/ssn_unit.sdc``. The units run one at a time, and ``PNR_UNITS`` picks a
+subset, for example ``make pnr PNR_UNITS="ssn_out ssn_demap"``. Each unit has
+its own folder, ``$(BUILD)/pnr/<unit>``, with the synthesis, the flow's
+results, logs and reports, and the equivalence run.
+
+After the last unit, ``pnr/pnr_table.py`` reads the flow's reports and prints
+one row per unit, followed by the failing paths of every unit that misses. The
+table script stops with an error where a report, or a line that it needs, is
+missing or does not parse. ``make pnr`` fails when any unit misses one of these
+criteria:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Criterion
+     - Read from
+   * - Every net routed
+     - Signal nets with two or more pins and no wire, counted on the final
+       layout by ``pnr/signoff.tcl``
+   * - No router DRC violation
+     - The router's own count after its last iteration
+   * - No negative setup slack at the slow corner (WC)
+     - ``pnr/signoff.tcl``, on the extracted parasitics of the final layout
+   * - No negative hold slack at the fast corner (BC)
+     - The same
+   * - Routed netlist equal to the RTL
+     - The equivalence check, where only a completed proof counts
+
+Settings
+~~~~~~~~
+
+The constraints keep the clock, the uncertainty and the port budgets of
+``syn/ssn_top.sdc``: 1,739 ps, 50 ps of setup and 20 ps of hold uncertainty,
+inputs at 522 ps maximum and 87 ps minimum, outputs at 522 ps maximum and
+0 ps minimum, each port with its own minimum and maximum delay. At the unit
+level every port counts as a chip port, so a path from an input straight to
+an output has only 645 ps.
+
+The reset is a false path until placement has buffered it, for the reason
+given in the constraints. The hook ``pnr/reset_timing.tcl`` removes that
+exception before clock tree synthesis, so from then on the reset's recovery and
+removal checks are timed, repaired and reported like any other path. In
+``ssn_out``, for example, the removal check at BC made the flow add hold
+buffers to the reset tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Why
+   * - ``CORNERS``
+     - ``WC BC``
+     - Setup is judged at the slow corner (0.63 V, 100 C) and hold at the fast
+       one (0.77 V, 25 C). The macros have one Liberty file, which both
+       corners read.
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
+     - 45 %, 0.60
+     - One floorplan rule for all units, with room for the repair and hold
+       buffers. These were not tuned per unit.
+   * - ``MACRO_PLACE_HALO``
+     - 2 um
+     - In place of the platform's 10 um. The macros are small, and a 10 um
+       ring around each of the dozens in one unit would take a large share of
+       its core.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The fakeram and fakeregfile macros have no layout.
+
+Synthesis for layout runs at the slow corner with the platform's regular
+threshold cells and its barred cells, and places tie cells and port buffers
+that the router can move. Registers keep the polarity of their source, as the
+equivalence check compares by stored values.
+
+Results
+~~~~~~~
+
+The figures below come from ``make pnr`` on the RTL of commit ``5535c55``,
+before the port and inner pipelining of the units was merged. They were taken
+in two calls, ``PNR_UNITS="ssn_out ssn_demap"`` and then the next units in
+order of size with ``PNR_EQ_WALL=600``. ``ssn_ldpc`` and ``ssn_chest`` have
+not been laid out yet, so they have no row. Cells are the standard cells
+of the final layout without fillers (tap and tie cells included), and the area
+is that of these cells and the macros. Slacks are in ps, from the extracted
+parasitics of the routed layout. Layout time is the sum of the flow's stage
+times on 3 cores of a shared machine, and memory is the largest of its stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Macros
+     - Setup WNS at WC
+     - Setup TNS at WC
+     - Hold at BC
+     - DRC
+     - Unrouted
+     - Equal to RTL
+     - Layout (min)
+     - Memory (GB)
+   * - ``ssn_out``
+     - 11,490
+     - 2,246
+     - 9
+     - 54.0
+     - 0
+     - 13.1
+     - 0
+     - 0
+     - proved (19 s)
+     - 1.6
+     - 0.42
+   * - ``ssn_demap``
+     - 42,527
+     - 5,253
+     - 0
+     - 135.9
+     - 0
+     - 9.2
+     - 0
+     - 0
+     - proved (233 s)
+     - 4.4
+     - 0.72
+   * - ``ssn_ingress``
+     - 23,781
+     - 8,777
+     - 16
+     - 185.3
+     - 0
+     - 5.2
+     - 0
+     - 0
+     - proved (41 s)
+     - 1.8
+     - 0.54
+   * - ``ssn_ctl``
+     - 32,813
+     - 4,560
+     - 0
+     - 158.1
+     - 0
+     - 13.5
+     - 0
+     - 0
+     - proved (55 s)
+     - 3.2
+     - 0.62
+   * - ``ssn_pilot``
+     - 59,739
+     - 11,197
+     - 46
+     - 97.0
+     - 0
+     - 4.2
+     - 0
+     - 0
+     - proved (294 s)
+     - 7.7
+     - 0.96
+   * - ``ssn_eq``
+     - 88,951
+     - 11,758
+     - 0
+     - 102.3
+     - 0
+     - 9.2
+     - 0
+     - 0
+     - proved (452 s)
+     - 12.2
+     - 1.28
+   * - ``ssn_fft``
+     - 100,592
+     - 27,322
+     - 60
+     - 156.5
+     - 0
+     - 6.3
+     - 0
+     - 0
+     - proved (177 s)
+     - 12.6
+     - 1.59
+   * - ``ssn_deint``
+     - 79,866
+     - 14,270
+     - 63
+     - 136.3
+     - 0
+     - 6.1
+     - 0
+     - 0
+     - proved (166 s)
+     - 11.5
+     - 1.32
+
+Every unit above meets all five criteria. The latest setup path of each is
+listed below, for the margin it leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Latest setup path at WC
+     - Slack (ps)
+   * - ``ssn_out``
+     - ``ldpc_out_beat_i[297]`` to ``ldpc_out_ready_o``, port to port
+     - 54.0
+   * - ``ssn_pilot``
+     - ``fft_pilot_beat_i[37]`` to ``pre1_ls_q[13]``
+     - 97.0
+   * - ``ssn_eq``
+     - ``g_lane[1].u_lane.cos_mag_s1`` to ``rot_ic_s2``, the phase rotation
+     - 102.3
+   * - ``ssn_deint``
+     - ``u_rows.main_op_q`` to ``picked_q``, the 16-way pick
+     - 136.3
+   * - ``ssn_demap``
+     - ``sym_s1`` to ``g_s2``
+     - 135.9
+   * - ``ssn_fft``
+     - A twiddle multiply, ``u_cmul.a2_im_q`` to ``ir_hi_q``
+     - 156.5
+   * - ``ssn_ctl``
+     - ``out_ctl_burst_i[80]`` to ``u_regs.counter_q``
+     - 158.1
+   * - ``ssn_ingress``
+     - The feeder's rotation, ``step_q`` to ``prod_y_q``
+     - 185.3
+
+The equivalence check lets registers be merged or recoded, and compares the
+macros at their pins. In every unit so far the RTL holds at least one constant
+x, and the check then lets each x of the RTL take any value in the netlist. As
+a check of the check, a copy of the routed ``ssn_out`` netlist with one XOR
+cell changed to XNOR was not proved (no answer within 300 s, with the CRC
+registers named as differing), so it counts as a failure.
