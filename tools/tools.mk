@@ -29,7 +29,7 @@ PNR_FLOW_RESULTS = $(PNR_UNIT_DIR)/flow/results/asap7/$(PNR_UNIT)/base
 PNR_SYNTH_CMD = gatesyn --run-record $(PNR_UNIT_DIR)/synth_run.json tools/pnr_synth.tcl $(PNR_UNIT) $(RTL_LIST) \
   $(PNR_SDC) $(PNR_UNIT_DIR)/synth $(PNR_CORES) $(PNR_SYNTH_EFFORT) $(PNR_UNIT_PARAMS)
 PNR_FLOW_CMD = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) -C $(PNR_UNIT_DIR)/flow -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_UNIT_DIR)/flow OPENROAD_EXE=$(shell command -v laypnr) \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_UNIT_DIR)/flow OPENROAD_EXE=$(or $(shell command -v laypnr),$(error laypnr is not on PATH)) \
   NUM_CORES=$(PNR_CORES) PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(PNR_UNIT_DIR)/synth/$(PNR_UNIT).v
 PNR_EQ_CMD = tools/pnr_eq.sh $(PNR_UNIT) $(PNR_UNIT_DIR)/synth $(PNR_FLOW_RESULTS)/6_final.v $(PNR_UNIT_DIR)/eq \
   $(PNR_EQ_WALL) $(PNR_CORES)
