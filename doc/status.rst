@@ -96,10 +96,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   Slacks are the synthesis estimate, not routed timing.
 * ``make pnr`` lays out the units one at a time at the 96-lane build. On the
   RTL before the current round of pipelining, ``ssn_out``, ``ssn_demap``,
-  ``ssn_ingress``, ``ssn_ctl``, ``ssn_pilot``, ``ssn_eq``, ``ssn_fft`` and
-  ``ssn_deint`` each routed clean, met setup at WC and hold at BC, and were
-  proved equal to their RTL. ``ssn_sync``, ``ssn_ldpc`` and ``ssn_chest`` have
-  not been laid out yet. The figures are on the Synthesis page.
+  ``ssn_ingress``, ``ssn_ctl``, ``ssn_pilot``, ``ssn_eq``, ``ssn_fft``,
+  ``ssn_deint`` and ``ssn_sync`` each routed clean, met setup at WC and hold at
+  BC, and were proved equal to their RTL. ``ssn_ldpc`` and ``ssn_chest``, the
+  two largest, have not been laid out yet, so ``make pnr`` as a whole has not
+  passed. The figures are on the Synthesis page.
 * The equivalence check after layout lets each constant x of the RTL take any
   value in the netlist, because every unit's RTL holds at least one.
 * The pilot-residual SNR now divides by each symbol's noise gain, which

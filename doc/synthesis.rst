@@ -402,8 +402,9 @@ Results
 The figures below come from ``make pnr`` on the RTL of commit ``5535c55``,
 before the port and inner pipelining of the units was merged. They were taken
 in two calls, ``PNR_UNITS="ssn_out ssn_demap"`` and then the next units in
-order of size with ``PNR_EQ_WALL=600``. ``ssn_ldpc`` and ``ssn_chest`` have
-not been laid out yet, so they have no row. Cells are the standard cells
+order of size with ``PNR_EQ_WALL=600``, which was stopped after ``ssn_sync``.
+``ssn_ldpc`` and ``ssn_chest`` have not been laid out yet, so they have no
+row. Cells are the standard cells
 of the final layout without fillers (tap and tie cells included), and the area
 is that of these cells and the macros. Slacks are in ps, from the extracted
 parasitics of the routed layout. Layout time is the sum of the flow's stage
@@ -520,6 +521,18 @@ times on 3 cores of a shared machine, and memory is the largest of its stages.
      - proved (166 s)
      - 11.5
      - 1.32
+   * - ``ssn_sync``
+     - 98,548
+     - 19,150
+     - 16
+     - 69.9
+     - 0
+     - 8.1
+     - 0
+     - 0
+     - proved (302 s)
+     - 13.5
+     - 1.57
 
 Every unit above meets all five criteria. The latest setup path of each is
 listed below, for the margin it leaves.
@@ -533,6 +546,9 @@ listed below, for the margin it leaves.
    * - ``ssn_out``
      - ``ldpc_out_beat_i[297]`` to ``ldpc_out_ready_o``, port to port
      - 54.0
+   * - ``ssn_sync``
+     - ``ctl_cfg_i[84]`` to ``u_detect.m5_thr_q[30]``
+     - 69.9
    * - ``ssn_pilot``
      - ``fft_pilot_beat_i[37]`` to ``pre1_ls_q[13]``
      - 97.0
