@@ -1,9 +1,9 @@
 # gatesyn script of make synth
 # Words: top, file list, constraints, output folder, threads, effort, kept
-# units, then NAME=VALUE parameter overrides
+# units, layout figures, then NAME=VALUE parameter overrides
 
-lassign $argv top file_list sdc_file out_dir threads effort units
-set parameters [lrange $argv 7 end]
+lassign $argv top file_list sdc_file out_dir threads effort units figures
+set parameters [lrange $argv 8 end]
 
 set platform $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform/lib/NLDM
@@ -54,6 +54,13 @@ set_reset_inputs rst_ni
 set_thread_count $threads
 
 read_sdc $sdc_file
+
+# Buffer trees are built into the netlist rather than left to layout, so the
+# timing of the whole design sees the repaired nets that each unit was built
+# with
+if {$figures ne ""} {
+  set_layout_estimate -figures $figures
+}
 synthesize -effort $effort
 
 file mkdir $out_dir

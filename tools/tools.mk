@@ -16,6 +16,7 @@ TOOL_COMMANDS := poppy gatesyn
 # Synthesis at the slow corner: make synth
 SYNTH_THREADS ?= 3
 SYNTH_EFFORT ?= medium
+SYNTH_FIGURES ?= hand_over 0
 SYNTH_CMD = gatesyn --run-record $(SYNTH_DIR)/run.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
-  $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_EFFORT) "$(SYNTH_UNITS)" $(SYNTH_PARAMS)
+  $(SYNTH_DIR) $(SYNTH_THREADS) $(SYNTH_EFFORT) "$(SYNTH_UNITS)" "$(SYNTH_FIGURES)" $(SYNTH_PARAMS)
 SYNTH_TABLE = $(PYTHON) tools/synth_table.py $(SYNTH_DIR) $(SYNTH_UNITS)
