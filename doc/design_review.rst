@@ -230,7 +230,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        stage ahead, split sums and per-antenna magnitude copies in the
        equalizer, a registered stamp in the walker, a registered pick index in
        the deinterleaver, and valid tags in place of the FFT's enable. The
-       whole design still misses by 99 ps (Status page).
+       whole design still misses (Status page).
      - ``make synth``, the unit tests of the changed units, ``top_b2b_max``
        and every top-level test in both simulators.
    * - R25
@@ -285,6 +285,6 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        both halves with a sixth multiplier stage, a two-cycle DC update in
        ingress, registered lane terms in the fine timing and a split window
        check in sync (Synthesis page). The whole design still misses, on the
-       channel estimator's frequency products in the last run.
+       equalizer's phase rotation in the last run (Status page).
      - ``make synth`` and the unit tests of the changed units in both
        simulators.

@@ -74,7 +74,7 @@ Measured
      - ``make test`` (``top_b2b_max``)
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
-     - -99 ps for the whole design (every unit meets the clock alone)
+     - -104 ps for the whole design (every unit meets the clock alone)
      - ``make synth``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -86,14 +86,13 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 99 ps for the whole design,
-  although every unit meets the clock on its own paths. Timed together, the
-  units get longer wires and less repair, and each of the last three rounds of
-  path fixes only moved the latest path to another unit at about the same
-  figure (pilot CORDIC, equalizer rotation, equalizer reciprocal, now the sync
-  unit's autocorrelation product). The miss stays listed with its best figure,
-  -93 ps before the SNR correction and -99 ps on the design as it stands.
-  Slacks are the synthesis estimate, not routed timing.
+* The default build misses 575 MHz in synthesis by 104 ps for the whole
+  design, although every unit meets the clock on its own paths between
+  registers. Timed together, the units get wires across the whole die, and the
+  latest path is the equalizer's phase rotation (``sin_mag_s1`` to
+  ``rot_qs_s2``). Layout goes unit by unit, so the units' own estimates are the
+  closer model of layout, but the requirement is set on the whole-design
+  figure. Slacks are the synthesis estimate, not routed timing.
 * ``make pnr`` does not exist yet, so nothing has been placed and routed and no
   routed netlist has been proved equal to the RTL.
 * The pilot-residual SNR now divides by each symbol's noise gain, which

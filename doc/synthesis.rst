@@ -46,9 +46,11 @@ synthesis, in layout, without that line.
 Results
 -------
 
-The figures below are from one run of ``make synth`` at its default, medium
-effort. Slacks are those of the synthesis estimate of the layout (wires by a
-rough placement, buffered high-fanout nets, an estimated clock tree), not of a
+The figures below are from one run of ``make synth`` at its default settings
+(medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=2``
+on a loaded 8-core machine. It took 9 minutes 43 seconds and 1.7 GB. Slacks
+are those of the synthesis estimate of the layout (wires by a rough
+placement, buffered high-fanout nets, an estimated clock tree), not of a
 routed design. The "inner" column is the worst path that starts and ends at
 registers or macros inside the unit. The "ports" column is the worst path that
 starts or ends at a port of the unit, timed against the share of the period
@@ -66,101 +68,119 @@ units together, including the paths between them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,180
-     - 4,210
-     - 7,322
+     - 28,231
+     - 4,236
+     - 7,398
      - 0
-     - 6.8
-     - -12.1
+     - 9.3
+     - 0.1
    * - ``ssn_ingress``
-     - 16,291
-     - 8,162
-     - 4,627
+     - 18,328
+     - 8,558
+     - 5,561
      - 16
-     - 16.0
-     - -16.0
+     - 2.9
+     - -9.7
    * - ``ssn_sync``
-     - 82,861
-     - 17,902
-     - 13,739
+     - 92,409
+     - 19,629
+     - 17,784
      - 16
-     - 12.5
-     - -19.6
+     - 47.9
+     - 6.6
    * - ``ssn_fft``
-     - 77,985
-     - 25,216
-     - 17,742
+     - 79,023
+     - 25,635
+     - 19,270
      - 60
-     - 4.3
-     - -0.6
+     - 24.1
+     - 15.1
    * - ``ssn_pilot``
-     - 48,302
-     - 10,068
-     - 9,263
+     - 50,459
+     - 10,456
+     - 10,179
      - 46
-     - 33.6
-     - -0.1
+     - 21.4
+     - 3.4
    * - ``ssn_chest``
-     - 295,729
-     - 56,499
+     - 286,153
+     - 55,551
      - 38,932
      - 192
-     - 23.7
-     - -14.2
+     - 24.1
+     - -8.9
    * - ``ssn_eq``
-     - 76,349
-     - 10,720
+     - 76,364
+     - 10,702
      - 12,986
      - 0
-     - 7.7
-     - -5.8
+     - 10.1
+     - -7.7
    * - ``ssn_demap``
-     - 39,019
-     - 5,160
+     - 39,032
+     - 5,141
      - 4,447
      - 0
-     - 24.7
-     - 73.9
+     - 29.9
+     - 64.4
    * - ``ssn_deint``
-     - 77,477
-     - 23,900
+     - 77,746
+     - 23,868
      - 14,742
      - 231
-     - 3.6
-     - -13.8
+     - 11.2
+     - -16.1
    * - ``ssn_ldpc``
-     - 342,481
-     - 111,075
+     - 342,493
+     - 110,703
      - 59,525
      - 670
-     - 15.0
-     - -16.3
+     - 17.6
+     - -17.4
    * - ``ssn_out``
-     - 7,195
-     - 1,775
+     - 7,172
+     - 1,773
      - 1,457
      - 9
-     - 53.9
-     - 25.6
+     - 55.5
+     - 25.9
    * - Whole design
-     - 1,091,869
-     - 274,686
-     - 184,782
+     - 1,097,410
+     - 276,251
+     - 192,281
      -
-     - -99
+     - -104
      -
 
-Every unit meets the clock on its own paths, but the whole design misses it by
-99 ps. Timed together, the units get longer wires and less repair than each
-unit's own estimate, and a path with 10 to 30 ps to spare in its unit loses
-about 100 to 120 ps. Each of the last three runs named a different latest path
-at about that figure: the pilot's rotating CORDIC (-102 ps), then the
-equalizer's phase rotation (-90 ps), then the equalizer's reciprocal (-93 ps,
-on a tree without the SNR correction), and in the run above the sync unit's
-autocorrelation product (``u_sync/u_acorr.step_q`` to ``mul2_q``, -99 ps).
-Fixing one path at a time does not close the design, so the miss is listed on
-the Status page. Synthesis reports that its high effort wins about 3% of the
-period in six times the run time; we have not run it on the whole design.
+Every unit meets the clock on its own paths between registers, but the whole
+design misses it by 104 ps. Timed together, the units get wires across the
+whole die. The latest path of the whole design is the equalizer's phase
+rotation (``u_eq/g_lane[1].u_lane.sin_mag_s1`` to ``rot_qs_s2``), which has
+over 10 ps to spare in the unit's own estimate and so loses more than 110 ps
+in the whole. Synthesis names only
+that one path of the whole-design timing, so the families behind it are read
+from the units' own estimates. Those with the least slack between registers
+are the ingress derotator's CORDIC steps (``u_rotate.g_iter[2].step_q`` to
+``g_iter[3].step_q``, 2.9 ps), the controller's completion counters
+(``u_burst.done_seq_q`` to ``u_regs.counter_q``, 9.3 ps), the equalizer's
+reciprocal denominator (``h_ii_s4`` to ``den_s5``, 10.1 ps), the
+deinterleaver's chunk pick (``u_rows.main_op_q`` to ``picked_q``, 11.2 ps), the
+decoder's read row into the check-node lanes (``u_q_ram.read_row_q`` to
+``u_cnu.wr2_app_o``, 17.6 ps), the pilot unit's vectoring CORDIC (``u_phase.g_angle[2].u_angle.y_q[10]`` to
+``y_q[11]``, 21.4 ps) and
+the chest's tap window in front of the frequency products (``token_q`` to
+``fpart_s8``, 24.1 ps).
+
+Note that layout goes unit by unit, so a unit's own estimate is the closer
+model of what layout will see, and the whole-die wires of the whole-design
+row are pessimistic for it. The requirement is set on the whole-design
+figure, so the miss stays listed on the Status page.
+
+Synthesis builds the buffer trees of high-fanout nets into the netlist
+instead of leaving them to layout, so the whole design is timed with the same
+repair that each unit was built with. Layout still removes and rebuilds them
+at placement. The settings that were tried, and why this one was kept, are
+described with the tools.
 
 What synthesis changed
 ----------------------
