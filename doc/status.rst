@@ -149,11 +149,19 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
-  half has not been run.
+  half (``python3 dv/run.py --tier long --filter '^rand_long_' --sim
+  verilator``) has run 15 of its 36 seeds, and all 15 passed: every seed of
+  ``rand_long_default``, ``rand_long_ant1`` and ``rand_long_lanes96`` and
+  seeds 501, 502 and 504 of ``rand_long_ant4``. Seed 503 and the
+  ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and ``depth32`` lines have not
+  run in Verilator, because their builds did not fit in the time on a loaded
+  machine.
 * Eight top-level tests that need a Verilator build of their own or a long
   Verilator run (``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
   ``top_corners``, three ``top_ctl_`` tests and ``rand_late_window``) run in
-  the simulator only in CI and in Verilator in the long tier.
+  the simulator only in CI and in Verilator in the long tier, as does
+  ``top_nant4_ant3``. All nine passed once in Verilator with their
+  ``_verilator`` lines (``python3 dv/run.py --tier long``).
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
