@@ -150,12 +150,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
   half (``python3 dv/run.py --tier long --filter '^rand_long_' --sim
-  verilator``) has run 15 of its 36 seeds, and all 15 passed: every seed of
-  ``rand_long_default``, ``rand_long_ant1`` and ``rand_long_lanes96`` and
-  seeds 501, 502 and 504 of ``rand_long_ant4``. Seed 503 and the
-  ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and ``depth32`` lines have not
-  run in Verilator, because their builds did not fit in the time on a loaded
-  machine.
+  verilator``) has run 16 of its 36 seeds, and all 16 passed: every seed of
+  ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
+  ``rand_long_lanes96``. The ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and
+  ``depth32`` lines have not run in Verilator, because their builds did not
+  fit in the time on a loaded machine.
 * Eight top-level tests that need a Verilator build of their own or a long
   Verilator run (``top_nant1``, ``top_nant4``, ``build_lanes96_llr5``,
   ``top_corners``, three ``top_ctl_`` tests and ``rand_late_window``) run in
