@@ -205,11 +205,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   reasons. The proof of mutant 27 (an extra loop pass that writes past the end
   of a 12-tap array) covers ``ssn_chest_ant`` up to the mutated array with
   its multipliers taken as opaque boxes, and the frequency filter behind it
-  is left out, being the same source on both sides. Mutants 4, 21, 22, 24 and
-  29 left the table when their lines were rewritten or removed, and 31, 32,
-  33, 35 and 36 were drawn in their place (34 was drawn and left at once,
-  because slang refuses its out-of-range generate loop). Mutant 36 is killed
-  by ``out_l384``.
+  is left out, being the same source on both sides. Mutants 4, 21, 22, 24, 29
+  and 31 left the table when their lines were rewritten or removed, and 31,
+  32, 33, 35, 36 and 37 were drawn in their place (34 was drawn and left at
+  once, because slang refuses its out-of-range generate loop).
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
