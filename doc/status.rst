@@ -96,7 +96,7 @@ Measured
        filtered passes (see the Verification page, section Coverage)
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
-     - -104 ps for the whole design (every unit meets the clock alone)
+     - -117 ps for the whole design (alone, the deinterleaver misses by 5.2 ps)
      - ``make synth``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -108,25 +108,16 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 104 ps for the whole
-  design, although every unit meets the clock on its own paths between
-  registers. Timed together, the units get wires across the whole die, and the
-  latest path is the equalizer's phase rotation (``sin_mag_s1`` to
-  ``rot_qs_s2``). Layout goes unit by unit, so the units' own estimates are the
-  closer model of layout, but the requirement is set on the whole-design
-  figure. Slacks are the synthesis estimate, not routed timing.
-* Every stream input of the chest, equalizer, demapper, deinterleaver, decoder
-  and output unit now passes a register slice and every output comes from a
-  flop, but ports between large units still miss their share in the whole
-  design. In a ``make synth`` run of these units' present RTL the
-  deinterleaver's DATA valid and pool data missed by 25.9 and 13.7 ps, the
-  decoder's output valid by 15.5 ps and the output unit's ready by 8.8 ps,
-  each a register straight to its port, for which synthesis left about
-  120 ps. The same run missed the clock by 135 ps for the whole design, on the
-  demapper's product with δ (stage 7), a path that no change touched and that
-  had 24.7 ps to spare in the run before. Synthesis trades spare time for
-  area, so a unit's figures move by tens of ps from run to run, and it merges
-  register copies made to split a fan-out.
+* The default build misses 575 MHz in synthesis by 117 ps for the whole
+  design (``make synth``), on the equalizer's product with the reciprocal.
+  Every unit now registers its inputs from other units and drives its outputs
+  from flops, but seven port paths still miss their share, each a register
+  straight to its port for which synthesis left about 120 ps, and alone the
+  deinterleaver's chunk pick misses by 5.2 ps. Over this round's runs the
+  whole-design figure stayed between -92 ps (best) and -145 ps, and each fix
+  moved the latest path to another unit (the Synthesis page lists the runs).
+  After these attempts the miss stays listed with its best figure. Slacks are
+  the synthesis estimate, not routed timing.
 * Synthesized alone by the script of ``make synth``, ``ssn_chest`` misses the
   clock by 160 ps on the frequency filter's partial products, which synthesis
   builds as ripple-carry arrays, and ``ssn_eq`` by 26 ps on the numerator's

@@ -47,15 +47,16 @@ Results
 -------
 
 The figures below are from one run of ``make synth`` at its default settings
-(medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=2``
-on a loaded 8-core machine. It took 9 minutes 43 seconds and 1.7 GB. Slacks
-are those of the synthesis estimate of the layout (wires by a rough
-placement, buffered high-fanout nets, an estimated clock tree), not of a
-routed design. The "inner" column is the worst path that starts and ends at
-registers or macros inside the unit. The "ports" column is the worst path that
-starts or ends at a port of the unit, timed against the share of the period
-that synthesis gave that side of the port. The whole-design row times all
-units together, including the paths between them.
+(medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``
+on a loaded 8-core machine, on the tree with every unit's boundary slices and
+the preamble noise measurement. Slacks are those of the synthesis estimate of
+the layout (wires by a rough placement, buffered high-fanout nets, an
+estimated clock tree), not of a routed design. The "inner" column is the worst
+path that starts and ends at registers or macros inside the unit. The "ports"
+column is the worst path that starts or ends at a port of the unit, timed
+against the share of the period that synthesis gave that side of the port.
+The whole-design row times all units together, including the paths between
+them.
 
 .. list-table::
    :header-rows: 1
@@ -68,108 +69,109 @@ units together, including the paths between them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,231
-     - 4,236
+     - 28,325
+     - 4,234
      - 7,398
      - 0
-     - 9.3
-     - 0.1
+     - 11.8
+     - 1.0
    * - ``ssn_ingress``
-     - 18,328
-     - 8,558
-     - 5,561
+     - 18,642
+     - 8,610
+     - 5,663
      - 16
-     - 2.9
+     - 4.7
      - -9.7
    * - ``ssn_sync``
-     - 92,409
-     - 19,629
-     - 17,784
+     - 92,117
+     - 19,669
+     - 17,886
      - 16
-     - 47.9
-     - 6.6
+     - 40.7
+     - 7.7
    * - ``ssn_fft``
-     - 79,023
-     - 25,635
-     - 19,270
+     - 82,091
+     - 26,055
+     - 19,904
      - 60
-     - 24.1
-     - 15.1
+     - 2.7
+     - 12.7
    * - ``ssn_pilot``
-     - 50,459
-     - 10,456
-     - 10,179
+     - 51,333
+     - 10,566
+     - 10,349
      - 46
-     - 21.4
-     - 3.4
+     - 7.6
+     - -4.5
    * - ``ssn_chest``
-     - 286,153
-     - 55,551
-     - 38,932
+     - 280,094
+     - 54,830
+     - 38,476
      - 192
-     - 24.1
-     - -8.9
+     - 11.5
+     - -9.0
    * - ``ssn_eq``
-     - 76,364
-     - 10,702
-     - 12,986
+     - 80,998
+     - 11,395
+     - 14,521
      - 0
-     - 10.1
-     - -7.7
+     - 5.5
+     - 5.7
    * - ``ssn_demap``
-     - 39,032
-     - 5,141
-     - 4,447
+     - 41,889
+     - 5,572
+     - 5,406
      - 0
-     - 29.9
-     - 64.4
+     - 6.9
+     - 10.6
    * - ``ssn_deint``
-     - 77,746
-     - 23,868
-     - 14,742
+     - 78,305
+     - 23,976
+     - 14,926
      - 231
-     - 11.2
-     - -16.1
+     - -5.2
+     - -25.4
    * - ``ssn_ldpc``
-     - 342,493
-     - 110,703
-     - 59,525
+     - 358,336
+     - 112,563
+     - 63,110
      - 670
-     - 17.6
-     - -17.4
+     - 12.5
+     - -15.3
    * - ``ssn_out``
-     - 7,172
-     - 1,773
-     - 1,457
+     - 11,783
+     - 2,556
+     - 3,127
      - 9
-     - 55.5
-     - 25.9
+     - 40.6
+     - -10.1
    * - Whole design
-     - 1,097,410
-     - 276,251
-     - 192,281
+     - 1,123,913
+     - 280,025
+     - 200,766
      -
-     - -104
+     - -117
      -
 
-Every unit meets the clock on its own paths between registers, but the whole
-design misses it by 104 ps. Timed together, the units get wires across the
-whole die. The latest path of the whole design is the equalizer's phase
-rotation (``u_eq/g_lane[1].u_lane.sin_mag_s1`` to ``rot_qs_s2``), which has
-over 10 ps to spare in the unit's own estimate and so loses more than 110 ps
-in the whole. Synthesis names only
-that one path of the whole-design timing, so the families behind it are read
-from the units' own estimates. Those with the least slack between registers
-are the ingress derotator's CORDIC steps (``u_rotate.g_iter[2].step_q`` to
-``g_iter[3].step_q``, 2.9 ps), the controller's completion counters
-(``u_burst.done_seq_q`` to ``u_regs.counter_q``, 9.3 ps), the equalizer's
-reciprocal denominator (``h_ii_s4`` to ``den_s5``, 10.1 ps), the
-deinterleaver's chunk pick (``u_rows.main_op_q`` to ``picked_q``, 11.2 ps), the
-decoder's read row into the check-node lanes (``u_q_ram.read_row_q`` to
-``u_cnu.wr2_app_o``, 17.6 ps), the pilot unit's vectoring CORDIC (``u_phase.g_angle[2].u_angle.y_q[10]`` to
-``y_q[11]``, 21.4 ps) and
-the chest's tap window in front of the frequency products (``token_q`` to
-``fpart_s8``, 24.1 ps).
+The whole design misses the clock by 117 ps, on the equalizer's product of
+the numerator with the reciprocal (``u_eq/g_lane[1].u_lane.u_recip.recip_o``
+to ``px_i_s14``), which has 5.5 ps to spare in the unit's own estimate.
+Alone, the deinterleaver's chunk pick misses by 5.2 ps (``u_rows.main_age_q``
+to ``picked_hot_q``), and every other unit meets the clock between its
+registers. Seven port paths miss their share, each a register that drives
+the port directly (the deinterleaver's DATA valid by 25.4 ps, the decoder's
+output valid by 15.3 ps, the output unit's ready by 10.1 ps, the chest's
+release bank by 9.0 ps, the pilot unit's valid by 4.5 ps), plus
+``rst_ni`` to the ingress ready (9.7 ps), which is a false path at the top.
+Synthesis left each of those registers about 120 ps of the period, so they
+show how it splits a path between two units rather than logic to remove.
+Synthesis trades spare time for area, so a unit's figures move by tens of ps
+from run to run. Over the runs of the unit boundary work the whole-design
+figure went from -99 ps to between -92 and -145 ps, and the latest path moved
+between the sync autocorrelation, the FFT twiddle products, the chest's
+frequency products, the demapper and the equalizer's rotation and reciprocal.
+The best whole-design figure was -92 ps, on a tree with only the front units'
+slices and a trial setting that keeps a margin against the whole-die wires.
 
 Note that layout goes unit by unit, so a unit's own estimate is the closer
 model of what layout will see, and the whole-die wires of the whole-design
