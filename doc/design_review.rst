@@ -420,3 +420,23 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        message above the old filler level against a filler bit. Run on a
        copy of the design with the previous loader, both fail (58 of about
        4,600 checks, every one a hard decision of a filler-test codeword).
+   * - R41
+     - A gate-level run of the 96-lane decoder from unknown state went
+       unknown in its first decode. In the first iteration each lane loads
+       the layer's old check word, which no write has set since reset, and
+       takes the old message's magnitude as zero but its sign from that word.
+       ``A + 0`` and ``A - 0`` are equal, so the silicon result does not depend
+       on the word, but the gate model's adder returns an unknown Q. The
+       unknown reached the convergence flags, then the engine's issue and
+       done, the decoder's state and finally its input ready.
+     - low
+     - The old message's sign is cleared in the first iteration, as its
+       magnitude already was. The convergence tracker's last-edge flags are
+       also taken only with their valid, so they no longer copy the write
+       side's unset register in the cycles after reset.
+     - The decoder's unit testbench (``tb_ldpc_l96``, seed 1) on the
+       synthesized 96-lane decoder with the cell models, started from
+       unknown state, run by hand. Its data checks all pass, and no control
+       register goes unknown. The project has no scripted gate-level run
+       yet, and the testbench's schedule checks read internal signals that a
+       netlist lacks.

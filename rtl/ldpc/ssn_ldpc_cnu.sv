@@ -74,6 +74,7 @@ module ssn_ldpc_cnu
   logic [2**POS_W-1:0] old_signs;
   logic [MAG_W-1:0] r_old_mag_q;
   logic r_old_neg_q;
+  logic r_old_neg;
   logic [MAG_W-1:0] r_old_mag;
   logic [MAG_W-1:0] r_old_pick;
   logic signed [APP_W-1:0] q_q;
@@ -115,10 +116,15 @@ module ssn_ldpc_cnu
   assign r_old_pick = (rd2_pos_i == old_q.index) ? old_q.min2 : old_q.min1;
   assign r_old_mag  = rd2_first_iter_i ? '0 : offset(r_old_pick);
 
+  // The sign is cleared with the magnitude, although A - 0 needs no sign,
+  // because the first iteration reads check words never written since reset
+  // and an unknown sign makes the adder unknown in a gate-level run
+  assign r_old_neg  = !rd2_first_iter_i && (old_q.product ^ old_signs[rd2_pos_i]);
+
   always_ff @(posedge clk_i) begin
     if (rd2_valid_i) begin
       r_old_mag_q <= r_old_mag;
-      r_old_neg_q <= old_q.product ^ old_signs[rd2_pos_i];
+      r_old_neg_q <= r_old_neg;
     end
   end
 

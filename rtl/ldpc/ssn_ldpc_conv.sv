@@ -79,8 +79,8 @@ module ssn_ldpc_conv
       stage3_iter_last_q <= 1'b0;
     end else begin
       stage3_valid_q <= valid_i;
-      stage3_last_q <= last_i;
-      stage3_iter_last_q <= iter_last_i;
+      stage3_last_q <= valid_i && last_i;
+      stage3_iter_last_q <= valid_i && iter_last_i;
     end
   end
 
