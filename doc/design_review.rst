@@ -437,6 +437,6 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - The decoder's unit testbench (``tb_ldpc_l96``, seed 1) on the
        synthesized 96-lane decoder with the cell models, started from
        unknown state, run by hand. Its data checks all pass, and no control
-       register goes unknown. The project has no scripted gate-level run
-       yet, and the testbench's schedule checks read internal signals that a
-       netlist lacks.
+       register goes unknown. The testbench's schedule checks read internal
+       signals that a netlist lacks, so that run is not scripted. The whole
+       block's gate-level run is ``make gls``.
