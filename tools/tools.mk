@@ -27,7 +27,7 @@ GLS_PARAMS ?= LANES=96
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELL_DIR)/empty.v
 GLS_SYNTH_CMD = gatesyn --run-record $(GLS_DIR)/run.json tools/synth.tcl $(TOP) $(RTL_LIST) $(SYNTH_SDC) \
-  $(GLS_DIR) $(SYNTH_THREADS) low "$(SYNTH_UNITS)" $(GLS_PARAMS)
+  $(GLS_DIR) $(SYNTH_THREADS) low "$(SYNTH_UNITS)" "$(SYNTH_FIGURES)" $(GLS_PARAMS)
 GLS_SIM_CMD = tools/sim.sh $(GLS_DIR)/run tb_top 1 dv/top/gls/tb_top_gls.f $(GLS_DIR)/$(TOP).v \
   $(addprefix -v ,$(GLS_CELL_MODELS)) -nospecify +define+SSN_NETLIST $(addprefix -G ,$(GLS_PARAMS)) \
   +data=$(GLS_DIR)/run
