@@ -20,6 +20,8 @@ module ssn_top_ctl_chain
 
   longint cycle = 0;
   logic [SEQ_N-1:0] kill_q = '0;
+  // The controller answers a bind request BIND_LAT cycles after it
+  logic [BIND_LAT-1:0] answer_due_q = '0;
 
   always @(posedge clk_i) begin
     cycle++;
@@ -27,6 +29,8 @@ module ssn_top_ctl_chain
       if (sync_ctl_bind_valid_i) begin
         bind_cycle.push_back(cycle);
         bind_set.push_back(int'(sync_ctl_bind_set_i));
+      end
+      if (answer_due_q[BIND_LAT-1]) begin
         bind_ok.push_back(ctl_sync_bind_ok_o);
         bind_bank.push_back(int'(ctl_sync_bind_bank_o));
       end
@@ -37,6 +41,7 @@ module ssn_top_ctl_chain
       if (ingress_ctl_overrun_i) overrun_pulses++;
     end
     kill_q = rst_ni ? ctl_kill_o : '0;
+    answer_due_q = rst_ni ? {answer_due_q[BIND_LAT-2:0], sync_ctl_bind_valid_i} : '0;
   end
 
 endmodule

@@ -749,7 +749,10 @@ package ssn_top_ctl_pkg;
       check(bind_cycle.size() == 3 && bind_cycle[2] == write_cycle, $sformatf(
             "commit accepted in cycle %0d, window of burst 2 opened in cycle %0d", write_cycle,
             bind_cycle.size() == 3 ? bind_cycle[2] : -1));
-      if (bind_cycle.size() == 3)
+      // The controller answers BIND_LAT cycles after the request
+      repeat (BIND_LAT + 1) @(posedge vif.clk);
+      check(bind_ok.size() == 3, $sformatf("%0d bind answers, expected 3", bind_ok.size()));
+      if (bind_ok.size() == 3)
         check(bind_ok[2] && bind_bank[2] == 1, $sformatf(
               "window of burst 2 bound bank %0d ok %0d, expected bank 1", bind_bank[2], bind_ok[2]));
       axil.read_check(REG_COEF_STATUS, 32'h0300 | (32'(set5) << 10), 32'hFF00,
