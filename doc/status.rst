@@ -20,18 +20,18 @@ Measured
      - Measured by
    * - LLRs of symbol n after the last sample of symbol n+3
      - 3,000 cycles
-     - 2,713 to 2,730 cycles on two antennas at every format, 2,869 on four
-       antennas, 1,635 on one
+     - 2,756 cycles at most on two antennas at every format, 2,877 on four
+       antennas, 1,643 on one
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``)
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles
-     - 6,320 to 6,352 cycles
-     - ``make test`` (``dec_worst_z384``, seeds 2 and 3 in the long tier)
+     - 6,368 to 6,462 cycles
+     - ``make test`` (``dec_worst_z384``, seed 1 in both simulators)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
      - 12,000 cycles
-     - 6,278 to 6,533 cycles
+     - 6,306 to 6,312 cycles
      - ``make test`` (``dec_worst_z48``)
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
