@@ -89,11 +89,11 @@ Measured
      - ``make test`` (``top_b2b_max``)
    * - Line and branch coverage of every unit
      - 90 %
-     - lines 95.0 % (``ssn_pilot``) to 100 %, branches 91.9 % (``ssn_chest``)
-       to 100 %, whole RTL 98.6 % and 97.3 %. ``rtl/top`` has no statement
-       or branch.
-     - ``make coverage`` on the Verilator runs of ``make test``, run as four
-       filtered passes (see the Verification page, section Coverage)
+     - lines 97.2 % (``ssn_pilot``) to 100 %, branches 90.4 % (``ssn_chest``)
+       to 100 %, whole RTL 98.9 % and 97.5 %, from 120 Verilator runs, unit
+       and top level. ``rtl/top`` has no statement or branch. Every cover
+       point of the test plan hit in 76 top-level runs.
+     - ``make coverage`` after ``make test`` in one ``.ci/run``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
      - -117 ps for the whole design (alone, the deinterleaver misses by 5.2 ps)
@@ -197,9 +197,12 @@ Each line is one open item and its reason. Tests that fail today are listed in
   of a 12-tap array) covers ``ssn_chest_ant`` up to the mutated array with
   its multipliers taken as opaque boxes, and the frequency filter behind it
   is left out, being the same source on both sides. Mutants 4, 21, 22, 24, 29
-  and 31 left the table when their lines were rewritten or removed, and 31,
-  32, 33, 35, 36 and 37 were drawn in their place (34 was drawn and left at
-  once, because slang refuses its out-of-range generate loop).
+  and 31 left the table when their lines were rewritten or removed, and 32,
+  33, 35, 36 and 37 were drawn in their place after 31 (34 was drawn and left
+  at once, because slang refuses its out-of-range generate loop). The
+  mutants of one ``.ci/run`` gave 27 killed or equivalent and 2 waived, with
+  31 reported as gone, and mutant 37, drawn after that run, is killed by
+  ``fft`` (``scripts/mutants.py run --only 37``).
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
@@ -220,13 +223,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* ``.ci/run`` took 40 minutes on an 8-core machine, with only one
-  equivalence job beside it in its first minutes, over the half-hour aim: lint 1.1, elaboration 0.1, ``make test``
-  34.3 (198 CPU-minutes, 111 of them in Verilator builds), coverage 0.1 and
-  the mutants 4.4, with the proofs beside the tests. Since then the CI tier
-  needs 31 Verilator builds instead of 33, the builds share a compiler cache,
-  and the top-level build carries coverage (see the Verification page,
-  section Continuous integration). No whole ``.ci/run`` has been timed after
-  these changes. ``top_snr`` has been added since and shares the
-  top-level Verilator build. On a loaded machine it ran 3 to 6 minutes in the
-  simulator and 7 to 9 in Verilator.
+* One whole ``.ci/run`` on a clean clone with an empty ``HOME`` took 47
+  minutes (lint 2.7, elaboration 0.2, ``make test`` 32.9, coverage 0.5, the
+  proofs beside the tests, mutants 11.2) on an 8-core machine that was also
+  running two layouts, a gate-level synthesis and simulation, and a Verilator
+  regression, so it does not show whether CI fits in half an hour on an idle
+  machine. The CI tier needs 31 Verilator builds, which share a compiler
+  cache. In that run ``top_ctl_coef_timeout`` failed on a testbench fault (its
+  probe read the bind answer in the request's cycle, which the controller now
+  gives ``BIND_LAT`` cycles later), since fixed and passing, and mutant 31,
+  whose line is gone, has since left the table.
