@@ -131,13 +131,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   Whether a register or RAM word that is never written since reset drives the
   decoder's control, which a real chip could take as any value, or only the
   cell models' pessimism, is not known yet, so this counts as a possible hang.
-* ``make pnr`` lays out the units one at a time at the 96-lane build. On the
-  RTL before the current round of pipelining, ``ssn_out``, ``ssn_demap``,
+* ``make pnr`` lays out the units one at a time at the 96-lane build. Every
+  unit has routed clean, met setup at WC and hold at BC, and been proved
+  equal to its RTL, but nine of them (``ssn_out``, ``ssn_demap``,
   ``ssn_ingress``, ``ssn_ctl``, ``ssn_pilot``, ``ssn_eq``, ``ssn_fft``,
-  ``ssn_deint`` and ``ssn_sync`` each routed clean, met setup at WC and hold at
-  BC, and were proved equal to their RTL. ``ssn_ldpc`` and ``ssn_chest``, the
-  two largest, have not been laid out yet, so ``make pnr`` as a whole has not
-  passed. The figures are on the Synthesis page.
+  ``ssn_deint``, ``ssn_sync``) on the RTL before their boundary slices. Only
+  ``ssn_ldpc`` and ``ssn_chest`` were laid out on the RTL as it stands, so
+  ``make pnr`` has not passed as one run on this tree. The figures are on the
+  Synthesis page.
 * The equivalence check after layout lets each constant x of the RTL take any
   value in the netlist, because every unit's RTL holds at least one.
 * The noise report is taken on the preamble's empty odd bins, which also

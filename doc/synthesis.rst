@@ -572,8 +572,7 @@ The figures below come from ``make pnr`` on the RTL of commit ``5535c55``,
 before the port and inner pipelining of the units was merged. They were taken
 in two calls, ``PNR_UNITS="ssn_out ssn_demap"`` and then the next units in
 order of size with ``PNR_EQ_WALL=600``, which was stopped after ``ssn_sync``.
-``ssn_ldpc`` and ``ssn_chest`` have not been laid out yet, so they have no
-row. Cells are the standard cells
+The last two rows were taken later, as said below the table. Cells are the standard cells
 of the final layout without fillers (tap and tie cells included), and the area
 is that of these cells and the macros. Slacks are in ps, from the extracted
 parasitics of the routed layout. Layout time is the sum of the flow's stage
@@ -702,6 +701,36 @@ times on 3 cores of a shared machine, and memory is the largest of its stages.
      - proved (302 s)
      - 13.5
      - 1.57
+   * - ``ssn_ldpc``
+     - 162,091
+     - 38,705
+     - 191
+     - 267.9
+     - 0
+     - 6.7
+     - 0
+     - 0
+     - proved (111 s)
+     - 13.1
+     - 2.82
+   * - ``ssn_chest``
+     - 337,475
+     - 62,570
+     - 192
+     - 102.5
+     - 0
+     - 11.6
+     - 0
+     - 0
+     - proved (478 s)
+     - 39.5
+     - 4.79
+
+The rows of ``ssn_ldpc`` and ``ssn_chest`` come from a later call,
+``make pnr PNR_UNITS="ssn_ldpc ssn_chest" PNR_CORES=4 PNR_EQ_WALL=1200``, on
+the tree with every unit's boundary slices and the preamble noise
+measurement. The nine units above them have not been laid out again on that
+tree.
 
 Every unit above meets all five criteria. The latest setup path of each is
 listed below, for the margin it leaves.
