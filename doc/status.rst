@@ -123,14 +123,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
   builds as ripple-carry arrays, and ``ssn_eq`` by 26 ps on the numerator's
   product with the reciprocal (stage 14), both by the timing of the whole
   unit.
-* The gate-level run (``make gls``) does not pass. On the netlist of the
-  96-lane build, synthesized from the tree before the unit boundary slices,
-  the decoder's input ready went unknown about 3,000 cycles after the burst's
-  last sample, and the unknown reached the completion path, the kill bits
-  and ``irq_o``, so the burst never completed. The RTL passes the same burst.
-  Whether a register or RAM word that is never written since reset drives the
-  decoder's control, which a real chip could take as any value, or only the
-  cell models' pessimism, is not known yet, so this counts as a possible hang.
+* ``make gls`` has not passed as one run. Its last run, on the tree with the
+  decoder's first-iteration fix, completed the burst through the netlist of
+  the 96-lane build with exact payload and completion and every control
+  output known after reset, but failed two checks of the internal latency
+  monitor, which a netlist does not have. The scoreboard now leaves those
+  checks out in a netlist run, and the target has not been run since
+  (Verification page, section Gate-level run).
 * ``make pnr`` lays out the units one at a time at the 96-lane build. Every
   unit has routed clean, met setup at WC and hold at BC, and been proved
   equal to its RTL, but nine of them (``ssn_out``, ``ssn_demap``,

@@ -1032,13 +1032,18 @@ checked at gate level. ``a_control_known`` and the other X checks of
 valid, ``irq_o`` and the AXI4-Lite responses are known, and they run in the
 RTL tests too.
 
-The one run so far (on the tree before the unit boundary slices) did not pass.
-It ran cleanly until about 3,000 cycles after the burst's last sample, when
-the decoder's input ready to the deinterleaver went unknown, followed within
-five cycles by the decoder's read, free and output valids, ``out_ctl_valid``,
-the kill bits and ``irq_o``, and the completion never arrived. The Status page
-lists it. A run of the whole chip to that point took about 30 minutes on a
-loaded machine.
+The first run, on the tree before the unit boundary slices, went unknown
+about 3,000 cycles after the burst's last sample, in the decoder's first
+iteration (review row R41), and the completion never arrived. After that fix
+``make gls`` ran once on the tree with every unit's slices and the decoder
+fix. The netlist (low effort, about 0.9 million cells) completed the burst,
+with its payload and completion record equal to the model's and every
+control output known from reset on, and no assertion fired. The run still
+ended as a failure, on two checks of the latency monitor that a netlist
+lacks (no trailer seen by the monitor, no LLR latency measured). Since then
+the scoreboard leaves those checks out when ``SSN_NETLIST`` is defined and
+says so in its report. ``make gls`` has not been run again after that
+change. The simulation took about 30 minutes on a loaded machine.
 
 Known failures
 --------------

@@ -87,6 +87,14 @@ package ssn_top_tb_pkg;
 
   // Bursts whose EVM the bound EVM monitor must compare with the model
   int evm_expected = 0;
+
+  // A netlist keeps only the block's ports, so the latency and EVM monitors
+  // that look inside it are not bound there
+`ifdef SSN_NETLIST
+  localparam bit INTERNAL_MONITORS = 1'b0;
+`else
+  localparam bit INTERNAL_MONITORS = 1'b1;
+`endif
   int evm_measured = 0;
 
   // Descriptor, randomized within the legal ranges of the specification
@@ -907,7 +915,7 @@ package ssn_top_tb_pkg;
           check(t_done == 0 || (eb.abort_cycle >= 0 && t_done <= now_cycle - eb.abort_cycle),
                 $sformatf("burst %0d killed before its last sample: t_done %0d, %0d cycles after the abort",
                           eb.model_seq, t_done, now_cycle - eb.abort_cycle));
-      end else if (eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
+      end else if (INTERNAL_MONITORS && eb.last_sample >= 0 && timing_by_seq.exists(seq)) begin
         burst_timing t = timing_by_seq[seq];
         check(t.cpl_seen, $sformatf("burst %0d: the bound monitor saw no trailer", eb.model_seq));
         if (t.record_seen)
@@ -1571,8 +1579,10 @@ package ssn_top_tb_pkg;
     endtask
 
     task report();
-      $display("latency: worst LLR %0d cycles (bound %0d), worst completion %0d cycles where bounded (bound %0d), %0d over all bursts",
-               llr_worst_all, LLR_BOUND, cpl_worst_bounded, CPL_BOUND, cpl_worst_all);
+      if (INTERNAL_MONITORS)
+        $display("latency: worst LLR %0d cycles (bound %0d), worst completion %0d cycles where bounded (bound %0d), %0d over all bursts",
+                 llr_worst_all, LLR_BOUND, cpl_worst_bounded, CPL_BOUND, cpl_worst_all);
+      else $display("latency and EVM: not checked, a netlist has no internal monitors");
       $display("traffic: %0d writes, %0d reads, %0d packets, %0d completions, %0d samples per port",
                axil.writes, axil.reads, sb.packets_seen, sb.completions, drivers[0].index);
       cov.report();
