@@ -24,7 +24,8 @@ PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
 
-.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth gls pnr pnr-unit clean check-tools
+.PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth synth-units gls pnr pnr-unit clean \
+  check-tools
 
 all: lint test elab
 
@@ -99,6 +100,18 @@ synth:
 	$(SYNTH_CMD) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(SYNTH_TABLE)
 
+# Each unit synthesized alone by the same script, as its own top, outside CI
+SYNTH_UNIT_JOBS ?= 2
+SYNTH_ALONE := $(addprefix synth-alone-,$(SYNTH_UNITS))
+.PHONY: $(SYNTH_ALONE)
+
+synth-units:
+	@$(MAKE) --no-print-directory -j $(SYNTH_UNIT_JOBS) --output-sync=target $(SYNTH_ALONE)
+
+$(SYNTH_ALONE): synth-alone-%:
+	@echo "synthesis alone: $*"
+	@$(MAKE) --no-print-directory synth TOP=$* SYNTH_UNITS=$* BUILD=$(abspath $(BUILD))/alone/$*
+
 # Gate-level run, outside CI: the 96-lane build synthesized for simulation and
 # started from X, one QPSK burst checked at the pins against the model
 GLS_DIR := $(abspath $(BUILD))/gls
@@ -136,13 +149,19 @@ PNR_TAKES_ssn_out := LANES
 PNR_UNIT_DIR = $(PNR_DIR)/$(PNR_UNIT)
 PNR_UNIT_PARAMS = $(filter $(addsuffix =%,$(PNR_TAKES_$(PNR_UNIT))),$(PNR_BUILD))
 
-# One unit at a time; a failed step is noted and the table tells which
+# PNR_JOBS units at a time, each in its own folder; a failed step is noted and
+# the table tells which
+PNR_JOBS ?= 1
+PNR_ONE := $(addprefix pnr-one-,$(PNR_UNITS))
+.PHONY: $(PNR_ONE)
+
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || echo "$$unit: a step failed"; \
-	done
+	@$(MAKE) --no-print-directory -j $(PNR_JOBS) --output-sync=target $(PNR_ONE)
 	$(PYTHON) pnr/pnr_table.py $(PNR_DIR) $(PNR_UNITS)
+
+$(PNR_ONE): pnr-one-%:
+	@$(MAKE) --no-print-directory pnr-unit PNR_UNIT=$* || echo "$*: a step failed"
 
 pnr-unit:
 	@test -n "$(PNR_TAKES_$(PNR_UNIT))" || { echo "unknown unit: $(PNR_UNIT)"; exit 1; }
