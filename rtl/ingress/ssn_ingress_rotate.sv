@@ -1,13 +1,16 @@
 // Pipelined CORDIC rotator: multiplies a sample by exp(-j*2*pi*phase) with the
 // phase in 2^-24 turns. A quarter-turn pre-rotation leaves at most an
 // eighth of a turn for the iterations, and a constant multiply removes the gain.
+// The residual angle runs one stage ahead of x and y, so each x and y stage
+// takes its direction from a register of its own instead of from the angle's
+// sign bit, which would otherwise also drive the angle's own adder.
 module ssn_ingress_rotate
   import ssn_pkg::*;
 #(
     parameter int unsigned SIDE_W = 8,
     localparam int unsigned PHASE_ACC_W = 24,
     localparam int unsigned ITERATIONS = 17,
-    localparam int unsigned LATENCY = ITERATIONS + 4
+    localparam int unsigned LATENCY = ITERATIONS + 5
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -108,21 +111,54 @@ module ssn_ingress_rotate
     pre_q.z <= angle - {quadrant, {(PHASE_ACC_W - 2) {1'b0}}};
   end
 
-  // Iterations
-  stage_t [ITERATIONS:0] iter;
+  // Angle, one stage ahead
+  logic signed [ITERATIONS-1:0][PHASE_ACC_W-1:0] angle_q;
+  logic [ITERATIONS-1:0] dir_q;
 
-  assign iter[0] = pre_q;
-  for (genvar i = 0; i < ITERATIONS; i++) begin : g_iter
-    stage_t step_q;
+  assign angle_q[0] = pre_q.z;
+  for (genvar i = 0; i < ITERATIONS - 1; i++) begin : g_angle
+    logic signed [PHASE_ACC_W-1:0] next_q;
     always_ff @(posedge clk_i) begin
-      if (!iter[i].z[PHASE_ACC_W-1]) begin
+      if (!angle_q[i][PHASE_ACC_W-1]) begin
+        next_q <= angle_q[i] - atan_turns(i);
+      end else begin
+        next_q <= angle_q[i] + atan_turns(i);
+      end
+    end
+    assign angle_q[i+1] = next_q;
+  end
+
+  // Direction of each stage: set when the angle is negative
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < ITERATIONS; i++) begin
+      dir_q[i] <= angle_q[i][PHASE_ACC_W-1];
+    end
+  end
+
+  // Iterations, one cycle behind the angle
+  typedef struct packed {
+    logic signed [DATA_W-1:0] x;
+    logic signed [DATA_W-1:0] y;
+  } vector_t;
+
+  vector_t [ITERATIONS:0] iter;
+  vector_t start_q;
+
+  always_ff @(posedge clk_i) begin
+    start_q.x <= pre_q.x;
+    start_q.y <= pre_q.y;
+  end
+
+  assign iter[0] = start_q;
+  for (genvar i = 0; i < ITERATIONS; i++) begin : g_iter
+    vector_t step_q;
+    always_ff @(posedge clk_i) begin
+      if (!dir_q[i]) begin
         step_q.x <= iter[i].x - (iter[i].y >>> i);
         step_q.y <= iter[i].y + (iter[i].x >>> i);
-        step_q.z <= iter[i].z - atan_turns(i);
       end else begin
         step_q.x <= iter[i].x + (iter[i].y >>> i);
         step_q.y <= iter[i].y - (iter[i].x >>> i);
-        step_q.z <= iter[i].z + atan_turns(i);
       end
     end
     assign iter[i+1] = step_q;
