@@ -27,6 +27,14 @@ butterfly is bypassed and the second one runs without rotation, which makes
 the rest of the chain a 512-point transform with its own twiddles.
 The outputs leave in bit-reversed order, interleaved by antenna.
 
+The twiddle multiplier looks the factor up in a quarter-wave table in its
+first stage and applies the quadrant in the second. Stages 3 and 4 are four
+``ssn_mul`` multipliers, one per real product, with the twiddle as the narrow
+operand and the data as the split one. The last stage forms
+``(re·wr - im·wi + 2^15) >> 16`` and ``(re·wi + im·wr + 2^15) >> 16``
+straight from the product registers, so the result is rounded to nearest
+with ties toward plus infinity.
+
 Delays of 16 samples per antenna and more (butterflies 0 to 5) are held in
 two single-port RAMs that take turns: the bank is address bit 1, the butterfly
 reads two samples ahead, so a read and a write never meet in one bank. The
@@ -270,19 +278,18 @@ Latency budget
 --------------
 
 From the last windowed sample at the FFT input to the last bin in the ring,
-a symbol takes ``(N - 1)·L`` cycles of flush and 43 more, which the feed
-register, the 40 registers of the chain and the two output stages take. The
-twiddle multipliers take six of these each. The testbench measures 2,089 cycles at 1024 points with two
-antennas, from the cycle in which the last windowed feed beat is accepted to
-the last ring write. With 40 cycles assumed from the port to the FFT input
+a symbol takes ``(N - 1)·L`` cycles of flush and 39 more, which the feed
+register, the 36 registers of the chain and the two output stages take. The
+twiddle multipliers take five of these each. The testbench measures 2,085
+cycles at 1024 points with two antennas, from the cycle in which the last
+windowed feed beat is accepted to the last ring write. With 40 cycles assumed from the port to the FFT input
 this is within the 2·N + 100 = 2,148 cycles that the architecture allows. The
 figure holds while the slot is free when the symbol starts.
 
 The read-back of the pilots then adds one cycle per pilot bin of every active
 antenna before the SYM beat, while the pilot stream takes one beat per cycle:
 140 cycles for a data symbol with two antennas (2,229 cycles from the last
-windowed sample to the SYM beat, measured with five-stage multipliers, so
-2,233 now) and 280 with four, where the two
+windowed sample to the SYM beat) and 280 with four, where the two
 pipelines share the stream. The preamble's 420 even bins per antenna take 840
 and 1,680 cycles.
 

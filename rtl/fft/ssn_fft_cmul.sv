@@ -1,9 +1,9 @@
 // Twiddle multiply after the second butterfly of a radix-2^2 pair. The
-// exponent comes from the sample's position, the factor from a quarter-wave
-// table, and the product is split into high and low halves of the data and
-// of the twiddle, so that no cycle holds more than one narrow multiply or one
-// add. Six stages deep, with no enable: a sample's tag travels beside it and
-// only the position counter moves on the input valid.
+// exponent comes from the sample's position and the factor from a
+// quarter-wave table, then four two-stage multipliers form the products and a
+// last stage sums and rounds them. Five stages deep, with no enable: a
+// sample's tag travels beside it and only the position counter moves on the
+// input valid.
 module ssn_fft_cmul
   import ssn_pkg::*;
   import ssn_fft_pkg::*;
@@ -29,13 +29,9 @@ module ssn_fft_cmul
   localparam int unsigned LOW_BIT = STAGES - 1 - STAGE;
   localparam int unsigned N3_W = LOW_BIT;
   localparam int unsigned EXP_W = LOG2_NFFT_MAX;
-  localparam int unsigned HI_W = W_IN - SPLIT_W;
-  localparam int unsigned PROD_HI_W = HI_W + TW_W;
-  localparam int unsigned PROD_LO_W = SPLIT_W + 1 + TW_W + 1;
-  localparam int unsigned ACC_W = PROD_HI_W + 1;
+  localparam int unsigned PROD_W = TW_W + W_IN;
+  localparam int unsigned SUM_W = PROD_W + 1;
   localparam int unsigned ROUND = 1 << (TW_FRAC - 1);
-  localparam int unsigned TW_LO_W = TW_W / 2;
-  localparam int unsigned TW_HI_W = TW_W - TW_LO_W;
 
   logic [OUT_POS_W-1:0] pos_q;
   logic [OUT_POS_W-1:0] pos;
@@ -120,108 +116,66 @@ module ssn_fft_cmul
     endcase
   end
 
-  // Stage 3: partial products of the data halves with the twiddle halves
-  logic signed [HI_W-1:0] re_hi;
-  logic signed [HI_W-1:0] im_hi;
-  logic signed [SPLIT_W:0] re_lo;
-  logic signed [SPLIT_W:0] im_lo;
-  logic signed [TW_HI_W-1:0] w_re_hi;
-  logic signed [TW_HI_W-1:0] w_im_hi;
-  logic signed [TW_LO_W:0] w_re_lo;
-  logic signed [TW_LO_W:0] w_im_lo;
+  // Stages 3 and 4: the four products, the data as the wider operand
+  logic [PROD_W-1:0] p4_rr;
+  logic [PROD_W-1:0] p4_ii;
+  logic [PROD_W-1:0] p4_ri;
+  logic [PROD_W-1:0] p4_ir;
 
-  assign re_hi   = a2_re_q[W_IN-1:SPLIT_W];
-  assign im_hi   = a2_im_q[W_IN-1:SPLIT_W];
-  assign re_lo   = $signed({1'b0, a2_re_q[SPLIT_W-1:0]});
-  assign im_lo   = $signed({1'b0, a2_im_q[SPLIT_W-1:0]});
-  assign w_re_hi = w_re_q[TW_W-1:TW_LO_W];
-  assign w_im_hi = w_im_q[TW_W-1:TW_LO_W];
-  assign w_re_lo = $signed({1'b0, w_re_q[TW_LO_W-1:0]});
-  assign w_im_lo = $signed({1'b0, w_im_q[TW_LO_W-1:0]});
+  ssn_mul #(
+      .A_W(TW_W),
+      .B_W(W_IN)
+  ) u_mul_rr (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (w_re_q),
+      .b_i  (a2_re_q),
+      .p_o  (p4_rr)
+  );
 
-  // Index 0 takes the twiddle's high half, index 1 its low half
-  logic signed [1:0][PROD_HI_W-1:0] rr_hi_p_q;
-  logic signed [1:0][PROD_HI_W-1:0] ii_hi_p_q;
-  logic signed [1:0][PROD_HI_W-1:0] ri_hi_p_q;
-  logic signed [1:0][PROD_HI_W-1:0] ir_hi_p_q;
-  logic signed [1:0][PROD_LO_W-1:0] rr_lo_p_q;
-  logic signed [1:0][PROD_LO_W-1:0] ii_lo_p_q;
-  logic signed [1:0][PROD_LO_W-1:0] ri_lo_p_q;
-  logic signed [1:0][PROD_LO_W-1:0] ir_lo_p_q;
+  ssn_mul #(
+      .A_W(TW_W),
+      .B_W(W_IN)
+  ) u_mul_ii (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (w_im_q),
+      .b_i  (a2_im_q),
+      .p_o  (p4_ii)
+  );
 
-  always_ff @(posedge clk_i) begin
-    rr_hi_p_q[0] <= PROD_HI_W'(re_hi * w_re_hi);
-    rr_hi_p_q[1] <= PROD_HI_W'(re_hi * w_re_lo);
-    ii_hi_p_q[0] <= PROD_HI_W'(im_hi * w_im_hi);
-    ii_hi_p_q[1] <= PROD_HI_W'(im_hi * w_im_lo);
-    ri_hi_p_q[0] <= PROD_HI_W'(re_hi * w_im_hi);
-    ri_hi_p_q[1] <= PROD_HI_W'(re_hi * w_im_lo);
-    ir_hi_p_q[0] <= PROD_HI_W'(im_hi * w_re_hi);
-    ir_hi_p_q[1] <= PROD_HI_W'(im_hi * w_re_lo);
-    rr_lo_p_q[0] <= PROD_LO_W'(re_lo * w_re_hi);
-    rr_lo_p_q[1] <= PROD_LO_W'(re_lo * w_re_lo);
-    ii_lo_p_q[0] <= PROD_LO_W'(im_lo * w_im_hi);
-    ii_lo_p_q[1] <= PROD_LO_W'(im_lo * w_im_lo);
-    ri_lo_p_q[0] <= PROD_LO_W'(re_lo * w_im_hi);
-    ri_lo_p_q[1] <= PROD_LO_W'(re_lo * w_im_lo);
-    ir_lo_p_q[0] <= PROD_LO_W'(im_lo * w_re_hi);
-    ir_lo_p_q[1] <= PROD_LO_W'(im_lo * w_re_lo);
-  end
+  ssn_mul #(
+      .A_W(TW_W),
+      .B_W(W_IN)
+  ) u_mul_ri (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (w_im_q),
+      .b_i  (a2_re_q),
+      .p_o  (p4_ri)
+  );
 
-  // Stage 4: each product joined from its two halves
-  logic signed [PROD_HI_W-1:0] rr_hi_q;
-  logic signed [PROD_HI_W-1:0] ii_hi_q;
-  logic signed [PROD_HI_W-1:0] ri_hi_q;
-  logic signed [PROD_HI_W-1:0] ir_hi_q;
-  logic signed [PROD_LO_W-1:0] rr_lo_q;
-  logic signed [PROD_LO_W-1:0] ii_lo_q;
-  logic signed [PROD_LO_W-1:0] ri_lo_q;
-  logic signed [PROD_LO_W-1:0] ir_lo_q;
+  ssn_mul #(
+      .A_W(TW_W),
+      .B_W(W_IN)
+  ) u_mul_ir (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (w_re_q),
+      .b_i  (a2_im_q),
+      .p_o  (p4_ir)
+  );
 
-  function automatic logic signed [PROD_HI_W-1:0] join_hi(logic signed [1:0][PROD_HI_W-1:0] parts);
-    return (PROD_HI_W'($signed(parts[0])) <<< TW_LO_W) + PROD_HI_W'($signed(parts[1]));
-  endfunction
+  // Stage 5: sums, rounded to nearest, fraction dropped
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
 
-  function automatic logic signed [PROD_LO_W-1:0] join_lo(logic signed [1:0][PROD_LO_W-1:0] parts);
-    return (PROD_LO_W'($signed(parts[0])) <<< TW_LO_W) + PROD_LO_W'($signed(parts[1]));
-  endfunction
+  assign sum_re = SUM_W'($signed(p4_rr)) - SUM_W'($signed(p4_ii)) + SUM_W'(ROUND);
+  assign sum_im = SUM_W'($signed(p4_ri)) + SUM_W'($signed(p4_ir)) + SUM_W'(ROUND);
 
   always_ff @(posedge clk_i) begin
-    rr_hi_q <= join_hi(rr_hi_p_q);
-    ii_hi_q <= join_hi(ii_hi_p_q);
-    ri_hi_q <= join_hi(ri_hi_p_q);
-    ir_hi_q <= join_hi(ir_hi_p_q);
-    // The rounding constant rides in the low products
-    rr_lo_q <= join_lo(rr_lo_p_q) + PROD_LO_W'(ROUND);
-    ii_lo_q <= join_lo(ii_lo_p_q);
-    ri_lo_q <= join_lo(ri_lo_p_q) + PROD_LO_W'(ROUND);
-    ir_lo_q <= join_lo(ir_lo_p_q);
-  end
-
-  // Stage 5: real and imaginary sums of each half
-  logic signed [  ACC_W-1:0] sum_re_hi_q;
-  logic signed [  ACC_W-1:0] sum_im_hi_q;
-  logic signed [PROD_LO_W:0] sum_re_lo_q;
-  logic signed [PROD_LO_W:0] sum_im_lo_q;
-
-  always_ff @(posedge clk_i) begin
-    sum_re_hi_q <= ACC_W'(rr_hi_q) - ACC_W'(ii_hi_q);
-    sum_im_hi_q <= ACC_W'(ri_hi_q) + ACC_W'(ir_hi_q);
-    sum_re_lo_q <= (PROD_LO_W + 1)'(rr_lo_q) - (PROD_LO_W + 1)'(ii_lo_q);
-    sum_im_lo_q <= (PROD_LO_W + 1)'(ri_lo_q) + (PROD_LO_W + 1)'(ir_lo_q);
-  end
-
-  // Stage 6: combine and drop the fraction
-  localparam int unsigned FULL_W = ACC_W + 1;
-  logic signed [FULL_W-1:0] full_re;
-  logic signed [FULL_W-1:0] full_im;
-
-  assign full_re = FULL_W'(sum_re_hi_q) + FULL_W'(sum_re_lo_q >>> SPLIT_W);
-  assign full_im = FULL_W'(sum_im_hi_q) + FULL_W'(sum_im_lo_q >>> SPLIT_W);
-
-  always_ff @(posedge clk_i) begin
-    y_re_o <= W_OUT'(full_re >>> (TW_FRAC - SPLIT_W));
-    y_im_o <= W_OUT'(full_im >>> (TW_FRAC - SPLIT_W));
+    y_re_o <= W_OUT'(sum_re >>> TW_FRAC);
+    y_im_o <= W_OUT'(sum_im >>> TW_FRAC);
   end
 
 endmodule
