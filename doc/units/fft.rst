@@ -165,9 +165,10 @@ The preamble leaves its odd bins empty, so their power is the noise that the
 equalizer reports (Measurements section of the interface specification). Each
 pipeline squares every saturated output on an odd used bin of the preamble of
 its active antennas, ``(I^2 + Q^2 + 128) >> 8`` in 24 bits, and sums the terms
-in a 34-bit register that the header clears. The two squares are registered
-apart from their rounded sum, and the sum apart from the accumulator, so the
-last term is in three cycles after its bin, long before the trailer. The sum
+in a 34-bit register that the header clears. The squares take two
+``ssn_mul`` stages, which move only while an empty bin is in them, and their
+rounded sum is registered apart from the accumulator, so the last term is in
+four cycles after its bin, long before the trailer. The sum
 cannot overflow, since four antennas give at most 1,664 terms below 2^23.
 Bins -3, -1, 1 and 3 are left out. DC removal sits ahead of the derotator, so
 a DC residual turns into a tone at ``-cfo``, which at a CFO of 0.45 subcarrier

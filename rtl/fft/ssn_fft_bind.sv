@@ -62,5 +62,6 @@ bind ssn_fft_pipe ssn_fft_pipe_chk u_pipe_chk (
     .killed_q     (killed_q),
     .empty_bin    (empty_bin),
     .empty_n1_q   (empty_n1_q),
-    .empty_n2_q   (empty_n2_q)
+    .empty_n2_q   (empty_n2_q),
+    .empty_n3_q   (empty_n3_q)
 );

@@ -432,17 +432,20 @@ module ssn_fft_pipe
 
   // Preamble empty-bin power. The preamble leaves the odd bins empty, so
   // their power is noise. The four odd bins nearest DC are left out, because
-  // a DC residual ahead of the derotator moves to -CFO and lands there. Each
-  // square sits alone between registers.
+  // a DC residual ahead of the derotator moves to -CFO and lands there. The
+  // squares move only while an empty bin is in them, and their rounded sum
+  // takes a third stage.
   localparam int unsigned SQ_W = 2 * IQ_W;
   localparam int unsigned TERM_W = SQ_W - 8;
   logic empty_bin;
   logic empty_n1_q;
   logic empty_n2_q;
-  logic [SQ_W-1:0] square_i_n1;
-  logic [SQ_W-1:0] square_q_n1;
-  logic [SQ_W:0] power_n1;
-  logic [TERM_W-1:0] term_n2;
+  logic empty_n3_q;
+  logic square_en;
+  logic [SQ_W-1:0] square_i_n2;
+  logic [SQ_W-1:0] square_q_n2;
+  logic [SQ_W:0] power_n2;
+  logic [TERM_W-1:0] term_n3;
   logic [NOISE_SUM_W-1:0] noise_q;
 
   logic near_dc;
@@ -456,38 +459,57 @@ module ssn_fft_pipe
     if (!rst_ni) begin
       empty_n1_q <= 1'b0;
       empty_n2_q <= 1'b0;
+      empty_n3_q <= 1'b0;
     end else begin
       empty_n1_q <= empty_bin;
       empty_n2_q <= empty_n1_q;
+      empty_n3_q <= empty_n2_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (empty_bin) begin
-      square_i_n1 <= SQ_W'(fire_iq.i * fire_iq.i);
-      square_q_n1 <= SQ_W'(fire_iq.q * fire_iq.q);
-    end
-  end
+  assign square_en = empty_bin || empty_n1_q;
+
+  ssn_mul #(
+      .A_W(IQ_W),
+      .B_W(IQ_W)
+  ) u_square_i (
+      .clk_i(clk_i),
+      .en_i (square_en),
+      .a_i  (fire_iq.i),
+      .b_i  (fire_iq.i),
+      .p_o  (square_i_n2)
+  );
+
+  ssn_mul #(
+      .A_W(IQ_W),
+      .B_W(IQ_W)
+  ) u_square_q (
+      .clk_i(clk_i),
+      .en_i (square_en),
+      .a_i  (fire_iq.q),
+      .b_i  (fire_iq.q),
+      .p_o  (square_q_n2)
+  );
 
   // Rounded to units of 256; the sum of two squares stays below 2^31 + 128
-  assign power_n1 = (SQ_W + 1)'(square_i_n1) + (SQ_W + 1)'(square_q_n1) + (SQ_W + 1)'(128);
+  assign power_n2 = (SQ_W + 1)'(square_i_n2) + (SQ_W + 1)'(square_q_n2) + (SQ_W + 1)'(128);
 
   always_ff @(posedge clk_i) begin
-    if (empty_n1_q) begin
-      term_n2 <= power_n1[8+:TERM_W];
+    if (empty_n2_q) begin
+      term_n3 <= power_n2[8+:TERM_W];
     end
   end
 
   logic unused_power_bits;
-  assign unused_power_bits = ^{power_n1[SQ_W], power_n1[7:0]};
+  assign unused_power_bits = ^{power_n2[SQ_W], power_n2[7:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       noise_q <= '0;
     end else if (hdr_take) begin
       noise_q <= '0;
-    end else if (empty_n2_q) begin
-      noise_q <= noise_q + NOISE_SUM_W'(term_n2);
+    end else if (empty_n3_q) begin
+      noise_q <= noise_q + NOISE_SUM_W'(term_n3);
     end
   end
 

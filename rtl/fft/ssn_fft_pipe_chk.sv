@@ -24,7 +24,8 @@ module ssn_fft_pipe_chk
     input logic     killed_q,
     input logic     empty_bin,
     input logic     empty_n1_q,
-    input logic     empty_n2_q
+    input logic     empty_n2_q,
+    input logic     empty_n3_q
 );
 
   // Input register, ten butterflies, five rotations and four multipliers
@@ -84,8 +85,8 @@ module ssn_fft_pipe_chk
   // The preamble noise sum is not cleared under a term in flight, and a burst
   // that was not killed has it complete when the trailer takes it
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      hdr_take |-> !empty_bin && !empty_n1_q && !empty_n2_q);
+      hdr_take |-> !empty_bin && !empty_n1_q && !empty_n2_q && !empty_n3_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trl_take && !killed_q |-> !empty_bin && !empty_n1_q && !empty_n2_q);
+      trl_take && !killed_q |-> !empty_bin && !empty_n1_q && !empty_n2_q && !empty_n3_q);
 
 endmodule
