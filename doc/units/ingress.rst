@@ -173,18 +173,26 @@ sample index. Each feeder has its own rotator:
    * - 1
      - Quarter-turn pre-rotation to a residual of at most 1/8 turn
      - 21-bit x, y (16 + 2 growth + 3 guard), 24-bit angle
-   * - 2 to 18
+   * - 2
+     - x and y wait one cycle while the angle takes its first step
+     - 21 bits
+   * - 3 to 19
      - 17 CORDIC iterations, one per cycle
      - 21 bits
-   * - 19
+   * - 20
      - Gain compensation, multiply by round(2^16/1.64676) = 39797
      - 38 bits
-   * - 20
+   * - 21
      - Round half up and shift out 19 bits
      - 20 bits
-   * - 21
+   * - 22
      - Saturate to 16 bits
      - 16 bits
+
+The residual angle runs one stage ahead of x and y. Each angle stage also
+registers its sign, and the x and y stage one cycle later takes its direction
+from that register. This keeps the angle's sign bit off the 42 x and y adder
+bits, where its fan-out had made the iteration the unit's slowest path.
 
 The error against exact floating-point derotation of the same DC-removed
 samples is at most 1 LSB in the unit tests.
@@ -200,9 +208,9 @@ two-port RAM behind ``ssn_ram_1r1w``, which is built from flops at this size.
 Latency
 -------
 
-When the feeder is up to date, a sample reaches the FFT input 26 or 27 cycles
+When the feeder is up to date, a sample reaches the FFT input 27 or 28 cycles
 after it was on the port (measured in the unit test): the sample path and the
-write, the read decision and the RAM, 21 rotator stages and the FIFO. The
+write, the read decision and the RAM, 22 rotator stages and the FIFO. The
 budget is 40.
 
 Synthesis for the slow ASAP7 corner (two antennas, RVT cells, history as RAM
