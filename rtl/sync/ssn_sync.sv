@@ -162,6 +162,28 @@ module ssn_sync
   assign sym_len  = SYM_LEN_W'(nfft_points(burst_q.desc.nfft)) + cp_len;
   assign log2_lag = (burst_q.desc.nfft == NFFT_1024) ? 4'd9 : 4'd8;
 
+  // Burst length in samples. The descriptor holds from its take until the
+  // decision, many cycles later, so the product runs on every cycle.
+  localparam int unsigned BURST_SYM_W = SYM_W + 1;
+  localparam int unsigned BURST_LEN_W = BURST_SYM_W + SYM_LEN_W;
+  logic [BURST_SYM_W-1:0] burst_symbols;
+  logic [BURST_LEN_W-1:0] burst_len;
+
+  assign burst_symbols = BURST_SYM_W'(burst_q.desc.nsym) + 1'b1;
+
+  ssn_mul #(
+      .A_W(BURST_SYM_W),
+      .B_W(SYM_LEN_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_burst_len (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (burst_symbols),
+      .b_i  (sym_len),
+      .p_o  (burst_len)
+  );
+
   // Autocorrelation and detection
   logic sums_valid;
   logic [REL_W-1:0] sums_rel;
@@ -398,7 +420,7 @@ module ssn_sync
         2'd0: begin
           window_offset_q <= start_q - window_start_q;
           peak_abs_q <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
-          burst_len_q <= TIME_W'(burst_q.desc.nsym + 1'b1) * TIME_W'(sym_len);
+          burst_len_q <= TIME_W'(burst_len);
         end
         2'd1: begin
           in_window_q   <= window_offset_q < TIME_W'(burst_q.desc.win);

@@ -251,37 +251,62 @@ module ssn_sync_acorr
     end
   end
 
-  // Multiply stage
+  // Multiply stage, two cycles
+  logic part_valid_q;
+  op_tag_t part_tag_q;
   logic mul_valid_q;
   op_tag_t mul_tag_q;
-  logic signed [2*IQ_W-1:0] mul0_q;
-  logic signed [2*IQ_W-1:0] mul1_q;
-  logic signed [2*IQ_W-1:0] mul2_q;
-  logic signed [2*IQ_W-1:0] mul3_q;
+  logic mul_en;
+  logic [3:0][2*IQ_W-1:0] mul_product;
+
+  assign mul_en = sel_valid_q || part_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mul_valid_q <= 1'b0;
+      part_valid_q <= 1'b0;
+      mul_valid_q  <= 1'b0;
     end else begin
-      mul_valid_q <= sel_valid_q;
+      part_valid_q <= sel_valid_q;
+      mul_valid_q  <= part_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sel_valid_q) begin
-      mul_tag_q <= sel_tag_q;
-      mul0_q <= $signed(sel_a_q[0]) * $signed(sel_b_q[0]);
-      mul1_q <= $signed(sel_a_q[1]) * $signed(sel_b_q[1]);
-      mul2_q <= $signed(sel_a_q[2]) * $signed(sel_b_q[2]);
-      mul3_q <= $signed(sel_a_q[3]) * $signed(sel_b_q[3]);
+      part_tag_q <= sel_tag_q;
+    end
+    if (part_valid_q) begin
+      mul_tag_q <= part_tag_q;
     end
   end
 
-  // Combine stage: u*conj(v) = (ac + bd) + j(bc - ad); powers a^2 + b^2, c^2 + d^2
+  for (genvar m = 0; m < 4; m++) begin : g_mul
+    ssn_mul #(
+        .A_W(IQ_W),
+        .B_W(IQ_W)
+    ) u_mul (
+        .clk_i(clk_i),
+        .en_i (mul_en),
+        .a_i  (sel_a_q[m]),
+        .b_i  (sel_b_q[m]),
+        .p_o  (mul_product[m])
+    );
+  end
+
+  // Combine stage: u*conj(v) = (ac + bd) + j(bc - ad); powers a^2 + b^2, c^2 + d^2.
+  // We form both the sum and the difference and pick after the adders, so
+  // that they start straight from the multiplier's flops.
   logic add_valid_q;
   op_tag_t add_tag_q;
   logic signed [PROD_W-1:0] add_first_q;
   logic signed [PROD_W-1:0] add_second_q;
+  logic signed [PROD_W-1:0] mul_first;
+  logic signed [PROD_W-1:0] mul_second_sum;
+  logic signed [PROD_W-1:0] mul_second_diff;
+
+  assign mul_first = PROD_W'($signed(mul_product[0])) + PROD_W'($signed(mul_product[1]));
+  assign mul_second_sum = PROD_W'($signed(mul_product[2])) + PROD_W'($signed(mul_product[3]));
+  assign mul_second_diff = PROD_W'($signed(mul_product[2])) - PROD_W'($signed(mul_product[3]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -294,9 +319,8 @@ module ssn_sync_acorr
   always_ff @(posedge clk_i) begin
     if (mul_valid_q) begin
       add_tag_q <= mul_tag_q;
-      add_first_q <= PROD_W'(mul0_q) + PROD_W'(mul1_q);
-      add_second_q <= mul_tag_q.group[0] ? PROD_W'(mul2_q) + PROD_W'(mul3_q) :
-          PROD_W'(mul2_q) - PROD_W'(mul3_q);
+      add_first_q <= mul_first;
+      add_second_q <= mul_tag_q.group[0] ? mul_second_sum : mul_second_diff;
     end
   end
 

@@ -198,33 +198,52 @@ module ssn_sync_detect
     end
   end
 
-  // Squares
+  // Squares, two cycles
+  localparam int unsigned SQUARES = 6;
+  logic square_valid_q;
   logic m3_valid_q;
-  logic signed [SQ_W-1:0] m3_p_re_q;
-  logic signed [SQ_W-1:0] m3_p_im_q;
-  logic signed [SQ_W-1:0] m3_r_q;
-  logic signed [SQ_W-1:0] m3_t_re_q;
-  logic signed [SQ_W-1:0] m3_t_im_q;
-  logic signed [SQ_W-1:0] m3_e_q;
+  logic square_en;
+  logic [SQUARES-1:0][NORM_W-1:0] square_in;
+  logic [SQUARES-1:0][SQ_W-1:0] square_out;
+  logic signed [SQ_W-1:0] m3_p_re;
+  logic signed [SQ_W-1:0] m3_p_im;
+  logic signed [SQ_W-1:0] m3_r;
+  logic signed [SQ_W-1:0] m3_t_re;
+  logic signed [SQ_W-1:0] m3_t_im;
+  logic signed [SQ_W-1:0] m3_e;
+
+  assign square_en = m2_valid_q || square_valid_q;
+  assign square_in = {m2_e_q, m2_t_im_q, m2_t_re_q, m2_r_q, m2_p_im_q, m2_p_re_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      square_valid_q <= 1'b0;
       m3_valid_q <= 1'b0;
     end else begin
-      m3_valid_q <= m2_valid_q;
+      square_valid_q <= m2_valid_q;
+      m3_valid_q <= square_valid_q;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (m2_valid_q) begin
-      m3_p_re_q <= SQ_W'(m2_p_re_q) * SQ_W'(m2_p_re_q);
-      m3_p_im_q <= SQ_W'(m2_p_im_q) * SQ_W'(m2_p_im_q);
-      m3_r_q <= SQ_W'(m2_r_q) * SQ_W'(m2_r_q);
-      m3_t_re_q <= SQ_W'(m2_t_re_q) * SQ_W'(m2_t_re_q);
-      m3_t_im_q <= SQ_W'(m2_t_im_q) * SQ_W'(m2_t_im_q);
-      m3_e_q <= SQ_W'(m2_e_q) * SQ_W'(m2_e_q);
-    end
+  for (genvar k = 0; k < SQUARES; k++) begin : g_square
+    ssn_mul #(
+        .A_W(NORM_W),
+        .B_W(NORM_W)
+    ) u_square (
+        .clk_i(clk_i),
+        .en_i (square_en),
+        .a_i  (square_in[k]),
+        .b_i  (square_in[k]),
+        .p_o  (square_out[k])
+    );
   end
+
+  assign m3_p_re = $signed(square_out[0]);
+  assign m3_p_im = $signed(square_out[1]);
+  assign m3_r = $signed(square_out[2]);
+  assign m3_t_re = $signed(square_out[3]);
+  assign m3_t_im = $signed(square_out[4]);
+  assign m3_e = $signed(square_out[5]);
 
   logic m4_valid_q;
   logic [METRIC_W-1:0] m4_pp_q;
@@ -242,36 +261,79 @@ module ssn_sync_detect
 
   always_ff @(posedge clk_i) begin
     if (m3_valid_q) begin
-      m4_pp_q <= METRIC_W'(m3_p_re_q) + METRIC_W'(m3_p_im_q);
-      m4_rr_q <= NORM_W'(m3_r_q >>> 16);
-      m4_track_q <= METRIC_W'(m3_t_re_q) + METRIC_W'(m3_t_im_q);
-      m4_e_q <= m3_e_q;
+      m4_pp_q <= METRIC_W'(m3_p_re) + METRIC_W'(m3_p_im);
+      m4_rr_q <= NORM_W'(m3_r >>> 16);
+      m4_track_q <= METRIC_W'(m3_t_re) + METRIC_W'(m3_t_im);
+      m4_e_q <= m3_e;
     end
   end
 
-  // |P|^2 >= T * R^2 with T = threshold / 2^16
-  logic m5_valid_q;
-  logic [METRIC_W-1:0] m5_pp_q;
-  logic [METRIC_W-1:0] m5_thr_q;
-  logic [METRIC_W-1:0] m5_track_q;
-  logic signed [GAP_W-1:0] m5_gap_q;
-  logic [NORM_W-1:0] m5_rr_q;
+  // |P|^2 >= T * R^2 with T = threshold / 2^16. The product takes two
+  // cycles, and the other terms wait a cycle beside it.
+  localparam int unsigned THR_W = 16 + NORM_W;
+  logic thr_valid_q;
+  logic thr_en;
+  logic [THR_W-1:0] thr_product;
+  logic [METRIC_W-1:0] thr_pp_q;
+  logic [METRIC_W-1:0] thr_track_q;
+  logic [SQ_W-1:0] thr_e_q;
+  logic [NORM_W-1:0] thr_rr_q;
+
+  assign thr_en = m4_valid_q || thr_valid_q;
+
+  ssn_mul #(
+      .A_W(16),
+      .B_W(NORM_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_threshold (
+      .clk_i(clk_i),
+      .en_i (thr_en),
+      .a_i  (threshold_i),
+      .b_i  (m4_rr_q),
+      .p_o  (thr_product)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m5_valid_q <= 1'b0;
+      thr_valid_q <= 1'b0;
     end else begin
-      m5_valid_q <= m4_valid_q;
+      thr_valid_q <= m4_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (m4_valid_q) begin
-      m5_pp_q <= m4_pp_q;
-      m5_thr_q <= METRIC_W'(threshold_i) * METRIC_W'(m4_rr_q);
-      m5_track_q <= m4_track_q;
-      m5_gap_q <= GAP_W'(m4_e_q) - (GAP_W'(m4_track_q) <<< 2);
-      m5_rr_q <= m4_rr_q;
+      thr_pp_q <= m4_pp_q;
+      thr_track_q <= m4_track_q;
+      thr_e_q <= m4_e_q;
+      thr_rr_q <= m4_rr_q;
+    end
+  end
+
+  logic m5_valid_q;
+  logic [METRIC_W-1:0] m5_pp_q;
+  logic [METRIC_W-1:0] m5_thr;
+  logic [METRIC_W-1:0] m5_track_q;
+  logic signed [GAP_W-1:0] m5_gap_q;
+  logic [NORM_W-1:0] m5_rr_q;
+
+  assign m5_thr = METRIC_W'(thr_product);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m5_valid_q <= 1'b0;
+    end else begin
+      m5_valid_q <= thr_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (thr_valid_q) begin
+      m5_pp_q <= thr_pp_q;
+      m5_track_q <= thr_track_q;
+      m5_gap_q <= GAP_W'(thr_e_q) - (GAP_W'(thr_track_q) <<< 2);
+      m5_rr_q <= thr_rr_q;
     end
   end
 
@@ -314,7 +376,7 @@ module ssn_sync_detect
   logic [METRIC_W+1:0] peak_three_q;
   logic signed [GAP_W-1:0] gap_min_q;
 
-  assign qualify = (m5_pp_q >= m5_thr_q) && (hold_r_q >= $signed(SUM_W'({min_power_i, 16'h0000})));
+  assign qualify = (m5_pp_q >= m5_thr) && (hold_r_q >= $signed(SUM_W'({min_power_i, 16'h0000})));
   // |P|^2 >= R^2 / 2 at the peak means an SNR above about 4 dB
   assign high_snr = (m5_pp_q >= (METRIC_W'(m5_rr_q) << 15));
   assign in_range = hold_rel_q <= REL_W'(win_i) + REL_W'(cp_i) - 1'b1;

@@ -232,10 +232,12 @@ module ssn_sync_fine
   logic [FINE_LANE_W-1:0] a_lane_q;
   logic signed [FINE_SQ_IN_W-1:0] a_re_q[NANT];
   logic signed [FINE_SQ_IN_W-1:0] a_im_q[NANT];
+  logic square_valid_q;
+  logic [FINE_LANE_W-1:0] square_lane_q;
   logic b_valid_q;
   logic [FINE_LANE_W-1:0] b_lane_q;
-  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_re_q;
-  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_im_q;
+  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_re;
+  logic [NANT-1:0][2*FINE_SQ_IN_W-1:0] b_im;
   logic c_valid_q;
   logic [FINE_LANE_W-1:0] c_lane_q;
   logic [NANT-1:0][FINE_POWER_W-1:0] c_power_q;
@@ -261,6 +263,7 @@ module ssn_sync_fine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
+      square_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
@@ -268,7 +271,8 @@ module ssn_sync_fine
       pick_valid_q <= 1'b0;
     end else begin
       a_valid_q <= lane_shift && !cancel_i;
-      b_valid_q <= a_valid_q && !cancel_i;
+      square_valid_q <= a_valid_q && !cancel_i;
+      b_valid_q <= square_valid_q && !cancel_i;
       c_valid_q <= b_valid_q && !cancel_i;
       d_valid_q <= c_valid_q && !cancel_i;
       e_valid_q <= d_valid_q && !cancel_i;
@@ -289,16 +293,15 @@ module ssn_sync_fine
       end
     end
     if (a_valid_q) begin
-      b_lane_q <= a_lane_q;
-      for (int a = 0; a < NANT; a++) begin
-        b_re_q[a] <= (2 * FINE_SQ_IN_W)'(a_re_q[a]) * (2 * FINE_SQ_IN_W)'(a_re_q[a]);
-        b_im_q[a] <= (2 * FINE_SQ_IN_W)'(a_im_q[a]) * (2 * FINE_SQ_IN_W)'(a_im_q[a]);
-      end
+      square_lane_q <= a_lane_q;
+    end
+    if (square_valid_q) begin
+      b_lane_q <= square_lane_q;
     end
     if (b_valid_q) begin
       c_lane_q <= b_lane_q;
       for (int a = 0; a < NANT; a++) begin
-        c_power_q[a] <= mask_i[a] ? FINE_POWER_W'(b_re_q[a]) + FINE_POWER_W'(b_im_q[a]) : '0;
+        c_power_q[a] <= mask_i[a] ? FINE_POWER_W'(b_re[a]) + FINE_POWER_W'(b_im[a]) : '0;
       end
     end
     if (c_valid_q) begin
@@ -319,6 +322,34 @@ module ssn_sync_fine
     end
   end
 
+  // Squares, two cycles
+  logic square_en;
+  assign square_en = a_valid_q || square_valid_q;
+
+  for (genvar a = 0; a < NANT; a++) begin : g_square
+    ssn_mul #(
+        .A_W(FINE_SQ_IN_W),
+        .B_W(FINE_SQ_IN_W)
+    ) u_square_re (
+        .clk_i(clk_i),
+        .en_i (square_en),
+        .a_i  (a_re_q[a]),
+        .b_i  (a_re_q[a]),
+        .p_o  (b_re[a])
+    );
+
+    ssn_mul #(
+        .A_W(FINE_SQ_IN_W),
+        .B_W(FINE_SQ_IN_W)
+    ) u_square_im (
+        .clk_i(clk_i),
+        .en_i (square_en),
+        .a_i  (a_im_q[a]),
+        .b_i  (a_im_q[a]),
+        .p_o  (b_im[a])
+    );
+  end
+
   // Peak pick from the latest candidate to the earliest. Going backwards, a
   // new largest metric is always the new first path, so one pass is enough.
   logic [FINE_METRIC_W-1:0] later_metric_q;
@@ -331,7 +362,7 @@ module ssn_sync_fine
   assign pick_in_margin = pick_scaled_q >= SCALED_W'(largest_metric_q);
   assign pick_is_peak = pick_metric_q >= later_metric_q;
   assign pick_is_largest = pick_metric_q > largest_metric_q;
-  assign drained = !a_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
+  assign drained = !a_valid_q && !square_valid_q && !b_valid_q && !c_valid_q && !d_valid_q && !e_valid_q &&
       !pick_valid_q;
 
   // Control
