@@ -86,6 +86,49 @@ module ssn_sync_detect
     if (!rst_ni) begin
       comb_step_q <= '0;
       comb_busy_q <= 1'b0;
+    end else begin
+      if (sums_valid_i) begin
+        comb_busy_q <= 1'b1;
+        comb_step_q <= '0;
+      end else if (comb_busy_q) begin
+        comb_step_q <= comb_step_q + 1'b1;
+        if (comb_step_q == (ANT_W + 1)'(NANT - 1)) begin
+          comb_busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // The pick is registered, so that the sums start from flops
+  logic pick_valid_q;
+  logic pick_use_q;
+  logic pick_last_q;
+  csum_t pick_p_q;
+  logic signed [SUM_W-1:0] pick_r_q;
+  logic signed [SUM_W-1:0] pick_e_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_use_q   <= 1'b0;
+      pick_last_q  <= 1'b0;
+    end else begin
+      pick_valid_q <= comb_busy_q && !sums_valid_i;
+      pick_use_q   <= comb_use;
+      pick_last_q  <= comb_step_q == (ANT_W + 1)'(NANT - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (comb_busy_q) begin
+      pick_p_q <= comb_pick_p;
+      pick_r_q <= comb_pick_r;
+      pick_e_q <= comb_pick_e;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       comb_valid_q <= 1'b0;
       comb_p_q <= '0;
       comb_r_q <= '0;
@@ -94,25 +137,21 @@ module ssn_sync_detect
     end else begin
       comb_valid_q <= 1'b0;
       if (sums_valid_i) begin
-        comb_busy_q <= 1'b1;
-        comb_step_q <= '0;
         comb_p_q <= '0;
         comb_r_q <= '0;
         comb_e_q <= '0;
         comb_r_max_q <= '0;
-      end else if (comb_busy_q) begin
-        if (comb_use) begin
-          comb_p_q.re <= comb_p_q.re + comb_pick_p.re;
-          comb_p_q.im <= comb_p_q.im + comb_pick_p.im;
-          comb_r_q <= comb_r_q + comb_pick_r;
-          comb_e_q <= comb_e_q + comb_pick_e;
-          if (comb_pick_r > comb_r_max_q) begin
-            comb_r_max_q <= comb_pick_r;
+      end else if (pick_valid_q) begin
+        if (pick_use_q) begin
+          comb_p_q.re <= comb_p_q.re + pick_p_q.re;
+          comb_p_q.im <= comb_p_q.im + pick_p_q.im;
+          comb_r_q <= comb_r_q + pick_r_q;
+          comb_e_q <= comb_e_q + pick_e_q;
+          if (pick_r_q > comb_r_max_q) begin
+            comb_r_max_q <= pick_r_q;
           end
         end
-        comb_step_q <= comb_step_q + 1'b1;
-        if (comb_step_q == (ANT_W + 1)'(NANT - 1)) begin
-          comb_busy_q  <= 1'b0;
+        if (pick_last_q) begin
           comb_valid_q <= 1'b1;
         end
       end
@@ -198,12 +237,14 @@ module ssn_sync_detect
     end
   end
 
-  // Squares, two cycles
+  // Squares
   localparam int unsigned SQUARES = 6;
+  logic copy_valid_q;
   logic square_valid_q;
   logic m3_valid_q;
   logic square_en;
   logic [SQUARES-1:0][NORM_W-1:0] square_in;
+  logic [SQUARES-1:0][NORM_W-1:0] copy_q;
   logic [SQUARES-1:0][SQ_W-1:0] square_out;
   logic signed [SQ_W-1:0] m3_p_re;
   logic signed [SQ_W-1:0] m3_p_im;
@@ -212,16 +253,27 @@ module ssn_sync_detect
   logic signed [SQ_W-1:0] m3_t_im;
   logic signed [SQ_W-1:0] m3_e;
 
-  assign square_en = m2_valid_q || square_valid_q;
+  assign square_en = copy_valid_q || square_valid_q;
   assign square_in = {m2_e_q, m2_t_im_q, m2_t_re_q, m2_r_q, m2_p_im_q, m2_p_re_q};
 
+  // One side of each square is a copy of the operand made a cycle later,
+  // while the m2 registers hold until the next candidate. No flop then
+  // drives both sides of a multiplier.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
       square_valid_q <= 1'b0;
       m3_valid_q <= 1'b0;
     end else begin
-      square_valid_q <= m2_valid_q;
+      copy_valid_q <= m2_valid_q;
+      square_valid_q <= copy_valid_q;
       m3_valid_q <= square_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m2_valid_q) begin
+      copy_q <= square_in;
     end
   end
 
@@ -233,7 +285,7 @@ module ssn_sync_detect
         .clk_i(clk_i),
         .en_i (square_en),
         .a_i  (square_in[k]),
-        .b_i  (square_in[k]),
+        .b_i  (copy_q[k]),
         .p_o  (square_out[k])
     );
   end
