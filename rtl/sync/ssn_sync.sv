@@ -351,7 +351,9 @@ module ssn_sync
   end
 
   // Results, one step per cycle
-  logic [1:0] finish_step_q;
+  localparam int unsigned FINISH_STEP_W = 3;
+  localparam int unsigned FINISH_LAST = 4;
+  logic [FINISH_STEP_W-1:0] finish_step_q;
   logic [TIME_W-1:0] start_q;
   logic in_window_q;
   logic [TIME_W-1:0] window_offset_q;
@@ -366,10 +368,29 @@ module ssn_sync
   logic signed [ANGLE_W-1:0] cfo_wide;
   logic signed [ANGLE_W-1:0] cfo_round;
   logic signed [SUM_W-1:0] noise_sum_q;
-  logic [TIME_W-1:0] burst_len_q;
+  logic [TIME_W-1:0] last_offset_q;
   logic [SUM_W-1:0] noise_shifted;
   logic [SUM_W-1:0] power_shifted;
   logic [3:0] scale_stages;
+
+  // E - 2|P| in two halves over two steps, the upper one formed with and
+  // without the borrow of the lower
+  localparam int unsigned NOISE_LOW_W = SUM_W / 2;
+  localparam int unsigned NOISE_HIGH_W = SUM_W - NOISE_LOW_W;
+  logic [SUM_W-1:0] peak_abs_twice;
+  logic [NOISE_LOW_W:0] noise_low_q;
+  logic [NOISE_HIGH_W-1:0] noise_high_q;
+  logic [NOISE_HIGH_W-1:0] noise_high_borrow_q;
+
+  assign peak_abs_twice = peak_abs_q <<< 1;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == S_FINISH && finish_step_q == FINISH_STEP_W'(1)) begin
+      noise_low_q <= {1'b0, peak_e[NOISE_LOW_W-1:0]} - {1'b0, peak_abs_twice[NOISE_LOW_W-1:0]};
+      noise_high_q <= peak_e[SUM_W-1:NOISE_LOW_W] - peak_abs_twice[SUM_W-1:NOISE_LOW_W];
+      noise_high_borrow_q <= peak_e[SUM_W-1:NOISE_LOW_W] + ~peak_abs_twice[SUM_W-1:NOISE_LOW_W];
+    end
+  end
 
   // cfo = -angle * 2^25 / N in 2^-24 cycles per sample, with angle in 2^-24 turns
   assign cfo_round = -(angle_q + ANGLE_W'(1 << (log2_lag - 1))) >>> (log2_lag);
@@ -400,7 +421,7 @@ module ssn_sync
       scale_q <= '0;
       last_sample_q <= '0;
       noise_sum_q <= '0;
-      burst_len_q <= '0;
+      last_offset_q <= '0;
     end else if (state_q == S_FINE && fine_done) begin
       finish_step_q <= '0;
       start_q <= fine_base_q + TIME_W'(fine_best) - TIME_W'(cp_len);
@@ -417,15 +438,20 @@ module ssn_sync
     end else if (state_q == S_FINISH) begin
       finish_step_q <= finish_step_q + 1'b1;
       case (finish_step_q)
-        2'd0: begin
+        FINISH_STEP_W'(0): begin
           window_offset_q <= start_q - window_start_q;
           peak_abs_q <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
-          burst_len_q <= TIME_W'(burst_len);
+          last_offset_q <= TIME_W'(burst_len) - 1'b1;
         end
-        2'd1: begin
+        FINISH_STEP_W'(1): begin
           in_window_q   <= window_offset_q < TIME_W'(burst_q.desc.win);
-          noise_sum_q   <= peak_e - (peak_abs_q <<< 1);
-          last_sample_q <= start_q + burst_len_q - 1'b1;
+          last_sample_q <= start_q + last_offset_q;
+        end
+        FINISH_STEP_W'(2): begin
+          noise_sum_q <= {
+            noise_low_q[NOISE_LOW_W] ? noise_high_borrow_q : noise_high_q,
+            noise_low_q[NOISE_LOW_W-1:0]
+          };
         end
         default: begin
           if (noise_sum_q < 0) begin
@@ -489,7 +515,7 @@ module ssn_sync
         end
       end
       S_FINISH: begin
-        if (finish_step_q == 2'd3) begin
+        if (finish_step_q == FINISH_STEP_W'(FINISH_LAST)) begin
           state_d = S_EMIT;
         end
       end
@@ -579,7 +605,7 @@ module ssn_sync
           end
         end
         S_FINISH: begin
-          if (finish_step_q == 2'd3) begin
+          if (finish_step_q == FINISH_STEP_W'(FINISH_LAST)) begin
             if (in_window_q) begin
               burst_q.start <= start_q;
               burst_q.cfo <= cfo_q;
