@@ -134,6 +134,30 @@ while the next set is read, so each product carries its own gates. The
 antenna pick and the operand order of each product are registered in an
 operand stage in front of the multipliers.
 
+Every product of two variable operands in the unit goes through ``ssn_mul``,
+which takes two cycles, and every sum behind one starts from its output
+flop. The combine stage therefore forms both the sum and the difference of
+the second pair of products and picks one after the adders. A sum set leaves
+the autocorrelation seven cycles after its last product is issued:
+
+.. list-table:: Autocorrelation stages
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+   * - Operand
+     - Antenna pick and operand order of the four products
+   * - Multiply (two cycles)
+     - Four 16 x 16 products
+   * - Combine
+     - Real and imaginary part or the two powers
+   * - Increment
+     - Gated, signed increments of ``P``, ``R`` and ``E``
+   * - Accumulate
+     - Running sums per antenna
+   * - Snapshot
+     - Sums of the sample set, one cycle after its last increment
+
 .. list-table:: Widths
    :header-rows: 1
 
@@ -176,6 +200,34 @@ periodic on every path is only the prefix minus the path delay long, and the
 ``|P|^2`` peak often lies a few samples beside it, where ``E - 2|P|`` takes
 in the other path's symbol edge. At 20 dB a 1 % drop of ``|P|`` already
 triples the noise estimate, so we do not take the sums at the ``|P|^2`` peak.
+
+A candidate's verdict is taken ``NANT + 10`` cycles after its sums arrive,
+well inside the 18 cycles between candidates, so the frozen shift of a run
+that opens is in place for the next candidate:
+
+.. list-table:: Detection stages
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+   * - Pick (one cycle per antenna)
+     - One antenna's sums, registered
+   * - Combine
+     - Sums over the mask and the largest ``R``
+   * - Shift
+     - Normalization shift from the top bit of ``R``
+   * - Normalize
+     - Six operands shifted and saturated to 18 bits
+   * - Copy
+     - Second copy of the operands, so that no flop drives both sides of a square
+   * - Square (two cycles)
+     - Six 18 x 18 squares
+   * - Metric
+     - ``|P'|^2``, ``floor(R'^2 / 2^16)``, the tracking ``|P|^2`` and ``E^2``
+   * - Threshold (two cycles)
+     - ``THRESHOLD·floor(R'^2 / 2^16)``, with the other terms waiting
+   * - Verdict
+     - Run tracking and the kept sums
 
 Fine timing
 -----------
@@ -249,11 +301,13 @@ After the ``N/2`` samples the lanes shift out towards the last lane, one
 candidate per cycle from the latest to the earliest. Each antenna squares its
 last lane, and the squares of the antennas in the burst's mask are added.
 Ranked in that order, a new largest metric is always the new first path, so
-one pass finds the winner and no metric is kept. The search takes ``N/2``
-buffer reads, which wait while the autocorrelation owns the buffer (3 of
-every 18 or 19 cycles), and 96 cycles of ranking. That is about 720 cycles at
-``N`` = 1024 and 410 at 512. The burst start is the winning useful start
-minus ``CP``, and a start outside the window makes the burst MISSED.
+one pass finds the winner and no metric is kept. The squares take two cycles,
+and a candidate is ranked seven cycles after it leaves its lane. The search
+takes ``N/2`` buffer reads, which wait while the autocorrelation owns the
+buffer (3 of every 18 or 19 cycles), and 96 cycles of ranking. That is about
+720 cycles at ``N`` = 1024 and 410 at 512. The burst start is the winning
+useful start minus ``CP``, and a start outside the window makes the burst
+MISSED.
 
 Measurements
 ------------
@@ -293,8 +347,9 @@ Decision time
 The run ends about ``L/8 + 32`` samples after the end of the strongest path's
 preamble, so a strong second path 31 samples late adds about 580 cycles.
 Fine timing then takes about 720 cycles at ``N`` = 1024 and 410 at 512, and
-the results six more. The table gives the longest time from the preamble's
-last sample to the decision in the unit tests, against 4,000 cycles.
+the results seven more. The table gives the longest time from the
+preamble's last sample to the decision in the unit tests, against 4,000
+cycles.
 
 .. list-table::
    :header-rows: 1
@@ -303,28 +358,30 @@ last sample to the decision in the unit tests, against 4,000 cycles.
      - One-path streams (0 dB bursts the longest)
      - Two-path streams
    * - One antenna
-     - 3,180 (seeds 1, 2), 3,384 (seeds 3 to 12)
-     - 3,311 (seeds 1, 2), 3,459 (seeds 3 to 6)
+     - 3,186 (seeds 1, 2), 3,384 (seeds 3 to 12)
+     - 3,316 (seeds 1, 2), 3,459 (seeds 3 to 6)
    * - Two antennas
-     - 2,922 (seeds 1 to 3)
-     - 3,446 (seeds 1, 2), 3,424 (seeds 3 to 6)
+     - 2,933 (seeds 1 to 3)
+     - 3,457 (seeds 1, 2), 3,424 (seeds 3 to 6)
    * - Four antennas
-     - 3,030 (seeds 1, 2), 3,045 (seeds 3 to 8)
-     - 3,367 (seeds 1, 2)
+     - 3,033 (seeds 1, 2), 3,045 (seeds 3 to 8)
+     - 3,370 (seeds 1, 2)
 
 The seeds beyond the listed tests were run once in one simulator, before the
 inputs were registered and the lane terms and window check were staged, which
-add two or three cycles.
+add two or three cycles, and before the multipliers took two cycles, which
+added 3 to 11 cycles in the listed tests.
 
 Synthesis of the unit alone at the slow ASAP7 corner (RVT cells, buffers as
-RAM macros, two antennas) gives 82,600 cells and 13,800 flops, against
-48,900 and 8,500 before the fine timing took the whole half. The fine timing
-alone is 53,500 cells, most of them the 192 lanes (96 per antenna, two
-18-bit sums each, about 6,900 flops). The synthesis estimate misses
-1,739 ps by 168 ps on the path from the ``DETECT`` threshold input into the
-detection's threshold multiplier, which it times with 30 % of the period
-spent outside the unit. The unit before this change misses on the same path
-by 144 ps. No path of the fine timing is among the 200 worst.
+RAM macros, two antennas) gives 98,200 cells, 20,600 um^2 and 19,150 flops.
+The largest part is the fine timing's 192 lanes (96 per antenna, two 18-bit
+sums each, about 6,900 flops). The synthesis estimate leaves 70 ps of the
+1,739 ps period on the worst path between registers and 400 ps on the paths
+from the ports. The worst paths are the first stage of ``ssn_mul`` on the
+detection's 18 x 18 squares and on the autocorrelation's 16 x 16 products,
+each a partial product of one operand with half of the other, and the 33-bit
+sums behind the products. The estimate moves by tens of picoseconds from run
+to run.
 
 Limits
 ------
