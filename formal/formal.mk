@@ -19,7 +19,9 @@ FORMAL_TASKS := \
   fifo_ram/fifo_ram.sby:prove_d2 \
   fifo_ram/fifo_ram.sby:cover \
   deint_pool/deint_pool.sby:bmc \
-  deint_pool/deint_pool.sby:cover
+  deint_pool/deint_pool.sby:cover \
+  mul/mul.sby:bmc_s6_s6 \
+  mul/mul.sby:bmc_s7_u5
 
 .PHONY: formal
 
