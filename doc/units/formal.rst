@@ -68,6 +68,15 @@ Results
      - 96 lanes, 104 columns
      - 16 cycles
      - PASS, bounded
+   * - Product two enabled edges on
+     - ``ssn_mul``
+     - 6 x 6 signed, 7 x 5 signed by unsigned
+     - 6 cycles
+     - PASS, bounded
+
+The multiplier's proof has no cover task. Its one check applies from the
+second enabled edge of any trace, and planted faults made both of its tasks
+fail (see ``formal/mul/README.rst``).
 
 Handoffs
 --------
