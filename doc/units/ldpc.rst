@@ -444,6 +444,12 @@ cycles or more at 42 layers.
      - none
      - Reruns the schedule search, compares it with the committed table and
        fails a 42-layer iteration of 400 cycles or more
+   * - ``ldpc_rotate_l96``, ``ldpc_rotate_l384``
+     - the rotator alone, ``LANES`` = 96 and 384
+     - Every shift of every lifting size that fits the lanes, in order, then
+       3,000 beats of random sizes and shifts (0, 1, Z - 1 and the powers of
+       two drawn often), random data and random gaps, every lane compared
+       with a rotation of each Z-lane slice
 
 Iteration caps of 1 and 2 are among the bursts. The 192-lane build is not in
 the list. It passed the same testbench once when the unit was written.
