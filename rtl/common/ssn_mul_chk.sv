@@ -1,5 +1,6 @@
 // Checker of ssn_mul: the product of the operands of two enabled edges before
 /* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off PROCASSINIT */
 module ssn_mul_chk #(
     parameter  int unsigned A_W      = 16,
     parameter  int unsigned B_W      = 16,
