@@ -159,10 +159,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   block (-186). ``model_snr_scenario`` fails for it, and the top-level test
   leaves the CFO of a burst unchecked where the floating-point receiver
   misses the bound.
-* The decoder's rotator (``ssn_ldpc_rotate``) carries no line or branch
-  coverage in any build, because its points made the 96-lane decoder build
-  take 19 CPU minutes against 2. Every decoder test checks its output bit for
-  bit, but its lines are not measured.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98

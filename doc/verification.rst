@@ -1072,9 +1072,14 @@ instrumented model. The check node unit (``ssn_ldpc_cnu``) held 37,632 of the
 turns it off in the top-level builds only. The decoder's unit builds at 96
 lanes measure it. The rotator (``ssn_ldpc_rotate``) generates its case
 statement once per lane and level. With its points the 96-lane decoder build
-took 19 CPU minutes against 2 without, so ``dv/coverage.vlt`` turns it off in
-every build and its lines are not measured. Every decoder test checks its
-output bit for bit, but the rotator's coverage stays a known issue.
+took 19 CPU minutes against 2 without, so the top-level builds
+(``dv/coverage_top.vlt``) and the decoder's unit builds
+(``dv/ldpc/coverage_ldpc.vlt``, named in their ``vlt=`` field) turn it off.
+Its own testbench ``tb_ldpc_rotate`` builds it alone with coverage and
+measures its lines. The 96-lane build took 2.2 CPU minutes and the 384-lane
+build 8.3, most of it in one compiler job, on a machine at a load of about
+30. Both are needed, because only the 384-lane build reaches Z = 192 and
+Z = 384. Together they count 9 of 9 lines and 8 of 8 branches of the rotator.
 
 ``make coverage`` then reads ``results.json`` of that pass and fails when the
 pass did not finish, ran only part of the suite, was built without coverage,
@@ -1089,6 +1094,15 @@ carry no line or branch point. Such a unit passes when its files hold no
 procedural block and an instrumented top-level run exists, and any other unit
 without points fails.
 
+To see the figures of a few tests, run them with ``dv/run.py --filter REGEX
+--coverage --build DIR`` and then ``scripts/coverage.py --partial --build
+DIR``. Every unit that those tests leave out reads below target, an
+exclusion that matches nothing is not reported, and the cover points are
+given only when a top-level test ran. For example, the
+rotator's figures come from
+``python3 dv/run.py --filter '^ldpc_rotate_' --coverage -j 2 --build build/rotate``
+followed by ``python3 scripts/coverage.py --partial --build build/rotate``.
+
 Points that no simulation can count go into ``dv/coverage_exclusions.txt``,
 one line each with the file, a scope and the reason. A scope is
 ``function:NAME`` (every line of a function) or ``match:REGEX`` (every line
@@ -1101,9 +1115,9 @@ stale lines do not pile up. Only points that no simulation can count are exclude
    * - Excluded
      - Reason
    * - The shape functions of both RAM wrappers, ``fill_pattern`` of the fine
-       timing
-     - Constant functions that only set localparams at elaboration, where
-       Verilator counts nothing
+       timing, ``source_lane`` and ``lift_of`` of the decoder's rotator
+     - Constant functions, evaluated only at elaboration, where Verilator
+       counts nothing
    * - Case arms that end in ``return``: the CORDIC angle tables of the
        ingress derotator and of the sync unit's vectoring, ``term`` of the
        fine timing, ``third_of`` of the output unit, and the control unit's
@@ -1176,6 +1190,9 @@ coverage.
    * - Whole RTL
      - 98.6 % (930 of 943)
      - 97.3 % (1,858 of 1,910)
+
+The rotator's own test came after these figures. Its 9 lines and 8 branches,
+all of them counted, are not in the ``ldpc`` row.
 
 Cover points
 ~~~~~~~~~~~~

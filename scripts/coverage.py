@@ -248,6 +248,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "test"),
                         help="the --build folder of the make test run")
+    parser.add_argument("--partial", action="store_true",
+                        help="take a pass of part of the suite (dv/run.py --filter --coverage) and give "
+                             "its figures, with the top-level cover points when it ran a top-level test")
     opts = parser.parse_args()
     build = pathlib.Path(opts.build).resolve()
     results = build / "results.json"
@@ -259,16 +262,18 @@ def main():
             raise Failure("the last make test did not finish")
         if not record.get("coverage"):
             raise Failure("make test ran without coverage")
-        if record.get("filter") or record.get("tier") != "ci" or "verilator" not in record["sims"]:
+        if "verilator" not in record["sims"]:
+            raise Failure("the last make test ran no Verilator model")
+        if (record.get("filter") or record.get("tier") != "ci") and not opts.partial:
             raise Failure("the last make test ran part of the suite")
         rows = record["tasks"]
-        return check(rows, build)
+        return check(rows, build, opts.partial)
     except Failure as failure:
         print(f"coverage FAILED: {failure}")
         return 1
 
 
-def check(rows, build):
+def check(rows, build, partial=False):
     wanted = {path for path in rtl_files(RTL_LIST) if MACROS not in path.parents}
     units = sorted({unit_of(path) for path in wanted})
     runs = [row for row in rows
@@ -283,8 +288,9 @@ def check(rows, build):
         read_points(pathlib.Path(row["coverage"]), wanted, points)
     rules = load_exclusions()
     kept = apply_exclusions(points, rules)
+    # A partial pass leaves out the files of most rules
     for rule in rules:
-        if rule["points"] == 0:
+        if rule["points"] == 0 and not partial:
             raise Failure(f"exclusion on line {rule['number']} ({rule['file']} {rule['scope']}) "
                           "matches no coverage point")
 
@@ -325,8 +331,12 @@ def check(rows, build):
     print(f"* below {TARGET:.0f}%; uncovered lines by file: verilator_coverage --annotate DIR "
           f"{folder}/all.dat")
 
-    groups, hits, top_runs = cover_points(rows)
-    print(f"\nCover points of the test plan, {top_runs} top-level runs merged")
+    if partial and not top_covered:
+        groups, hits, top_runs = {}, {}, 0
+        print("\nNo top-level run in this partial pass, so no cover points")
+    else:
+        groups, hits, top_runs = cover_points(rows)
+        print(f"\nCover points of the test plan, {top_runs} top-level runs merged")
     for group in sorted(groups):
         names = sorted(groups[group])
         missed = [name for name in names if name not in hits]
