@@ -32,21 +32,27 @@ module ssn_mul_chk #(
   end
 
   // The product is taken once per enabled edge and follows the two stages.
-  // There is no reset, so the count starts from its initial value.
+  // There is no reset, so the count starts from its initial value. Free-running
+  // instances take unknown operands before their unit leaves reset, so a
+  // product is compared only when its operands were known.
   logic [P_W-1:0] first_q;
   logic [P_W-1:0] second_q;
+  logic first_known_q = 1'b0;
+  logic second_known_q = 1'b0;
   logic [1:0] edges_q = '0;
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      first_q  <= a_x * b_x;
+      first_q <= a_x * b_x;
       second_q <= first_q;
+      first_known_q <= !$isunknown({a_i, b_i});
+      second_known_q <= first_known_q;
       if (edges_q != 2'd2) edges_q <= edges_q + 2'd1;
     end
   end
 
   product_match :
-  assert property (@(posedge clk_i) edges_q == 2'd2 |-> p_o == second_q)
+  assert property (@(posedge clk_i) edges_q == 2'd2 && second_known_q |-> p_o == second_q)
   else $error("product %h, expected %h", p_o, second_q);
 
 endmodule
