@@ -39,6 +39,13 @@ module ssn_pilot
 
   typedef logic signed [IQ_W-1:0] sample_t;
 
+  // Pilot bin with its half band. The half band is kept as a flag of its own
+  // because bin_of gives -1 on both sides of DC.
+  typedef struct packed {
+    logic low;
+    logic signed [CARRIER_W:0] index;
+  } bin_t;
+
   // Helpers
   function automatic logic [CARRIER_W-1:0] div3(logic [CARRIER_W-1:0] value);
     logic [CARRIER_W+10:0] product;
@@ -262,10 +269,12 @@ module ssn_pilot
     end
   end
 
-  // Data pilots, stage 1: least squares Y·p
+  // Data pilots, stage 1: least squares Y·p, grid point and bin. The grid
+  // point addresses the reference RAM straight from this stage.
   logic d1_valid_q;
   logic [ANT_W-1:0] d1_ant_q;
-  logic [CARRIER_W-1:0] d1_carrier_q;
+  logic [GRID_W-1:0] d1_grid_q;
+  bin_t d1_bin_q;
   ssn_iq_t d1_ls_q;
   ssn_iq_t data_ls;
 
@@ -289,21 +298,33 @@ module ssn_pilot
   always_ff @(posedge clk_i) begin
     if (in_data_bin) begin
       d1_ant_q <= in_beat.ant;
-      d1_carrier_q <= in_beat.carrier;
+      d1_grid_q <= GRID_W'(div3(in_beat.carrier));
+      d1_bin_q.low <= in_beat.carrier < half_used;
+      d1_bin_q.index <= bin_of(in_beat.carrier, half_used);
       d1_ls_q <= data_ls;
     end
   end
 
-  // Stage 2: grid point, neighbours and bin
+  // Turn of the previous slope over the bin, ready in stage 3
+  logic [SLOPE_W+CARRIER_W:0] d3_turn;
+
+  ssn_mul #(
+      .A_W(CARRIER_W + 1),
+      .B_W(SLOPE_W)
+  ) u_turn (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (d1_bin_q.index),
+      .b_i  (slope_prev_q),
+      .p_o  (d3_turn)
+  );
+
+  // Stage 2: reference read
   logic d2_valid_q;
   logic [ANT_W-1:0] d2_ant_q;
-  logic [CARRIER_W-1:0] d2_carrier_q;
   logic [GRID_W-1:0] d2_grid_q;
-  logic signed [CARRIER_W:0] d2_bin_q;
+  bin_t d2_bin_q;
   ssn_iq_t d2_ls_q;
-  logic [GRID_W-1:0] d1_grid;
-
-  assign d1_grid = GRID_W'(div3(d1_carrier_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,37 +336,10 @@ module ssn_pilot
 
   always_ff @(posedge clk_i) begin
     if (d1_valid_q) begin
-      d2_ant_q <= d1_ant_q;
-      d2_carrier_q <= d1_carrier_q;
-      d2_grid_q <= d1_grid;
-      d2_bin_q <= bin_of(d1_carrier_q, half_used);
-      d2_ls_q <= d1_ls_q;
-    end
-  end
-
-  // Stage 3: reference read
-  logic d3_valid_q;
-  logic [ANT_W-1:0] d3_ant_q;
-  logic [CARRIER_W-1:0] d3_carrier_q;
-  logic [GRID_W-1:0] d3_grid_q;
-  logic signed [SLOPE_W+CARRIER_W:0] d3_turn_q;
-  ssn_iq_t d3_ls_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d3_valid_q <= 1'b0;
-    end else begin
-      d3_valid_q <= d2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (d2_valid_q) begin
-      d3_ant_q <= d2_ant_q;
-      d3_carrier_q <= d2_carrier_q;
-      d3_grid_q <= d2_grid_q;
-      d3_turn_q <= slope_prev_q * d2_bin_q;
-      d3_ls_q <= d2_ls_q;
+      d2_ant_q  <= d1_ant_q;
+      d2_grid_q <= d1_grid_q;
+      d2_bin_q  <= d1_bin_q;
+      d2_ls_q   <= d1_ls_q;
     end
   end
 
@@ -365,7 +359,7 @@ module ssn_pilot
     for (int a = 0; a < NANT; a++) begin
       ref_en[a] = 1'b0;
       ref_we[a] = 1'b0;
-      ref_addr[a] = d3_grid_q;
+      ref_addr[a] = d1_grid_q;
       ref_wdata[a] = {pre2_value_q, pre2_value_q};
       if (pre2_valid_q && pre2_ant_q == ANT_W'(a)) begin
         ref_en[a]   = 1'b1;
@@ -376,7 +370,7 @@ module ssn_pilot
         ref_we[a] = 1'b1;
         ref_addr[a] = out_write_grid;
         ref_wdata[a] = {out_preamble[a], out_running_next[a]};
-      end else if (d3_valid_q && d3_ant_q == ANT_W'(a)) begin
+      end else if (d1_valid_q && d1_ant_q == ANT_W'(a)) begin
         ref_en[a] = 1'b1;
       end
     end
@@ -396,75 +390,48 @@ module ssn_pilot
     );
   end
 
-  // Stage 4: reference R = (P + S) / 2
-  logic d4_valid_q;
-  logic [ANT_W-1:0] d4_ant_q;
-  logic [CARRIER_W-1:0] d4_carrier_q;
-  logic [GRID_W-1:0] d4_grid_q;
-  logic [ANGLE_W-1:0] d4_angle_q;
-  ssn_iq_t d4_ls_q;
+  // Stage 3: reference R = (P + S) / 2
+  logic d3_valid_q;
+  logic [ANT_W-1:0] d3_ant_q;
+  logic [GRID_W-1:0] d3_grid_q;
+  bin_t d3_bin_q;
+  ssn_iq_t d3_ls_q;
+  ssn_iq_t d3_ref_q;
+  logic [REF_W-1:0] d3_stored_q;
+  ssn_iq_t d2_preamble;
+  ssn_iq_t d2_running;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      d4_valid_q <= 1'b0;
-    end else begin
-      d4_valid_q <= d3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (d3_valid_q) begin
-      d4_ant_q <= d3_ant_q;
-      d4_carrier_q <= d3_carrier_q;
-      d4_grid_q <= d3_grid_q;
-      d4_angle_q <= ANGLE_W'(-(d3_turn_q >>> 2));
-      d4_ls_q <= d3_ls_q;
-    end
-  end
-
-  logic d5_valid_q;
-  logic [ANT_W-1:0] d5_ant_q;
-  logic [CARRIER_W-1:0] d5_carrier_q;
-  logic [GRID_W-1:0] d5_grid_q;
-  logic [ANGLE_W-1:0] d5_angle_q;
-  ssn_iq_t d5_ls_q;
-  ssn_iq_t d5_ref_q;
-  logic [REF_W-1:0] d5_stored_q;
-  ssn_iq_t d4_preamble;
-  ssn_iq_t d4_running;
-
-  logic [REF_W-1:0] d4_stored;
+  logic [REF_W-1:0] d2_stored;
 
   always_comb begin
-    d4_stored = '0;
+    d2_stored = '0;
     for (int a = 0; a < NANT; a++) begin
-      if (d4_ant_q == ANT_W'(a)) begin
-        d4_stored = ref_rdata[a];
+      if (d2_ant_q == ANT_W'(a)) begin
+        d2_stored = ref_rdata[a];
       end
     end
   end
 
-  assign d4_preamble = d4_stored[REF_W-1:REF_W/2];
-  assign d4_running  = d4_stored[REF_W/2-1:0];
+  assign d2_preamble = d2_stored[REF_W-1:REF_W/2];
+  assign d2_running  = d2_stored[REF_W/2-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d5_valid_q <= 1'b0;
+      d3_valid_q <= 1'b0;
     end else begin
-      d5_valid_q <= d4_valid_q;
+      d3_valid_q <= d2_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d4_valid_q) begin
-      d5_ant_q <= d4_ant_q;
-      d5_carrier_q <= d4_carrier_q;
-      d5_grid_q <= d4_grid_q;
-      d5_angle_q <= d4_angle_q;
-      d5_ls_q <= d4_ls_q;
-      d5_stored_q <= d4_stored;
-      d5_ref_q.i <= sample_t'(((IQ_W + 1)'(d4_preamble.i) + (IQ_W + 1)'(d4_running.i)) >>> 1);
-      d5_ref_q.q <= sample_t'(((IQ_W + 1)'(d4_preamble.q) + (IQ_W + 1)'(d4_running.q)) >>> 1);
+    if (d2_valid_q) begin
+      d3_ant_q <= d2_ant_q;
+      d3_grid_q <= d2_grid_q;
+      d3_bin_q <= d2_bin_q;
+      d3_ls_q <= d2_ls_q;
+      d3_stored_q <= d2_stored;
+      d3_ref_q.i <= sample_t'(((IQ_W + 1)'(d2_preamble.i) + (IQ_W + 1)'(d2_running.i)) >>> 1);
+      d3_ref_q.q <= sample_t'(((IQ_W + 1)'(d2_preamble.q) + (IQ_W + 1)'(d2_running.q)) >>> 1);
     end
   end
 
@@ -477,9 +444,9 @@ module ssn_pilot
   logic [PILOT_W-1:0] out_pilot_q;
 
   for (genvar a = 0; a < NANT; a++) begin : g_buffer
-    assign buffer_we[a]   = d5_valid_q && d5_ant_q == ANT_W'(a);
+    assign buffer_we[a]   = d3_valid_q && d3_ant_q == ANT_W'(a);
     assign buffer_en[a]   = buffer_we[a] || out_read;
-    assign buffer_addr[a] = buffer_we[a] ? PILOT_W'(d5_grid_q >> 2) : out_pilot_q;
+    assign buffer_addr[a] = buffer_we[a] ? PILOT_W'(d3_grid_q >> 2) : out_pilot_q;
 
     ssn_ram_1p #(
         .WIDTH(REF_W + $bits(ssn_iq_t)),
@@ -489,33 +456,63 @@ module ssn_pilot
         .en_i   (buffer_en[a]),
         .we_i   (buffer_we[a]),
         .addr_i (buffer_addr[a]),
-        .wdata_i({d5_stored_q, d5_ls_q}),
+        .wdata_i({d3_stored_q, d3_ls_q}),
         .rdata_o(buffer_rdata[a])
     );
   end
 
-  // Stage 5: correlation with the reference, LS·conj(R)
-  logic d6_valid_q;
-  logic [CARRIER_W-1:0] d6_carrier_q;
-  logic [ANGLE_W-1:0] d6_angle_q;
-  logic signed [2*IQ_W-1:0] d6_product_q[4];
+  // Stages 4 and 5: correlation with the reference, LS·conj(R), in the
+  // multipliers. The angle of the previous slope's turn rides alongside.
+  logic d4_valid_q;
+  logic d5_valid_q;
+  bin_t d4_bin_q;
+  bin_t d5_bin_q;
+  logic [ANGLE_W-1:0] d4_angle_q;
+  logic [ANGLE_W-1:0] d5_angle_q;
+  logic [IQ_W-1:0] d3_factor_a[4];
+  logic [IQ_W-1:0] d3_factor_b[4];
+  logic [2*IQ_W-1:0] d5_product[4];
+
+  assign d3_factor_a[0] = d3_ref_q.i;
+  assign d3_factor_b[0] = d3_ls_q.i;
+  assign d3_factor_a[1] = d3_ref_q.q;
+  assign d3_factor_b[1] = d3_ls_q.q;
+  assign d3_factor_a[2] = d3_ref_q.i;
+  assign d3_factor_b[2] = d3_ls_q.q;
+  assign d3_factor_a[3] = d3_ref_q.q;
+  assign d3_factor_b[3] = d3_ls_q.i;
+
+  for (genvar m = 0; m < 4; m++) begin : g_correlate
+    ssn_mul #(
+        .A_W(IQ_W),
+        .B_W(IQ_W)
+    ) u_product (
+        .clk_i(clk_i),
+        .en_i (1'b1),
+        .a_i  (d3_factor_a[m]),
+        .b_i  (d3_factor_b[m]),
+        .p_o  (d5_product[m])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d6_valid_q <= 1'b0;
+      d4_valid_q <= 1'b0;
+      d5_valid_q <= 1'b0;
     end else begin
-      d6_valid_q <= d5_valid_q;
+      d4_valid_q <= d3_valid_q;
+      d5_valid_q <= d4_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d5_valid_q) begin
-      d6_carrier_q <= d5_carrier_q;
-      d6_angle_q <= d5_angle_q;
-      d6_product_q[0] <= d5_ls_q.i * d5_ref_q.i;
-      d6_product_q[1] <= d5_ls_q.q * d5_ref_q.q;
-      d6_product_q[2] <= d5_ls_q.q * d5_ref_q.i;
-      d6_product_q[3] <= d5_ls_q.i * d5_ref_q.q;
+    if (d3_valid_q) begin
+      d4_bin_q   <= d3_bin_q;
+      d4_angle_q <= ANGLE_W'(-($signed(d3_turn) >>> 2));
+    end
+    if (d4_valid_q) begin
+      d5_bin_q   <= d4_bin_q;
+      d5_angle_q <= d4_angle_q;
     end
   end
 
@@ -529,29 +526,39 @@ module ssn_pilot
   endfunction
 
   // Stage 6: shift into the correlation width, then derotate by the previous slope
-  logic d7_valid_q;
-  logic [CARRIER_W-1:0] d7_carrier_q;
-  logic [ANGLE_W-1:0] d7_angle_q;
-  logic signed [Z_W-1:0] d7_re_q;
-  logic signed [Z_W-1:0] d7_im_q;
+  logic d6_valid_q;
+  bin_t d6_bin_q;
+  logic [ANGLE_W-1:0] d6_angle_q;
+  logic signed [Z_W-1:0] d6_re_q;
+  logic signed [Z_W-1:0] d6_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d7_valid_q <= 1'b0;
+      d6_valid_q <= 1'b0;
     end else begin
-      d7_valid_q <= d6_valid_q;
+      d6_valid_q <= d5_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (d6_valid_q) begin
-      d7_carrier_q <= d6_carrier_q;
-      d7_angle_q <= d6_angle_q;
-      d7_re_q <= shift_sat(
-          (2 * IQ_W + 1)'(d6_product_q[0]) + (2 * IQ_W + 1)'(d6_product_q[1]), z_shift_q
+    if (d5_valid_q) begin
+      d6_bin_q <= d5_bin_q;
+      d6_angle_q <= d5_angle_q;
+      d6_re_q <= shift_sat(
+          (2 * IQ_W + 1)'($signed(
+              d5_product[0]
+          )) + (2 * IQ_W + 1)'($signed(
+              d5_product[1]
+          )),
+          z_shift_q
       );
-      d7_im_q <= shift_sat(
-          (2 * IQ_W + 1)'(d6_product_q[2]) - (2 * IQ_W + 1)'(d6_product_q[3]), z_shift_q
+      d6_im_q <= shift_sat(
+          (2 * IQ_W + 1)'($signed(
+              d5_product[2]
+          )) - (2 * IQ_W + 1)'($signed(
+              d5_product[3]
+          )),
+          z_shift_q
       );
     end
   end
@@ -560,7 +567,7 @@ module ssn_pilot
   logic [ANGLE_W-1:0] derotate_angle_unused;
   logic signed [ZROT_W-1:0] rot_re;
   logic signed [ZROT_W-1:0] rot_im;
-  logic [CARRIER_W-1:0] rot_carrier_q[ROT_LAT];
+  bin_t rot_bin_q[ROT_LAT];
 
   ssn_pilot_cordic #(
       .WIDTH (Z_W),
@@ -569,10 +576,10 @@ module ssn_pilot
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .en_i   (1'b1),
-      .valid_i(d7_valid_q),
-      .x_i    (d7_re_q),
-      .y_i    (d7_im_q),
-      .angle_i(d7_angle_q),
+      .valid_i(d6_valid_q),
+      .x_i    (d6_re_q),
+      .y_i    (d6_im_q),
+      .angle_i(d6_angle_q),
       .valid_o(rot_valid),
       .x_o    (rot_re),
       .y_o    (rot_im),
@@ -580,9 +587,9 @@ module ssn_pilot
   );
 
   always_ff @(posedge clk_i) begin
-    rot_carrier_q[0] <= d7_carrier_q;
+    rot_bin_q[0] <= d6_bin_q;
     for (int s = 1; s < ROT_LAT; s++) begin
-      rot_carrier_q[s] <= rot_carrier_q[s-1];
+      rot_bin_q[s] <= rot_bin_q[s-1];
     end
   end
 
@@ -592,20 +599,20 @@ module ssn_pilot
   ssn_pilot_phase #(
       .ZROT_W(ZROT_W)
   ) u_phase (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (in_hdr),
-      .rot_valid_i  (rot_valid),
-      .rot_re_i     (rot_re),
-      .rot_im_i     (rot_im),
-      .rot_carrier_i(rot_carrier_q[ROT_LAT-1]),
-      .half_used_i  (half_used),
-      .nfft_1024_i  (burst_q.desc.nfft == NFFT_1024),
-      .start_i      (state_q == ST_DRAIN && flight_q == '0 && !skip_q),
-      .slope_prev_i (slope_prev_q),
-      .done_o       (cpe_valid),
-      .slope_o      (slope_q),
-      .cpe_o        (cpe_q)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (in_hdr),
+      .rot_valid_i (rot_valid),
+      .rot_re_i    (rot_re),
+      .rot_im_i    (rot_im),
+      .rot_low_i   (rot_bin_q[ROT_LAT-1].low),
+      .rot_bin_i   (rot_bin_q[ROT_LAT-1].index),
+      .nfft_1024_i (burst_q.desc.nfft == NFFT_1024),
+      .start_i     (state_q == ST_DRAIN && flight_q == '0 && !skip_q),
+      .slope_prev_i(slope_prev_q),
+      .done_o      (cpe_valid),
+      .slope_o     (slope_q),
+      .cpe_o       (cpe_q)
   );
 
   // Output: corrected estimates LS·exp(-j(cpe + slope·bin)), one grid point
@@ -619,7 +626,6 @@ module ssn_pilot
   logic [OUT_LAT-1:0] ov_valid_q;
   logic [OUT_LAT-1:0] ov_last_q;
   logic [GRID_W-1:0] ov_grid_q[OUT_LAT];
-  logic signed [SLOPE_W+CARRIER_W:0] o1_turn_q;
   logic [ANGLE_W-1:0] o2_angle_q;
   ssn_iq_t o_est[NANT];
 
@@ -645,6 +651,33 @@ module ssn_pilot
     end
   end
 
+  // Turn of the slope over the bin of the grid point that is issued next, so
+  // that the product is out when that grid point has been read. The
+  // multiplier runs freely while the phase terms are worked out, which puts
+  // the first grid point's turn in place before the first read, and moves
+  // with the output after that.
+  logic [PILOT_W-1:0] out_next_pilot;
+  logic [GRID_W-1:0] out_next_grid;
+  logic signed [CARRIER_W:0] out_next_bin;
+  logic out_turn_en;
+  logic [SLOPE_W+CARRIER_W:0] o1_turn;
+
+  assign out_next_pilot = out_pilot_q + PILOT_W'(out_issue);
+  assign out_next_grid = GRID_W'({out_next_pilot, 2'b00}) + GRID_W'(sym_q[1:0]);
+  assign out_next_bin = bin_of(CARRIER_W'(3 * out_next_grid), half_used);
+  assign out_turn_en = out_en || state_q == ST_PHASE;
+
+  ssn_mul #(
+      .A_W(CARRIER_W + 1),
+      .B_W(SLOPE_W)
+  ) u_out_turn (
+      .clk_i(clk_i),
+      .en_i (out_turn_en),
+      .a_i  (out_next_bin),
+      .b_i  (slope_q),
+      .p_o  (o1_turn)
+  );
+
   // Stage valid and side band
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -662,8 +695,9 @@ module ssn_pilot
       for (int s = 1; s < OUT_LAT; s++) begin
         ov_grid_q[s] <= ov_grid_q[s-1];
       end
-      o1_turn_q  <= slope_q * bin_of(CARRIER_W'(3 * out_grid), half_used);
-      o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + (o1_turn_q >>> 2)));
+      o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + ($signed(
+          o1_turn
+      ) >>> 2)));
     end
   end
 

@@ -16,8 +16,8 @@ bind ssn_pilot ssn_pilot_chk #(
     .trl_in_i           (in_trl),
     .pre_pick_i         (pre1_valid_q),
     .pre_pick_ant_i     (pre1_ant_q),
-    .ref_pick_i         (d4_valid_q),
-    .ref_pick_ant_i     (d4_ant_q),
+    .ref_pick_i         (d2_valid_q),
+    .ref_pick_ant_i     (d2_ant_q),
     .slice_valid_i      (in_valid),
     .slice_ready_i      (in_ready),
     .slice_beat_i       (in_beat)

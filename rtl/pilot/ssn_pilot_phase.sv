@@ -8,20 +8,20 @@ module ssn_pilot_phase
 #(
     parameter int unsigned ZROT_W = 22
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        clear_i,
-    input  logic                        rot_valid_i,
-    input  logic signed [   ZROT_W-1:0] rot_re_i,
-    input  logic signed [   ZROT_W-1:0] rot_im_i,
-    input  logic        [CARRIER_W-1:0] rot_carrier_i,
-    input  logic        [CARRIER_W-1:0] half_used_i,
-    input  logic                        nfft_1024_i,
-    input  logic                        start_i,
-    input  logic signed [  SLOPE_W-1:0] slope_prev_i,
-    output logic                        done_o,
-    output logic signed [  SLOPE_W-1:0] slope_o,
-    output logic signed [  PHASE_W-1:0] cpe_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      clear_i,
+    input  logic                      rot_valid_i,
+    input  logic signed [ ZROT_W-1:0] rot_re_i,
+    input  logic signed [ ZROT_W-1:0] rot_im_i,
+    input  logic                      rot_low_i,
+    input  logic signed [CARRIER_W:0] rot_bin_i,
+    input  logic                      nfft_1024_i,
+    input  logic                      start_i,
+    input  logic signed [SLOPE_W-1:0] slope_prev_i,
+    output logic                      done_o,
+    output logic signed [SLOPE_W-1:0] slope_o,
+    output logic signed [PHASE_W-1:0] cpe_o
 );
 
   localparam int unsigned ACC_W = 34;
@@ -30,6 +30,8 @@ module ssn_pilot_phase
   localparam int unsigned STEP_W = 12;
   localparam int unsigned NORM_W = 24;
   localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned SCALED_W = MOMENT_W + 12;
+  localparam int unsigned FIX_W = SCALED_W + STEP_W;
 
   typedef enum logic [0:0] {
     ST_IN,
@@ -37,13 +39,6 @@ module ssn_pilot_phase
   } phase_state_e;
 
   phase_state_e state_q;
-
-  function automatic logic signed [CARRIER_W:0] bin_of(logic [CARRIER_W-1:0] k,
-                                                       logic [CARRIER_W-1:0] half);
-    logic signed [CARRIER_W:0] diff;
-    diff = $signed({1'b0, k}) - $signed({1'b0, half});
-    return (k < half) ? diff : diff + 1'sb1;
-  endfunction
 
   function automatic logic [SHIFT_W-1:0] norm_shift(logic [MAG_W-1:0] magnitude,
                                                     int unsigned out_w);
@@ -70,39 +65,50 @@ module ssn_pilot_phase
   logic signed [ACC_W-1:0] low_im_q;
   logic signed [ACC_W-1:0] high_re_q;
   logic signed [ACC_W-1:0] high_im_q;
-  logic [CARRIER_W-1:0] rot_carrier;
   logic sums_clear;
-  logic moment_valid_q;
-  logic signed [ZROT_W+CARRIER_W:0] moment_re_q;
-  logic signed [ZROT_W+CARRIER_W:0] moment_im_q;
+  logic [1:0] moment_valid_q;
+  logic [ZROT_W+CARRIER_W:0] moment_re;
+  logic [ZROT_W+CARRIER_W:0] moment_im;
   logic signed [MOMENT_W-1:0] first_re_q;
   logic signed [MOMENT_W-1:0] first_im_q;
-  logic signed [CARRIER_W:0] rot_bin;
-
-  assign rot_carrier = rot_carrier_i;
-  assign rot_bin = bin_of(rot_carrier, half_used_i);
 
   // First moment over the bin, for the cpe correction by the slope step
-  always_ff @(posedge clk_i) begin
-    if (rot_valid_i) begin
-      moment_re_q <= rot_re_i * rot_bin;
-      moment_im_q <= rot_im_i * rot_bin;
-    end
-  end
+  ssn_mul #(
+      .A_W(CARRIER_W + 1),
+      .B_W(ZROT_W)
+  ) u_moment_re (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (rot_bin_i),
+      .b_i  (rot_re_i),
+      .p_o  (moment_re)
+  );
 
+  ssn_mul #(
+      .A_W(CARRIER_W + 1),
+      .B_W(ZROT_W)
+  ) u_moment_im (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (rot_bin_i),
+      .b_i  (rot_im_i),
+      .p_o  (moment_im)
+  );
+
+  // A clear also drops the moments still in the multipliers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      moment_valid_q <= 1'b0;
+      moment_valid_q <= '0;
       first_re_q <= '0;
       first_im_q <= '0;
     end else begin
-      moment_valid_q <= rot_valid_i && !sums_clear;
+      moment_valid_q <= {moment_valid_q[0] && !sums_clear, rot_valid_i && !sums_clear};
       if (sums_clear) begin
         first_re_q <= '0;
         first_im_q <= '0;
-      end else if (moment_valid_q) begin
-        first_re_q <= first_re_q + MOMENT_W'(moment_re_q);
-        first_im_q <= first_im_q + MOMENT_W'(moment_im_q);
+      end else if (moment_valid_q[1]) begin
+        first_re_q <= first_re_q + MOMENT_W'($signed(moment_re));
+        first_im_q <= first_im_q + MOMENT_W'($signed(moment_im));
       end
     end
   end
@@ -119,7 +125,7 @@ module ssn_pilot_phase
       high_re_q <= '0;
       high_im_q <= '0;
     end else if (rot_valid_i) begin
-      if (rot_carrier < half_used_i) begin
+      if (rot_low_i) begin
         low_re_q <= low_re_q + ACC_W'(rot_re_i);
         low_im_q <= low_im_q + ACC_W'(rot_im_i);
       end else begin
@@ -148,15 +154,16 @@ module ssn_pilot_phase
   logic [ANGLE_W-1:0] angle[3];
   logic pair_angle_valid;
   logic [ANGLE_W-1:0] spread;
+  logic signed [ANGLE_W+11:0] spread_gain;
   logic signed [ANGLE_W+11:0] slope_step;
   logic signed [SLOPE_W+2:0] slope_next;
   logic signed [STEP_W-1:0] step_q;
   logic signed [STEP_W-1:0] step_half;
   logic [3:0] fix_q;
-  logic signed [MOMENT_W+STEP_W-1:0] fix_re_q;
-  logic signed [MOMENT_W+STEP_W-1:0] fix_im_q;
-  logic signed [MOMENT_W+STEP_W+13:0] fix_scaled_re_q;
-  logic signed [MOMENT_W+STEP_W+13:0] fix_scaled_im_q;
+  logic signed [SCALED_W-1:0] first_scaled_re_q;
+  logic signed [SCALED_W-1:0] first_scaled_im_q;
+  logic [FIX_W-1:0] fix_re;
+  logic [FIX_W-1:0] fix_im;
   logic cpe_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,8 +191,8 @@ module ssn_pilot_phase
       vec_im_q[2] <= (ACC_W + 1)'(low_im_q) + (ACC_W + 1)'(high_im_q);
     end
     if (fix_q == 4'd3) begin
-      vec_re_q[2] <= vec_re_q[2] + (ACC_W + 1)'(fix_scaled_im_q >>> 31);
-      vec_im_q[2] <= vec_im_q[2] - (ACC_W + 1)'(fix_scaled_re_q >>> 31);
+      vec_re_q[2] <= vec_re_q[2] + (ACC_W + 1)'($signed(fix_im) >>> 31);
+      vec_im_q[2] <= vec_im_q[2] - (ACC_W + 1)'($signed(fix_re) >>> 31);
     end
     for (int v = 0; v < 3; v++) begin
       if ((state_q == ST_PHASE && phase_step_q == 3'd1) || fix_q == 4'd4) begin
@@ -226,29 +233,55 @@ module ssn_pilot_phase
   end
 
   // Slope step: angle between the halves over the Nu/2 bins between their
-  // centres, 2^-20 turns to 2^-22 turns per bin (x 4/420 or x 4/210)
+  // centres, 2^-20 turns to 2^-22 turns per bin (x 4/420 or x 4/210). The
+  // gain at 512 points is twice that at 1024, so it is a shift of one product.
   assign angle_valid_unused = angle_valid[1];
   assign pair_angle_valid = angle_valid[0] && fix_q == 4'd0;
   assign cpe_valid = angle_valid[2] && fix_q == 4'd15;
   assign spread = angle[1] - angle[0];
-  assign slope_step = ($signed(
-      spread
-  ) * $signed(
-      nfft_1024_i ? 12'sd624 : 12'sd1248
-  ) + (ANGLE_W + 12)'(32768)) >>> 16;
+  assign spread_gain = $signed(spread) * 12'sd624;
+  assign slope_step = ((nfft_1024_i ? spread_gain : spread_gain <<< 1)
+                      + (ANGLE_W + 12)'(32768)) >>> 16;
   // The slope follows half of each step: the half-band gain depends on how the
   // channel weights the two halves and can approach two
   assign step_half = STEP_W'((STEP_W + 1)'(step_q) + (STEP_W + 1)'(1) >>> 1);
   assign slope_next = (SLOPE_W + 3)'(slope_prev_i) + (SLOPE_W + 3)'(step_half);
   assign sums_clear = clear_i || cpe_valid;
 
-  // Correction of the sum: 2π·2^-22 is 3217·2^-31
+  // Correction of the sum, M·d·2π·2^-22 with 2π·2^-22 as 3217·2^-31. The
+  // moment is scaled while the angles are found, so that only the product by
+  // the step is left once the step is known. A moment lands three cycles
+  // after its pilot, and phase step 2 comes no earlier than four cycles after
+  // the last pilot, so the scaled moment is complete. The products by the
+  // step leave the multipliers at fix step 3.
   always_ff @(posedge clk_i) begin
-    if (fix_q == 4'd2) begin
-      fix_scaled_re_q <= fix_re_q * $signed(14'sd3217);
-      fix_scaled_im_q <= fix_im_q * $signed(14'sd3217);
+    if (state_q == ST_PHASE && phase_step_q == 3'd2) begin
+      first_scaled_re_q <= first_re_q * $signed(14'sd3217);
+      first_scaled_im_q <= first_im_q * $signed(14'sd3217);
     end
   end
+
+  ssn_mul #(
+      .A_W(STEP_W),
+      .B_W(SCALED_W)
+  ) u_fix_re (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (step_half),
+      .b_i  (first_scaled_re_q),
+      .p_o  (fix_re)
+  );
+
+  ssn_mul #(
+      .A_W(STEP_W),
+      .B_W(SCALED_W)
+  ) u_fix_im (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (step_half),
+      .b_i  (first_scaled_im_q),
+      .p_o  (fix_im)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -271,13 +304,6 @@ module ssn_pilot_phase
       end else if (fix_q == 4'd5) begin
         fix_q <= 4'd15;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fix_q == 4'd1) begin
-      fix_re_q <= first_re_q * step_half;
-      fix_im_q <= first_im_q * step_half;
     end
   end
 
