@@ -121,18 +121,49 @@ Timing
 ------
 
 After the FFT's SYM beat the unit waits until the arrival pipeline is empty
-(at most 17 cycles after the last pilot), computes the phase terms in
+(at most 16 cycles after the last pilot), computes the phase terms in
 ``ssn_pilot_phase`` (about 44 cycles, two vectoring CORDICs of 17 stages in
-series), fills the 13-stage output pipeline and sends one grid point per cycle. The number of
-output beats is the number of pilots per antenna (70 at 1024 points, 35 at
-512), whatever the number of antennas. With the SYM beat right behind the last
-pilot, the unit's SYM beat leaves 145 cycles after the FFT's at 1024 points,
-against a budget of 150. Bins from the FFT pass a two-entry register slice
-(``ssn_pipe``) on entry, which accounts for one of these cycles, so the
-preamble and pilot arithmetic starts from flops. The kill bits are registered
-on entry as well. The estimator holds the slice from a data SYM beat until
-the unit's own SYM beat has been taken, and ``fft_pilot_ready_o`` falls once
-the slice is full.
+series), fills the 13-stage output pipeline and sends one grid point per
+cycle. The number of output beats is the number of pilots per antenna (70 at
+1024 points, 35 at 512), whatever the number of antennas. With the SYM beat
+right behind the last pilot, the unit's SYM beat leaves 144 cycles after the
+FFT's at 1024 points, against a budget of 150. Bins from the FFT pass a
+two-entry register slice (``ssn_pipe``) on entry, which accounts for one of
+these cycles, so the preamble and pilot arithmetic starts from flops. The kill
+bits are registered on entry as well. The estimator holds the slice from a
+data SYM beat until the unit's own SYM beat has been taken, and
+``fft_pilot_ready_o`` falls once the slice is full.
+
+Every product of two variables goes through the shared two-stage multiplier
+``ssn_mul``, and each sum behind one starts from its output flops. The
+arrival pipeline has these stages before the derotating CORDIC:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - ``LS = Y·p``, grid point and bin of the carrier, reference RAM read
+   * - 2
+     - Reference word of the pilot's antenna, ``R = (P + S)/2``
+   * - 3
+     - Pilot buffer write, ``LS`` and ``R`` into the four correlation
+       multipliers
+   * - 4, 5
+     - Correlation products, with the turn ``s'·bin`` from a multiplier
+       started in stage 1 riding alongside as an angle
+   * - 6
+     - ``z = LS·conj(R)``, shifted and saturated into 20 bits
+
+Two rearrangements keep the multipliers' second stage off the latency of the
+phase terms and of the output. The first moment is multiplied by the
+constant ``2π·2^-22`` while the vectoring CORDICs run, so once the slope step
+is known only the product by the step is left, and the corrected sum is
+formed two cycles after the step. In the output, the turn ``slope·bin`` of each grid
+point is started one grid point ahead of its buffer read. Its multiplier runs
+freely while the phase terms are worked out, which puts the first grid
+point's turn in place, and moves with the output pipeline after that.
 
 The antennas share a beat because the phase terms need every pilot of the
 symbol before the first estimate can be corrected, so the output cannot
