@@ -153,8 +153,8 @@ module ssn_pilot_phase
   logic signed [NORM_W+1:0] angle_y_unused[3];
   logic [ANGLE_W-1:0] angle[3];
   logic pair_angle_valid;
-  logic [ANGLE_W-1:0] spread;
-  logic signed [ANGLE_W+11:0] spread_gain;
+  logic signed [ANGLE_W-1:0] spread;
+  logic signed [ANGLE_W:0] spread_scaled;
   logic signed [ANGLE_W+11:0] slope_step;
   logic signed [SLOPE_W+2:0] slope_next;
   logic signed [STEP_W-1:0] step_q;
@@ -234,14 +234,13 @@ module ssn_pilot_phase
 
   // Slope step: angle between the halves over the Nu/2 bins between their
   // centres, 2^-20 turns to 2^-22 turns per bin (x 4/420 or x 4/210). The
-  // gain at 512 points is twice that at 1024, so it is a shift of one product.
+  // gain at 512 points is twice that at 1024, so the spread is doubled there.
   assign angle_valid_unused = angle_valid[1];
   assign pair_angle_valid = angle_valid[0] && fix_q == 4'd0;
   assign cpe_valid = angle_valid[2] && fix_q == 4'd15;
   assign spread = angle[1] - angle[0];
-  assign spread_gain = $signed(spread) * 12'sd624;
-  assign slope_step = ((nfft_1024_i ? spread_gain : spread_gain <<< 1)
-                      + (ANGLE_W + 12)'(32768)) >>> 16;
+  assign spread_scaled = nfft_1024_i ? (ANGLE_W + 1)'(spread) : (ANGLE_W + 1)'(spread) <<< 1;
+  assign slope_step = (spread_scaled * 12'sd624 + (ANGLE_W + 12)'(32768)) >>> 16;
   // The slope follows half of each step: the half-band gain depends on how the
   // channel weights the two halves and can approach two
   assign step_half = STEP_W'((STEP_W + 1)'(step_q) + (STEP_W + 1)'(1) >>> 1);
