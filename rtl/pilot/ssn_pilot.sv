@@ -306,7 +306,7 @@ module ssn_pilot
   end
 
   // Turn of the previous slope over the bin, ready in stage 3
-  logic [SLOPE_W+CARRIER_W:0] d3_turn;
+  logic signed [SLOPE_W+CARRIER_W:0] d3_turn;
 
   ssn_mul #(
       .A_W(CARRIER_W + 1),
@@ -508,7 +508,7 @@ module ssn_pilot
   always_ff @(posedge clk_i) begin
     if (d3_valid_q) begin
       d4_bin_q   <= d3_bin_q;
-      d4_angle_q <= ANGLE_W'(-($signed(d3_turn) >>> 2));
+      d4_angle_q <= ANGLE_W'(-(d3_turn >>> 2));
     end
     if (d4_valid_q) begin
       d5_bin_q   <= d4_bin_q;
@@ -660,7 +660,7 @@ module ssn_pilot
   logic [GRID_W-1:0] out_next_grid;
   logic signed [CARRIER_W:0] out_next_bin;
   logic out_turn_en;
-  logic [SLOPE_W+CARRIER_W:0] o1_turn;
+  logic signed [SLOPE_W+CARRIER_W:0] o1_turn;
 
   assign out_next_pilot = out_pilot_q + PILOT_W'(out_issue);
   assign out_next_grid = GRID_W'({out_next_pilot, 2'b00}) + GRID_W'(sym_q[1:0]);
@@ -695,9 +695,7 @@ module ssn_pilot
       for (int s = 1; s < OUT_LAT; s++) begin
         ov_grid_q[s] <= ov_grid_q[s-1];
       end
-      o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + ($signed(
-          o1_turn
-      ) >>> 2)));
+      o2_angle_q <= ANGLE_W'(-(((SLOPE_W + CARRIER_W + 1)'(cpe_q) <<< 4) + (o1_turn >>> 2)));
     end
   end
 
