@@ -180,42 +180,64 @@ module ssn_eq
   assign eq_fft_ring_rd_slot_o = ctl_q[1].sym[RING_SLOT_W-1:0];
   assign eq_fft_ring_rd_pair_o = pair_s1;
 
-  // Stage 2: slope times bin
+  // Stages 2 and 3: slope times bin
+  localparam int unsigned SLOPE_BIN_W = BIN_W + SLOPE_W;
+
   ssn_iq_t [NANT-1:0][1:0] h_s2;
   logic signed [PHASE_W-1:0] cpe_s2;
   logic signed [SLOPE_W-1:0] slope_s2;
-  logic [PH_W-1:0] slope_bin_s2;
   logic [NANT-1:0] mask_s2;
+  logic [SLOPE_BIN_W-1:0] slope_bin_s3;
+
+  ssn_mul #(
+      .A_W(BIN_W),
+      .B_W(SLOPE_W)
+  ) u_slope_bin (
+      .clk_i(clk_i),
+      .en_i (valid_q[1] || valid_q[2]),
+      .a_i  (bin_s1),
+      .b_i  (slope_s1),
+      .p_o  (slope_bin_s3)
+  );
 
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
       h_s2 <= h_s1;
       cpe_s2 <= cpe_s1;
       slope_s2 <= slope_s1;
-      slope_bin_s2 <= PH_W'(slope_s1 * bin_s1);
       mask_s2 <= mask_s1;
     end
   end
 
-  // Stage 3: phase in 2^-22 turns, rounded to the table index
-  logic [PH_W-1:0] phase_even;
-  logic [PH_W-1:0] phase_odd;
-  logic [IDX_W-1:0] idx_s3[2];
   ssn_iq_t [NANT-1:0][1:0] h_s3;
+  logic signed [PHASE_W-1:0] cpe_s3;
+  logic signed [SLOPE_W-1:0] slope_s3;
   logic [NANT-1:0] mask_s3;
-
-  assign phase_even = {cpe_s2, 6'b0} + slope_bin_s2 + PH_W'(1 << (PH_W - IDX_W - 1));
-  assign phase_odd  = phase_even + PH_W'(slope_s2);
-
-  logic unused_phase_bits;
-  assign unused_phase_bits = ^phase_odd[PH_W-IDX_W-1:0];
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      idx_s3[0] <= phase_even[PH_W-1-:IDX_W];
-      idx_s3[1] <= phase_odd[PH_W-1-:IDX_W];
       h_s3 <= h_s2;
+      cpe_s3 <= cpe_s2;
+      slope_s3 <= slope_s2;
       mask_s3 <= mask_s2;
+    end
+  end
+
+  // Stage 4: phase in 2^-22 turns, rounded to the table index
+  logic [PH_W-1:0] phase_even;
+  logic [PH_W-1:0] phase_odd;
+  logic [IDX_W-1:0] idx_s4[2];
+
+  assign phase_even = {cpe_s3, 6'b0} + slope_bin_s3[PH_W-1:0] + PH_W'(1 << (PH_W - IDX_W - 1));
+  assign phase_odd  = phase_even + PH_W'(slope_s3);
+
+  logic unused_phase_bits;
+  assign unused_phase_bits = ^{phase_odd[PH_W-IDX_W-1:0], slope_bin_s3[SLOPE_BIN_W-1:PH_W]};
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[3]) begin
+      idx_s4[0] <= phase_even[PH_W-1-:IDX_W];
+      idx_s4[1] <= phase_odd[PH_W-1-:IDX_W];
     end
   end
 
@@ -257,7 +279,7 @@ module ssn_eq
         .y_i      (lane_y),
         .h_i      (lane_h),
         .mask_i   (mask_s3),
-        .idx_i    (idx_s3[c]),
+        .idx_i    (idx_s4[c]),
         .stat_y2_o(lane_y2[c]),
         .sym_o    (lane_sym[c])
     );
@@ -310,8 +332,11 @@ module ssn_eq
     end
   end
 
-  assign noise_count = NOISE_CNT_W'(noise_antennas) * (noise_n1024_q ? NOISE_CNT_W'(NUSED_MAX / 2 - NOISE_DC_BINS)
-                                                                     : NOISE_CNT_W'(NUSED_MAX / 4 - NOISE_DC_BINS));
+  localparam logic [NOISE_CNT_W-1:0] NOISE_BINS_1024 = NOISE_CNT_W'(NUSED_MAX / 2 - NOISE_DC_BINS);
+  localparam logic [NOISE_CNT_W-1:0] NOISE_BINS_512 = NOISE_CNT_W'(NUSED_MAX / 4 - NOISE_DC_BINS);
+
+  assign noise_count = noise_n1024_q ? NOISE_CNT_W'(noise_antennas) * NOISE_BINS_1024
+                                     : NOISE_CNT_W'(noise_antennas) * NOISE_BINS_512;
 
   ssn_eq_stats u_stats (
       .clk_i         (clk_i),

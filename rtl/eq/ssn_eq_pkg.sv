@@ -32,8 +32,9 @@ package ssn_eq_pkg;
   localparam logic [15:0] DB_PER_OCTAVE = 16'd49321;
 
   // Pipeline depths
+  localparam int unsigned RECIP_STAGES = 5;
   localparam int unsigned LANE_STAGES = 15;
-  localparam int unsigned LANE_STAT_STAGE = 8;
+  localparam int unsigned LANE_STAT_STAGE = 6;
   localparam int unsigned RING_STAGE = 3;
   localparam int unsigned STAGES = RING_STAGE + LANE_STAGES;
   localparam int unsigned STAT_STAGE = RING_STAGE + LANE_STAT_STAGE;

@@ -19,57 +19,84 @@ module ssn_eq_recip
   localparam int unsigned NEWTON_W = 18;
   localparam int unsigned R_W = SEED_W + NEWTON_W;
 
-  logic [3:0] valid_q;
-  logic [SEED_W-1:0] seed_s1;
-  logic [SEED_W-1:0] seed_s2;
-  logic [SEED_W-1:0] seed_s3;
-  logic [MANT_W-1:0] mant_s1;
-  logic [T_W-1:0] product_s2;
-  logic [T_W:0] error_full;
-  logic [NEWTON_W-1:0] error_s3;
-  logic [R_W-1:0] recip_full;
+  logic [RECIP_STAGES-1:0] valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:0], valid_i};
+      valid_q <= {valid_q[RECIP_STAGES-2:0], valid_i};
     end
   end
 
-  // Seed
+  // Seed, and its negative for the first product
+  logic [SEED_W-1:0] seed_s1;
+  logic [  SEED_W:0] seed_neg_s1;
+  logic [MANT_W-1:0] mant_s1;
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
       seed_s1 <= ssn_eq_tables_pkg::SEED_TABLE[mant_i[MANT_W-2-:SEED_IDX_W]];
+      seed_neg_s1 <= -(SEED_W + 1)'(ssn_eq_tables_pkg::SEED_TABLE[mant_i[MANT_W-2-:SEED_IDX_W]]);
       mant_s1 <= mant_i;
     end
   end
 
-  // m times seed
+  // Two minus m times seed, kept to 17 fraction bits. The product is below
+  // 2^26, so the low 26 bits of its negative are those of 2^26 minus it, and
+  // the multiplier hands over the difference without a subtractor.
+  logic [T_W:0] error_product;
+  logic [NEWTON_W-1:0] error_s3;
+  logic [SEED_W-1:0] seed_s2;
+  logic [SEED_W-1:0] seed_s3;
+
+  ssn_mul #(
+      .A_W     (SEED_W + 1),
+      .B_W     (MANT_W),
+      .A_SIGNED(1'b1),
+      .B_SIGNED(1'b0)
+  ) u_error (
+      .clk_i(clk_i),
+      .en_i (valid_q[0] || valid_q[1]),
+      .a_i  (seed_neg_s1),
+      .b_i  (mant_s1),
+      .p_o  (error_product)
+  );
+
+  assign error_s3 = error_product[T_W-1-:NEWTON_W];
+
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
-      product_s2 <= mant_s1 * seed_s1;
       seed_s2 <= seed_s1;
     end
-  end
-
-  // Two minus the product, kept to 17 fraction bits
-  assign error_full = (T_W + 1)'(1) << T_W;
-  always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      error_s3 <= NEWTON_W'((error_full - (T_W + 1)'(product_s2)) >> (T_W - NEWTON_W));
-      seed_s3  <= seed_s2;
+      seed_s3 <= seed_s2;
     end
   end
 
-  // Refined reciprocal
-  assign recip_full = seed_s3 * error_s3;
-  always_ff @(posedge clk_i) begin
-    if (valid_q[2]) begin
-      recip_o <= recip_full[R_W-1] ? '1 : recip_full[R_W-2-:RECIP_W];
-    end
-  end
+  logic unused_error_bits;
+  assign unused_error_bits = ^{error_product[T_W], error_product[T_W-NEWTON_W-1:0]};
 
-  assign valid_o = valid_q[3];
+  // Refined reciprocal, clamped below 2^16 behind the product's flop
+  logic [R_W-1:0] recip_s5;
+
+  ssn_mul #(
+      .A_W     (SEED_W),
+      .B_W     (NEWTON_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_refine (
+      .clk_i(clk_i),
+      .en_i (valid_q[2] || valid_q[3]),
+      .a_i  (seed_s3),
+      .b_i  (error_s3),
+      .p_o  (recip_s5)
+  );
+
+  assign recip_o = recip_s5[R_W-1] ? '1 : recip_s5[R_W-2-:RECIP_W];
+  assign valid_o = valid_q[RECIP_STAGES-1];
+
+  logic unused_recip_bits;
+  assign unused_recip_bits = ^recip_s5[R_W-RECIP_W-2:0];
 
 endmodule

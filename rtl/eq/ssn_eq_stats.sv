@@ -29,7 +29,7 @@ module ssn_eq_stats
   localparam int unsigned LOG_W = EXP_W + LOG_FRAC + 1;
   localparam int unsigned SNR_PROD_W = LOG_W + 16;
   localparam int unsigned NP_W = MANT_W + RECIP_W;
-  localparam int unsigned TRAIL_STAGES = 10;
+  localparam int unsigned TRAIL_STAGES = 12;
   localparam int unsigned ONE_IDX_W = 9;
   localparam logic signed [SNR_W-1:0] SNR_MAX = SNR_W'((1 << (SNR_W - 1)) - 1);
   localparam logic signed [SNR_W-1:0] SNR_MIN = -SNR_MAX - 1;
@@ -190,7 +190,7 @@ module ssn_eq_stats
   // T4: logarithms; the reciprocal of the noise count runs alongside. The
   // empty-bin terms are in units of 256, which the ratio takes off as eight
   // octaves.
-  logic [RECIP_W-1:0] c_recip_t7;
+  logic [RECIP_W-1:0] c_recip_t8;
   logic unused_recip_valid;
 
   ssn_eq_recip u_recip (
@@ -199,7 +199,7 @@ module ssn_eq_stats
       .valid_i(valid_q[2]),
       .mant_i (c_mant_t3),
       .valid_o(unused_recip_valid),
-      .recip_o(c_recip_t7)
+      .recip_o(c_recip_t8)
   );
 
   logic signed [LOG_W-1:0] log_ratio_t4;
@@ -247,100 +247,126 @@ module ssn_eq_stats
     end
   end
 
-  // Exponents and flags wait for the reciprocal
-  logic signed [EXP_W-1:0] q_exp_d[4];
-  logic signed [EXP_W-1:0] c_exp_d[4];
-  logic [MANT_W-1:0] q_mant_d[4];
-  logic [2:0] zero_d[4];
+  // T8 and T9: empty-bin mantissa times 1/count. The level, the shift and the
+  // flags wait for the product.
+  localparam int unsigned MANT_DELAY = 5;
+  localparam int unsigned SIDE_DELAY = 7;
+  localparam int unsigned LEVEL_DELAY = 2;
+  logic [MANT_W-1:0] q_mant_d[MANT_DELAY];
+  logic signed [EXP_W:0] shift_d[SIDE_DELAY];
+  logic [2:0] zero_d[SIDE_DELAY];
+  logic signed [SNR_W-1:0] level_d[LEVEL_DELAY];
+  logic [NP_W-1:0] np_t10;
 
   always_ff @(posedge clk_i) begin
     if (valid_q[2]) begin
-      q_exp_d[0]  <= q_exp_t3;
-      c_exp_d[0]  <= c_exp_t3;
       q_mant_d[0] <= q_mant_t3;
-      zero_d[0]   <= {t_zero_t3, q_zero_t3, p_zero_t3};
+      shift_d[0] <= (EXP_W + 1)'(MANT_W - 1 + 16) + (EXP_W + 1)'(c_exp_t3) - (EXP_W + 1)'(q_exp_t3);
+      zero_d[0] <= {t_zero_t3, q_zero_t3, p_zero_t3};
     end
-    for (int d = 1; d < 4; d++) begin
+    for (int d = 1; d < MANT_DELAY; d++) begin
       if (valid_q[2+d]) begin
-        q_exp_d[d]  <= q_exp_d[d-1];
-        c_exp_d[d]  <= c_exp_d[d-1];
         q_mant_d[d] <= q_mant_d[d-1];
-        zero_d[d]   <= zero_d[d-1];
+      end
+    end
+    for (int d = 1; d < SIDE_DELAY; d++) begin
+      if (valid_q[2+d]) begin
+        shift_d[d] <= shift_d[d-1];
+        zero_d[d]  <= zero_d[d-1];
+      end
+    end
+    for (int d = 0; d < LEVEL_DELAY; d++) begin
+      if (valid_q[6+d]) begin
+        level_d[d] <= (d == 0) ? level_t7 : level_d[d-1];
       end
     end
   end
 
-  // T8: empty-bin mantissa times 1/count, level clamped and its correction
-  // looked up
-  logic [NP_W-1:0] np_t8;
-  logic signed [EXP_W:0] shift_t8;
-  logic [2:0] zero_t8;
-  logic signed [SNR_W-1:0] level_t8;
-  logic level_low_t8;
-  logic [ONE_IDX_W-1:0] one_t8;
+  ssn_mul #(
+      .A_W     (RECIP_W),
+      .B_W     (MANT_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_noise (
+      .clk_i(clk_i),
+      .en_i (valid_q[7] || valid_q[8]),
+      .a_i  (c_recip_t8),
+      .b_i  (q_mant_d[MANT_DELAY-1]),
+      .p_o  (np_t10)
+  );
+
+  // T10: level clamped and its correction looked up
+  logic signed [SNR_W-1:0] level_t10;
+  logic level_low_t10;
+  logic [ONE_IDX_W-1:0] one_t10;
+  logic signed [SNR_W-1:0] level_t9;
+
+  assign level_t9 = level_d[LEVEL_DELAY-1];
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[6]) begin
-      np_t8 <= q_mant_d[3] * c_recip_t7;
-      shift_t8 <= (EXP_W + 1)'(MANT_W - 1 + 16) + (EXP_W + 1)'(c_exp_d[3]) - (EXP_W + 1)'(q_exp_d[3]);
-      zero_t8 <= zero_d[3];
-      level_t8 <= level_t7;
-      level_low_t8 <= (level_t7 <= 0);
-      one_t8 <= (level_t7 > 0 && level_t7 <= ONE_LAST)
-          ? ssn_eq_tables_pkg::ONE_TABLE[level_t7[ONE_IDX_W-1:0]] : '0;
+    if (valid_q[8]) begin
+      level_t10 <= level_t9;
+      level_low_t10 <= (level_t9 <= 0);
+      one_t10 <= (level_t9 > 0 && level_t9 <= ONE_LAST)
+          ? ssn_eq_tables_pkg::ONE_TABLE[level_t9[ONE_IDX_W-1:0]] : '0;
     end
   end
 
-  // T9: noise scaling, SNR with the noise taken off
+  // T11: noise scaling, SNR with the noise taken off
   localparam logic [NOISE_W-1:0] NOISE_MAX = '1;
+  logic signed [EXP_W:0] shift_t10;
+  logic [2:0] zero_t10;
   logic [NP_W:0] np_rounded;
   logic [NOISE_W-1:0] noise_d;
-  logic [NOISE_W-1:0] noise_t9;
-  logic signed [SNR_W-1:0] snr_t9;
-  logic [2:0] zero_t9;
-  logic level_low_t9;
+  logic [NOISE_W-1:0] noise_t11;
+  logic signed [SNR_W-1:0] snr_t11;
+  logic [2:0] zero_t11;
+  logic level_low_t11;
+
+  assign shift_t10 = shift_d[SIDE_DELAY-1];
+  assign zero_t10  = zero_d[SIDE_DELAY-1];
 
   always_comb begin
     noise_d = NOISE_MAX;
     np_rounded = '0;
-    if (shift_t8 <= 0) begin
+    if (shift_t10 <= 0) begin
       noise_d = NOISE_MAX;
-    end else if (shift_t8 > (EXP_W + 1)'(NP_W)) begin
+    end else if (shift_t10 > (EXP_W + 1)'(NP_W)) begin
       noise_d = '0;
     end else begin
-      np_rounded = ((NP_W + 1)'(np_t8) + ((NP_W + 1)'(1) << (shift_t8 - 1))) >> shift_t8;
+      np_rounded = ((NP_W + 1)'(np_t10) + ((NP_W + 1)'(1) << (shift_t10 - 1))) >> shift_t10;
       noise_d = (np_rounded > (NP_W + 1)'(NOISE_MAX)) ? NOISE_MAX : NOISE_W'(np_rounded);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[7]) begin
-      noise_t9 <= noise_d;
-      snr_t9 <= level_t8 - SNR_W'(one_t8);
-      zero_t9 <= zero_t8;
-      level_low_t9 <= level_low_t8;
+    if (valid_q[9]) begin
+      noise_t11 <= noise_d;
+      snr_t11 <= level_t10 - SNR_W'(one_t10);
+      zero_t11 <= zero_t10;
+      level_low_t11 <= level_low_t10;
     end
   end
 
-  // T10: special cases
+  // T12: special cases
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
-      if (zero_t9[2]) begin
+    if (valid_q[10]) begin
+      if (zero_t11[2]) begin
         result_o.noise  <= '0;
         result_o.snr_db <= '0;
-      end else if (zero_t9[1]) begin
+      end else if (zero_t11[1]) begin
         result_o.noise  <= '0;
         result_o.snr_db <= SNR_MAX;
-      end else if (zero_t9[0] || level_low_t9) begin
-        result_o.noise  <= noise_t9;
+      end else if (zero_t11[0] || level_low_t11) begin
+        result_o.noise  <= noise_t11;
         result_o.snr_db <= SNR_MIN;
       end else begin
-        result_o.noise  <= noise_t9;
-        result_o.snr_db <= snr_t9;
+        result_o.noise  <= noise_t11;
+        result_o.snr_db <= snr_t11;
       end
     end
   end
 
-  assign result_valid_o = valid_q[9];
+  assign result_valid_o = valid_q[TRAIL_STAGES-1];
 
 endmodule
