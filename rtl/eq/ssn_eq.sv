@@ -194,7 +194,7 @@ module ssn_eq
       .B_W(SLOPE_W)
   ) u_slope_bin (
       .clk_i(clk_i),
-      .en_i (valid_q[1] || valid_q[2]),
+      .en_i (1'b1),
       .a_i  (bin_s1),
       .b_i  (slope_s1),
       .p_o  (slope_bin_s3)

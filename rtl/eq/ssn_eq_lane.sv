@@ -99,21 +99,18 @@ module ssn_eq_lane
     end
   end
 
-  // Stages 2 and 3: squares of the estimates and of the unrotated bins, and
-  // the rotation products
-  logic square_en;
-  logic rotate_en;
-  logic [SQ_W-1:0] h_ii_s3[NANT];
-  logic [SQ_W-1:0] h_qq_s3[NANT];
-  logic [SQ_W-1:0] y_ii_s3[NANT];
-  logic [SQ_W-1:0] y_qq_s3[NANT];
+  // Squares of the estimates and of the unrotated bins in stages 2 and 3,
+  // rotation products in stages 3 and 4. The multipliers run on every cycle
+  // because their operands come from enabled flops and hold between beats,
+  // and an enable would put a mux at the end of their longest paths.
+  logic [  SQ_W-1:0] h_ii_s3  [NANT];
+  logic [  SQ_W-1:0] h_qq_s3  [NANT];
+  logic [  SQ_W-1:0] y_ii_s3  [NANT];
+  logic [  SQ_W-1:0] y_qq_s3  [NANT];
   logic [PROD_W-1:0] rot_ic_s4[NANT];
   logic [PROD_W-1:0] rot_qs_s4[NANT];
   logic [PROD_W-1:0] rot_qc_s4[NANT];
   logic [PROD_W-1:0] rot_is_s4[NANT];
-
-  assign square_en = valid_q[0] || valid_q[1];
-  assign rotate_en = valid_q[1] || valid_q[2];
 
   for (genvar a = 0; a < NANT; a++) begin : g_front
     ssn_mul #(
@@ -121,7 +118,7 @@ module ssn_eq_lane
         .B_W(IQ_W)
     ) u_h_ii (
         .clk_i(clk_i),
-        .en_i (square_en),
+        .en_i (1'b1),
         .a_i  (h_s1[a].i),
         .b_i  (h_s1[a].i),
         .p_o  (h_ii_s3[a])
@@ -132,7 +129,7 @@ module ssn_eq_lane
         .B_W(IQ_W)
     ) u_h_qq (
         .clk_i(clk_i),
-        .en_i (square_en),
+        .en_i (1'b1),
         .a_i  (h_s1[a].q),
         .b_i  (h_s1[a].q),
         .p_o  (h_qq_s3[a])
@@ -143,7 +140,7 @@ module ssn_eq_lane
         .B_W(IQ_W)
     ) u_y_ii (
         .clk_i(clk_i),
-        .en_i (square_en),
+        .en_i (1'b1),
         .a_i  (y_s1[a].i),
         .b_i  (y_s1[a].i),
         .p_o  (y_ii_s3[a])
@@ -154,7 +151,7 @@ module ssn_eq_lane
         .B_W(IQ_W)
     ) u_y_qq (
         .clk_i(clk_i),
-        .en_i (square_en),
+        .en_i (1'b1),
         .a_i  (y_s1[a].q),
         .b_i  (y_s1[a].q),
         .p_o  (y_qq_s3[a])
@@ -165,7 +162,7 @@ module ssn_eq_lane
         .B_W(TRIG_W)
     ) u_rot_ic (
         .clk_i(clk_i),
-        .en_i (rotate_en),
+        .en_i (1'b1),
         .a_i  (y_s2[a].i),
         .b_i  (cos_s2[a]),
         .p_o  (rot_ic_s4[a])
@@ -176,7 +173,7 @@ module ssn_eq_lane
         .B_W(TRIG_W)
     ) u_rot_qs (
         .clk_i(clk_i),
-        .en_i (rotate_en),
+        .en_i (1'b1),
         .a_i  (y_s2[a].q),
         .b_i  (sin_s2[a]),
         .p_o  (rot_qs_s4[a])
@@ -187,7 +184,7 @@ module ssn_eq_lane
         .B_W(TRIG_W)
     ) u_rot_qc (
         .clk_i(clk_i),
-        .en_i (rotate_en),
+        .en_i (1'b1),
         .a_i  (y_s2[a].q),
         .b_i  (cos_s2[a]),
         .p_o  (rot_qc_s4[a])
@@ -198,7 +195,7 @@ module ssn_eq_lane
         .B_W(TRIG_W)
     ) u_rot_is (
         .clk_i(clk_i),
-        .en_i (rotate_en),
+        .en_i (1'b1),
         .a_i  (y_s2[a].i),
         .b_i  (sin_s2[a]),
         .p_o  (rot_is_s4[a])
@@ -266,8 +263,7 @@ module ssn_eq_lane
     end
   end
 
-  // Stage 6: combined channel power and bin power; conj(H) Yr products
-  // start
+  // Stage 6: combined channel power and bin power
   logic [DEN_W-1:0] den_s6;
   logic [ Y2_W-1:0] y2_s6;
 
@@ -280,13 +276,11 @@ module ssn_eq_lane
 
   assign stat_y2_o = y2_s6;
 
-  logic combine_en;
+  // Stages 6 and 7: conj(H) Yr
   logic [MRC_W-1:0] mrc_ii_s7[NANT];
   logic [MRC_W-1:0] mrc_qq_s7[NANT];
   logic [MRC_W-1:0] mrc_iq_s7[NANT];
   logic [MRC_W-1:0] mrc_qi_s7[NANT];
-
-  assign combine_en = valid_q[4] || valid_q[5];
 
   for (genvar a = 0; a < NANT; a++) begin : g_combine
     ssn_mul #(
@@ -294,7 +288,7 @@ module ssn_eq_lane
         .B_W(YR_W)
     ) u_mrc_ii (
         .clk_i(clk_i),
-        .en_i (combine_en),
+        .en_i (1'b1),
         .a_i  (h_d[H_DELAY-1][a].i),
         .b_i  (yr_i_s5[a]),
         .p_o  (mrc_ii_s7[a])
@@ -305,7 +299,7 @@ module ssn_eq_lane
         .B_W(YR_W)
     ) u_mrc_qq (
         .clk_i(clk_i),
-        .en_i (combine_en),
+        .en_i (1'b1),
         .a_i  (h_d[H_DELAY-1][a].q),
         .b_i  (yr_q_s5[a]),
         .p_o  (mrc_qq_s7[a])
@@ -316,7 +310,7 @@ module ssn_eq_lane
         .B_W(YR_W)
     ) u_mrc_iq (
         .clk_i(clk_i),
-        .en_i (combine_en),
+        .en_i (1'b1),
         .a_i  (h_d[H_DELAY-1][a].i),
         .b_i  (yr_q_s5[a]),
         .p_o  (mrc_iq_s7[a])
@@ -327,7 +321,7 @@ module ssn_eq_lane
         .B_W(YR_W)
     ) u_mrc_qi (
         .clk_i(clk_i),
-        .en_i (combine_en),
+        .en_i (1'b1),
         .a_i  (h_d[H_DELAY-1][a].q),
         .b_i  (yr_i_s5[a]),
         .p_o  (mrc_qi_s7[a])
@@ -371,14 +365,14 @@ module ssn_eq_lane
 
   // Stages 8 to 12: reciprocal of the mantissa
   logic [RECIP_W-1:0] recip_s12;
-  logic recip_valid;
+  logic unused_recip_valid;
 
   ssn_eq_recip u_recip (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(valid_q[6]),
       .mant_i (mant_s7),
-      .valid_o(recip_valid),
+      .valid_o(unused_recip_valid),
       .recip_o(recip_s12)
   );
 
@@ -487,11 +481,8 @@ module ssn_eq_lane
 
   // Stages 13 and 14: numerator times reciprocal
   localparam int unsigned PX_W = Q_W + RECIP_W + 1;
-  logic scale_en;
   logic [Q_W+RECIP_W-1:0] px_i_s14;
   logic [Q_W+RECIP_W-1:0] px_q_s14;
-
-  assign scale_en = recip_valid || valid_q[12];
 
   ssn_mul #(
       .A_W     (RECIP_W),
@@ -500,7 +491,7 @@ module ssn_eq_lane
       .B_SIGNED(1'b1)
   ) u_scale_i (
       .clk_i(clk_i),
-      .en_i (scale_en),
+      .en_i (1'b1),
       .a_i  (recip_s12),
       .b_i  (q_i_s12),
       .p_o  (px_i_s14)
@@ -513,7 +504,7 @@ module ssn_eq_lane
       .B_SIGNED(1'b1)
   ) u_scale_q (
       .clk_i(clk_i),
-      .en_i (scale_en),
+      .en_i (1'b1),
       .a_i  (recip_s12),
       .b_i  (q_q_s12),
       .p_o  (px_q_s14)

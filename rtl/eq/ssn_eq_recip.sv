@@ -57,7 +57,7 @@ module ssn_eq_recip
       .B_SIGNED(1'b0)
   ) u_error (
       .clk_i(clk_i),
-      .en_i (valid_q[0] || valid_q[1]),
+      .en_i (1'b1),
       .a_i  (seed_neg_s1),
       .b_i  (mant_s1),
       .p_o  (error_product)
@@ -87,7 +87,7 @@ module ssn_eq_recip
       .B_SIGNED(1'b0)
   ) u_refine (
       .clk_i(clk_i),
-      .en_i (valid_q[2] || valid_q[3]),
+      .en_i (1'b1),
       .a_i  (seed_s3),
       .b_i  (error_s3),
       .p_o  (recip_s5)

@@ -289,7 +289,7 @@ module ssn_eq_stats
       .B_SIGNED(1'b0)
   ) u_noise (
       .clk_i(clk_i),
-      .en_i (valid_q[7] || valid_q[8]),
+      .en_i (1'b1),
       .a_i  (c_recip_t8),
       .b_i  (q_mant_d[MANT_DELAY-1]),
       .p_o  (np_t10)
