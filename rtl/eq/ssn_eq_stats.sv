@@ -247,8 +247,8 @@ module ssn_eq_stats
     end
   end
 
-  // T8 and T9: empty-bin mantissa times 1/count. The level, the shift and the
-  // flags wait for the product.
+  // T9 and T10: empty-bin mantissa times 1/count. The level, the shift and
+  // the flags wait for the product.
   localparam int unsigned MANT_DELAY = 5;
   localparam int unsigned SIDE_DELAY = 7;
   localparam int unsigned LEVEL_DELAY = 2;
