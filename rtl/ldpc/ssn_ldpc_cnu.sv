@@ -85,12 +85,10 @@ module ssn_ldpc_cnu
   logic q_neg;
   logic [MAG_W-1:0] r_new_min1;
   logic [MAG_W-1:0] r_new_min2;
-  logic r_new_second;
+  logic [MAG_W-1:0] r_new_mag;
   logic r_new_neg;
-  logic signed [APP_W-1:0] app_up_min1;
-  logic signed [APP_W-1:0] app_up_min2;
-  logic signed [APP_W-1:0] app_down_min1;
-  logic signed [APP_W-1:0] app_down_min2;
+  logic signed [APP_W-1:0] app_up;
+  logic signed [APP_W-1:0] app_down;
   logic signed [APP_W-1:0] app_new;
 
   function automatic logic signed [APP_W-1:0] saturate(logic signed [APP_W:0] value);
@@ -101,15 +99,6 @@ module ssn_ldpc_cnu
       return $signed(APP_MIN[APP_W-1:0]);
     end
     return $signed(value[APP_W-1:0]);
-  endfunction
-
-  function automatic logic signed [APP_W-1:0] app_sum(logic [APP_W-1:0] q,
-                                                      logic [MAG_W-1:0] magnitude, logic down);
-    logic signed [APP_W:0] wide_q;
-    logic signed [APP_W:0] wide_r;
-    wide_q = $signed({q[APP_W-1], q});
-    wide_r = $signed((APP_W + 1)'(magnitude));
-    return saturate(down ? wide_q - wide_r : wide_q + wide_r);
   endfunction
 
   function automatic logic [MAG_W-1:0] offset(logic [MAG_W-1:0] magnitude);
@@ -198,28 +187,17 @@ module ssn_ldpc_cnu
 
   // A = Q + R_new, or the old value for a frozen codeword. Q, its position
   // and its sign come late from the Q memory, so both offsets are taken from
-  // the result registers, the four sums for either magnitude and either sign
-  // are formed first, and the position compare and the sign only pick one.
+  // the result registers and both sums are formed before the sign picks one.
   assign r_new_min1 = offset(result_q.min1);
   assign r_new_min2 = offset(result_q.min2);
-  assign r_new_second = wr1_pos_i == result_q.index;
+  assign r_new_mag = (wr1_pos_i == result_q.index) ? r_new_min2 : r_new_min1;
   assign r_new_neg = result_q.product ^ wr1_q_i[APP_W-1];
 
-  assign app_up_min1 = app_sum(wr1_q_i, r_new_min1, 1'b0);
-  assign app_up_min2 = app_sum(wr1_q_i, r_new_min2, 1'b0);
-  assign app_down_min1 = app_sum(wr1_q_i, r_new_min1, 1'b1);
-  assign app_down_min2 = app_sum(wr1_q_i, r_new_min2, 1'b1);
-
-  always_comb begin
-    case ({
-      r_new_neg, r_new_second
-    })
-      2'b00:   app_new = app_up_min1;
-      2'b01:   app_new = app_up_min2;
-      2'b10:   app_new = app_down_min1;
-      default: app_new = app_down_min2;
-    endcase
-  end
+  assign app_up = saturate($signed({wr1_q_i[APP_W-1], wr1_q_i}) + $signed((APP_W + 1)'(r_new_mag)));
+  assign app_down = saturate(
+      $signed({wr1_q_i[APP_W-1], wr1_q_i}) - $signed((APP_W + 1)'(r_new_mag))
+  );
+  assign app_new = r_new_neg ? app_down : app_up;
 
   always_ff @(posedge clk_i) begin
     if (wr1_valid_i) begin
