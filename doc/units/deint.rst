@@ -42,11 +42,35 @@ of 48 x ``LLR_W`` bits. Stored column ``t`` of a group is pool column
 ``(first_col + t) mod 104``, and codeword ``k`` of the group uses lanes
 ``k·Z`` to ``(k+1)·Z - 1``. A flag per column and chunk records whether the
 chunk has been written since its column was claimed. The oldest pending chunk
-is picked and its index registered, and in the next cycle the chunk moves to
-an issue register. The pick compares age, symbol and end lane only, because
-the tree keeps the lower candidate on a tie, and the picked chunk is excluded
-by a one-hot copy of the index. A picked chunk keeps its pending register until that move,
-but takes no further part in the pick, so one chunk per cycle still passes.
+is picked in two levels. The sixteen pending registers form four groups of
+four candidates, and each group registers its winner and the winner's rank.
+In the next cycle the pick chooses among the four group winners and registers
+the index, and a cycle later the chunk moves to an issue register. The rank
+holds age, symbol and end lane only, because both levels keep the lower
+candidate on a tie, and the picked chunk is excluded by a one-hot copy of the
+index. A picked chunk keeps its pending register until that move, but takes
+no further part in the pick, so one chunk per cycle still passes. With the
+engine free, a chunk reaches the issue register three cycles after it
+arrives.
+
+A group register holds the winner of the previous cycle, so three cases need
+care:
+
+* The group's winner is picked. The group then loads the best of its other
+  candidates instead of the same chunk, so a group can supply chunks in
+  consecutive cycles and no chunk is picked twice.
+* A chunk becomes a candidate, because it arrives or because the side part
+  of a merged chunk is stored. It reaches the second level one cycle later,
+  like every other chunk. A newly arrived chunk is younger than every pending
+  one, so the delay never lets it pass an older chunk.
+* The chunks age. Every age steps together and all group registers load in
+  the same cycle, so the registered ranks order the winners as the live ones
+  would.
+
+Each pick is therefore the one a single tree over all sixteen candidates
+would make among the chunks that were candidates in both the current and
+the previous cycle.
+
 The pool engine takes one chunk per cycle from the issue register through four
 stages (address and flag, read data and side part registered, merge and add,
 write):
@@ -213,4 +237,7 @@ in a whole run of several bursts.
 
 ``ssn_deint_chk`` checks the handshakes, that no write goes to a column the
 decoder owns, that frees and reads only touch decoder-owned columns in ring
-order, that claims only take free columns, and the beat order.
+order, that claims only take free columns, and the beat order. It also
+compares every pick with a single-level reference pick over the candidates
+of the current and the previous cycle, and checks that no chunk is issued
+twice.

@@ -28,5 +28,12 @@ bind ssn_deint ssn_deint_chk u_ssn_deint_chk (
     .picked_valid           (u_rows.picked_valid_q),
     .picked                 (u_rows.picked_q),
     .picked_hot             (u_rows.picked_hot_q),
+    .cand_valid             (u_rows.cand_valid),
+    .cand_rank              (u_rows.cand_rank),
+    .pick_valid             (u_rows.pick_valid),
+    .pick                   (u_rows.pick),
+    .issue_load             (u_rows.issue_load),
+    .main_valid             (u_rows.main_valid_q),
+    .start_valid            (u_rows.start_valid_q),
     .pool_stages_busy       (u_pool.s2_valid_q || u_pool.s3_valid_q || u_pool.s4_valid_q)
 );

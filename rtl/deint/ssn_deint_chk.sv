@@ -1,36 +1,48 @@
 // Bound assertions for the deinterleaver
 module ssn_deint_chk
   import ssn_pkg::*;
-(
-    input logic                                           clk_i,
-    input logic                                           rst_ni,
-    input logic                                           demap_deint_valid_i,
-    input logic                                           demap_deint_ready_o,
-    input ssn_llr_t                                       demap_deint_beat_i,
-    input logic                                           deint_ldpc_valid_o,
-    input logic                                           deint_ldpc_ready_i,
-    input ssn_group_t                                     deint_ldpc_beat_o,
-    input logic                                           ldpc_deint_rd_valid_i,
-    input logic                                           ldpc_deint_rd_ready_o,
-    input logic       [                   POOL_COL_W-1:0] ldpc_deint_rd_col_i,
-    input logic                                           ldpc_deint_free_valid_i,
-    input logic       [                        COL_W-1:0] ldpc_deint_free_cols_i,
-    input logic                                           pool_write_valid,
-    input logic       [                   POOL_COL_W-1:0] pool_write_col,
-    input logic                                           claim,
-    input logic       [                   POOL_COL_W-1:0] head_q,
-    input logic       [                        COL_W-1:0] stored_q,
-    input logic                                           group_push,
-    input logic       [                   POOL_COL_W-1:0] push_first_col,
-    input logic       [                              1:0] group_active,
-    input logic                                           op_valid,
-    input logic                                           op_tag,
-    input logic       [                        COL_W-1:0] op_col,
-    input logic       [                              1:0] rows_busy,
-    input logic                                           picked_valid,
-    input logic       [$clog2(2*ssn_deint_pkg::ROWS)-1:0] picked,
-    input logic       [        2*ssn_deint_pkg::ROWS-1:0] picked_hot,
-    input logic                                           pool_stages_busy
+#(
+    localparam int unsigned ROWS = ssn_deint_pkg::ROWS,
+    localparam int unsigned CANDIDATES = 2 * ROWS,
+    localparam int unsigned CAND_W = $clog2(CANDIDATES),
+    localparam int unsigned RANK_W = ssn_deint_pkg::STAMP_W + ssn_deint_pkg::LANE_W + 1
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        demap_deint_valid_i,
+    input logic                        demap_deint_ready_o,
+    input ssn_llr_t                    demap_deint_beat_i,
+    input logic                        deint_ldpc_valid_o,
+    input logic                        deint_ldpc_ready_i,
+    input ssn_group_t                  deint_ldpc_beat_o,
+    input logic                        ldpc_deint_rd_valid_i,
+    input logic                        ldpc_deint_rd_ready_o,
+    input logic       [POOL_COL_W-1:0] ldpc_deint_rd_col_i,
+    input logic                        ldpc_deint_free_valid_i,
+    input logic       [     COL_W-1:0] ldpc_deint_free_cols_i,
+    input logic                        pool_write_valid,
+    input logic       [POOL_COL_W-1:0] pool_write_col,
+    input logic                        claim,
+    input logic       [POOL_COL_W-1:0] head_q,
+    input logic       [     COL_W-1:0] stored_q,
+    input logic                        group_push,
+    input logic       [POOL_COL_W-1:0] push_first_col,
+    input logic       [           1:0] group_active,
+    input logic                        op_valid,
+    input logic                        op_tag,
+    input logic       [     COL_W-1:0] op_col,
+    input logic       [           1:0] rows_busy,
+    input logic                        picked_valid,
+    input logic       [    CAND_W-1:0] picked,
+    input logic       [CANDIDATES-1:0] picked_hot,
+    input logic                        cand_valid             [CANDIDATES],
+    input logic       [    RANK_W-1:0] cand_rank              [CANDIDATES],
+    input logic                        pick_valid,
+    input logic       [    CAND_W-1:0] pick,
+    input logic                        issue_load,
+    input logic                        main_valid             [      ROWS],
+    input logic                        start_valid            [      ROWS],
+    input logic                        pool_stages_busy
 );
 
   // Column owners: deint from the claim, ldpc from the DATA beat to the free
@@ -198,6 +210,64 @@ module ssn_deint_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) picked_hot == (picked_valid ? $bits(
       picked_hot
   )'(1) << picked : '0));
+
+  // Reference pick: the oldest chunk among the candidates of both this cycle
+  // and the last one, the lower index on a tie
+  logic [CANDIDATES-1:0] cand_last_q;
+  logic [CANDIDATES-1:0] pending;
+  logic [CANDIDATES-1:0] pending_last_q;
+  logic [CANDIDATES-1:0] issued_q;
+  logic                  expect_valid;
+  logic [    CAND_W-1:0] expect_index;
+  logic [    RANK_W-1:0] expect_rank;
+
+  always_comb begin
+    expect_valid = 1'b0;
+    expect_index = '0;
+    expect_rank  = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      if (cand_last_q[i] && cand_valid[i] && (!expect_valid || (cand_rank[i] < expect_rank))) begin
+        expect_valid = 1'b1;
+        expect_index = CAND_W'(i);
+        expect_rank  = cand_rank[i];
+      end
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      pending[r] = main_valid[r];
+      pending[ROWS+r] = start_valid[r];
+    end
+  end
+
+  // A chunk counts as issued from its move to the issue register until its
+  // pending register takes a new chunk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_last_q <= '0;
+      pending_last_q <= '0;
+      issued_q <= '0;
+    end else begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        cand_last_q[i] <= cand_valid[i];
+        if (issue_load && (picked == CAND_W'(i))) begin
+          issued_q[i] <= 1'b1;
+        end else if (pending[i] && !pending_last_q[i]) begin
+          issued_q[i] <= 1'b0;
+        end
+      end
+      pending_last_q <= pending;
+    end
+  end
+
+  a_pick_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pick_valid == expect_valid) && (!pick_valid || (pick == expect_index)));
+
+  a_issue_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_load |-> pending[picked]);
+
+  a_issue_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_load |-> !issued_q[picked] || (pending[picked] && !pending_last_q[picked]));
 
   // The registered read ready is only high while no chunk op is in the pool
   // engine, so a granted read never meets a write

@@ -1,13 +1,14 @@
 // Smallest rank among the valid candidates, as a balanced tree
 module ssn_deint_pick #(
-    parameter int unsigned N = 16,
+    parameter int unsigned N = 4,
     parameter int unsigned RANK_W = 8,
     localparam int unsigned INDEX_W = $clog2(N)
 ) (
     input  logic               valid_i[N],
     input  logic [ RANK_W-1:0] rank_i [N],
     output logic               valid_o,
-    output logic [INDEX_W-1:0] index_o
+    output logic [INDEX_W-1:0] index_o,
+    output logic [ RANK_W-1:0] rank_o
 );
 
   localparam int unsigned LEVELS = INDEX_W;
@@ -41,5 +42,6 @@ module ssn_deint_pick #(
 
   assign valid_o = level_valid[LEVELS][0];
   assign index_o = level_index[LEVELS][0];
+  assign rank_o  = level_rank[LEVELS][0];
 
 endmodule

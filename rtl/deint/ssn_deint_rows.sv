@@ -47,44 +47,64 @@ module ssn_deint_rows
 
   localparam int unsigned CANDIDATES = 2 * ROWS;
   localparam int unsigned CAND_W = $clog2(CANDIDATES);
+  localparam int unsigned GROUP_SIZE = 4;
+  localparam int unsigned GROUPS = CANDIDATES / GROUP_SIZE;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned SUB_W = $clog2(GROUP_SIZE);
   localparam int unsigned RANK_W = STAMP_W + 1 + LANE_W;
   localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(CHUNK_LANES - 1);
 
   // Row state
-  ssn_deint_pos_t                    pos_q           [       ROWS];
-  logic           [      LANE_W-1:0] lo_q            [       ROWS];
-  logic           [       LLR_W-1:0] asm_q           [       ROWS] [CHUNK_LANES];
+  ssn_deint_pos_t                    pos_q            [       ROWS];
+  logic           [      LANE_W-1:0] lo_q             [       ROWS];
+  logic           [       LLR_W-1:0] asm_q            [       ROWS] [CHUNK_LANES];
 
   // Pending chunks, one full or end chunk and one row-start chunk per row
-  logic                              main_valid_q    [       ROWS];
-  ssn_deint_op_t                     main_op_q       [       ROWS];
-  logic           [       LLR_W-1:0] main_data_q     [       ROWS] [CHUNK_LANES];
-  logic                              start_valid_q   [       ROWS];
-  ssn_deint_op_t                     start_op_q      [       ROWS];
-  logic           [       LLR_W-1:0] start_data_q    [       ROWS] [CHUNK_LANES];
+  logic                              main_valid_q     [       ROWS];
+  ssn_deint_op_t                     main_op_q        [       ROWS];
+  logic           [       LLR_W-1:0] main_data_q      [       ROWS] [CHUNK_LANES];
+  logic                              start_valid_q    [       ROWS];
+  ssn_deint_op_t                     start_op_q       [       ROWS];
+  logic           [       LLR_W-1:0] start_data_q     [       ROWS] [CHUNK_LANES];
 
   logic           [SIDE_ENTRIES-1:0] side_valid_q;
   logic           [     STAMP_W-1:0] stamp_q;
 
   // Age of each pending chunk, always stamp_q minus its op's stamp. It is
   // counted here so that the selection starts from registers.
-  logic           [     STAMP_W-1:0] main_age_q      [       ROWS];
-  logic           [     STAMP_W-1:0] start_age_q     [       ROWS];
+  logic           [     STAMP_W-1:0] main_age_q       [       ROWS];
+  logic           [     STAMP_W-1:0] start_age_q      [       ROWS];
 
   // Per-row events
-  ssn_deint_pos_t                    pos_b           [       ROWS];
-  logic                              flush_a         [       ROWS];
-  logic                              flush_b         [       ROWS];
-  logic                              is_start_a      [       ROWS];
-  logic                              is_start_b      [       ROWS];
-  ssn_deint_op_t                     op_a            [       ROWS];
-  ssn_deint_op_t                     op_b            [       ROWS];
-  logic           [      LANE_W-1:0] lo_b            [       ROWS];
+  ssn_deint_pos_t                    pos_b            [       ROWS];
+  logic                              flush_a          [       ROWS];
+  logic                              flush_b          [       ROWS];
+  logic                              is_start_a       [       ROWS];
+  logic                              is_start_b       [       ROWS];
+  ssn_deint_op_t                     op_a             [       ROWS];
+  ssn_deint_op_t                     op_b             [       ROWS];
+  logic           [      LANE_W-1:0] lo_b             [       ROWS];
 
   // Selection
-  logic                              cand_valid      [ CANDIDATES];
-  logic           [      RANK_W-1:0] cand_rank       [ CANDIDATES];
+  logic                              cand_valid       [ CANDIDATES];
+  logic           [      RANK_W-1:0] cand_rank        [ CANDIDATES];
+  logic                              group_cand_valid [     GROUPS] [ GROUP_SIZE];
+  logic                              group_rest_cand  [     GROUPS] [ GROUP_SIZE];
+  logic           [      RANK_W-1:0] group_cand_rank  [     GROUPS] [ GROUP_SIZE];
+  logic                              group_top_valid  [     GROUPS];
+  logic           [       SUB_W-1:0] group_top_index  [     GROUPS];
+  logic           [      RANK_W-1:0] group_top_rank   [     GROUPS];
+  logic                              group_rest_valid [     GROUPS];
+  logic           [       SUB_W-1:0] group_rest_index [     GROUPS];
+  logic           [      RANK_W-1:0] group_rest_rank  [     GROUPS];
+  logic                              group_taken      [     GROUPS];
+  logic                              group_valid_q    [     GROUPS];
+  logic           [  GROUP_SIZE-1:0] group_hot_q      [     GROUPS];
+  logic           [       SUB_W-1:0] group_index_q    [     GROUPS];
+  logic           [      RANK_W-1:0] group_rank_q     [     GROUPS];
   logic                              pick_valid;
+  logic           [     GROUP_W-1:0] pick_group;
+  logic           [      RANK_W-1:0] unused_pick_rank;
   logic           [      CAND_W-1:0] pick;
   logic                              pick_load;
   logic                              picked_valid_q;
@@ -93,9 +113,9 @@ module ssn_deint_rows
   logic                              issue_load;
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
-  logic           [       LLR_W-1:0] issue_data_q    [CHUNK_LANES];
+  logic           [       LLR_W-1:0] issue_data_q     [CHUNK_LANES];
   ssn_deint_op_t                     pick_op;
-  logic           [       LLR_W-1:0] pick_data       [CHUNK_LANES];
+  logic           [       LLR_W-1:0] pick_data        [CHUNK_LANES];
   logic                              side_pick_valid;
   logic           [       ROW_W-1:0] side_pick;
 
@@ -275,9 +295,9 @@ module ssn_deint_rows
   // The chunk already picked stays pending until it moves to the issue
   // register, but is no longer a candidate. The inverted end lane orders as
   // LANE_LAST minus it would, without a subtraction in front of the tree.
-  // The row needs no place in the rank, because the tree keeps the lower
+  // The row needs no place in the rank, because the trees keep the lower
   // candidate on a tie, and the picked chunk is excluded by a one-hot copy
-  // of the pick so that no compare stands in front of the tree.
+  // of the pick so that no compare stands in front of the trees.
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       cand_valid[r] = main_valid_q[r] && (!main_op_q[r].merge || side_valid_q[main_op_q[r].side]) &&
@@ -288,20 +308,109 @@ module ssn_deint_rows
     end
   end
 
+  // The pick takes two levels. Each group of four candidates registers its
+  // winner, and in the next cycle the pick chooses among the group winners.
+  // Every group register is loaded in the same cycle and every age steps
+  // together, so the registered ranks still order the chunks a cycle later.
+  // A chunk becomes a candidate of the second level one cycle after it
+  // arrives, which cannot put it ahead of an older chunk. A newly pending
+  // chunk is younger than every other one, and a merge chunk whose side part
+  // lands is delayed in the same way as every other chunk.
+  //
+  // The register of a group whose winner is picked must not offer that
+  // chunk again. Such a group loads the best of its other candidates
+  // instead, so it can supply the next chunk straight away.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        group_cand_valid[g][k] = cand_valid[g*GROUP_SIZE+k];
+        group_cand_rank[g][k]  = cand_rank[g*GROUP_SIZE+k];
+        group_rest_cand[g][k]  = cand_valid[g*GROUP_SIZE+k] && !group_hot_q[g][k];
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    ssn_deint_pick #(
+        .N     (GROUP_SIZE),
+        .RANK_W(RANK_W)
+    ) u_top (
+        .valid_i(group_cand_valid[g]),
+        .rank_i (group_cand_rank[g]),
+        .valid_o(group_top_valid[g]),
+        .index_o(group_top_index[g]),
+        .rank_o (group_top_rank[g])
+    );
+
+    ssn_deint_pick #(
+        .N     (GROUP_SIZE),
+        .RANK_W(RANK_W)
+    ) u_rest (
+        .valid_i(group_rest_cand[g]),
+        .rank_i (group_cand_rank[g]),
+        .valid_o(group_rest_valid[g]),
+        .index_o(group_rest_index[g]),
+        .rank_o (group_rest_rank[g])
+    );
+  end
+
   ssn_deint_pick #(
-      .N     (CANDIDATES),
+      .N     (GROUPS),
       .RANK_W(RANK_W)
   ) u_pick (
-      .valid_i(cand_valid),
-      .rank_i (cand_rank),
+      .valid_i(group_valid_q),
+      .rank_i (group_rank_q),
       .valid_o(pick_valid),
-      .index_o(pick)
+      .index_o(pick_group),
+      .rank_o (unused_pick_rank)
   );
 
+  assign pick = {pick_group, group_index_q[pick_group]};
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_taken[g] = pick_load && pick_valid && (pick_group == GROUP_W'(g));
+    end
+  end
+
+  // Group winners
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_valid_q[g] <= 1'b0;
+        group_hot_q[g]   <= '0;
+      end
+    end else if (flush_i) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_valid_q[g] <= 1'b0;
+        group_hot_q[g]   <= '0;
+      end
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_taken[g]) begin
+          group_valid_q[g] <= group_rest_valid[g];
+          group_hot_q[g]   <= group_rest_valid[g] ? GROUP_SIZE'(1) << group_rest_index[g] : '0;
+        end else begin
+          group_valid_q[g] <= group_top_valid[g];
+          group_hot_q[g]   <= group_top_valid[g] ? GROUP_SIZE'(1) << group_top_index[g] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      if (group_taken[g] ? group_rest_valid[g] : group_top_valid[g]) begin
+        group_index_q[g] <= group_taken[g] ? group_rest_index[g] : group_top_index[g];
+        group_rank_q[g]  <= group_taken[g] ? group_rest_rank[g] : group_top_rank[g];
+      end
+    end
+  end
+
   // The pick is registered as an index, and the chunk it names moves to the
-  // issue register a cycle later. This keeps the selection tree and the
-  // 16-way chunk select in separate cycles, and the issue register keeps the
-  // select and the pool's address and flag lookup apart.
+  // issue register a cycle later. This keeps the second level of the pick
+  // and the 16-way chunk select in separate cycles, and the issue register
+  // keeps the select and the pool's address and flag lookup apart.
   assign issue_load = picked_valid_q && !flush_i && (!issue_valid_q || op_ready_i);
   assign pick_load = !picked_valid_q || issue_load;
   assign op_valid_o = issue_valid_q && !flush_i;
