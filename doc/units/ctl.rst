@@ -44,9 +44,10 @@ Four 8-bit counters carry the whole queue state: the next sequence number to
 post, the head of the descriptor queue, the next trailer expected and the head
 of the completion queue. Queued, in-chain, waiting and outstanding counts are
 differences of these, so they can never disagree with each other. A post is
-checked in three stages (the ``ncw``·E against ``nsym``·ndata·Qm product needs
-most of a cycle), and the verdict in the third cycle after acceptance compares
-the queue and outstanding counts with ``DESC_DEPTH``. A descriptor stays
+checked in three stages. The product ``ncw``·E takes the first two in
+``ssn_mul``, while ``nsym``·ndata and its product with Qm are formed beside
+it. The verdict in the third cycle after acceptance compares the queue and
+outstanding counts with ``DESC_DEPTH``. A descriptor stays
 outstanding until firmware pops its completion, so the completion queue can
 never overflow and ``out_ctl`` needs no ready.
 

@@ -17,9 +17,9 @@ gap: smtbmc yices
 cover: smtbmc yices
 
 [script]
-gap: read_slang -G TAKE_GAP=0 --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
-bmc: read_slang --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
-cover: read_slang --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
+gap: read_slang -G TAKE_GAP=0 --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_mul.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
+bmc: read_slang --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_mul.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
+cover: read_slang --top ssn_ctl_queues_formal ssn_pkg.sv ssn_ram_1r1w.sv ssn_mul.sv ssn_ctl_pkg.sv ssn_ctl_check.sv ssn_ctl_queue.sv ssn_ctl_burst.sv ssn_ctl_queues_formal.sv
 prep -top ssn_ctl_queues_formal
 flatten
 cutpoint w:u_dut.u_check.ok_s3_q
@@ -29,6 +29,7 @@ opt_clean
 [files]
 ../../rtl/common/ssn_pkg.sv
 ../../rtl/common/ssn_ram_1r1w.sv
+../../rtl/common/ssn_mul.sv
 ../../rtl/ctl/ssn_ctl_pkg.sv
 ../../rtl/ctl/ssn_ctl_check.sv
 ../../rtl/ctl/ssn_ctl_queue.sv

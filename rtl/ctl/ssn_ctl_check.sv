@@ -1,8 +1,9 @@
 // Static descriptor checks, four stages from a post to its verdict. The size
 // rule ncw·E/Qm <= nsym·ndata is checked as ncw·E <= nsym·ndata·Qm, which
-// needs no divider: stage 1 forms both products' first factors, stage 2 the
-// right-hand side, stage 3 the compare. The staging registers hold still while
-// the check runs because the write channel is busy with the post.
+// needs no divider. ncw·E takes the two stages of the shared multiplier,
+// beside them stage 1 forms nsym·ndata and stage 2 the right-hand side, and
+// stage 3 compares. The staging registers hold still while the check runs
+// because the write channel is busy with the post.
 module ssn_ctl_check
   import ssn_pkg::*;
 #(
@@ -27,8 +28,7 @@ module ssn_ctl_check
   logic [2:0] valid_q;
   logic fields_s1_q;
   logic fields_s2_q;
-  logic [LHS_W-1:0] lhs_s1_q;
-  logic [LHS_W-1:0] lhs_s2_q;
+  logic [LHS_W-1:0] lhs_s2;
   logic [DATA_W-1:0] data_s1_q;
   qam_e qam_s1_q;
   logic [RHS_W-1:0] rhs_s2_q;
@@ -90,7 +90,21 @@ module ssn_ctl_check
     if (desc_i.ncw == '0) fields_ok = 1'b0;
   end
 
-  // Stage 1: ncw·E and nsym·ndata (770 = 512 + 256 + 2, 385 is half of it)
+  // Stages 1 and 2: ncw·E
+  ssn_mul #(
+      .A_W     (NCW_W),
+      .B_W     (E_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_lhs (
+      .clk_i(clk_i),
+      .en_i (start_i || valid_q[0]),
+      .a_i  (desc_i.ncw),
+      .b_i  (desc_i.e),
+      .p_o  (lhs_s2)
+  );
+
+  // Stage 1: nsym·ndata (770 = 512 + 256 + 2, 385 is half of it)
   logic [DATA_W-1:0] data_1024;
   assign data_1024 = (DATA_W'(desc_i.nsym) << 9) + (DATA_W'(desc_i.nsym) << 8) +
       (DATA_W'(desc_i.nsym) << 1);
@@ -98,7 +112,6 @@ module ssn_ctl_check
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       fields_s1_q <= fields_ok;
-      lhs_s1_q    <= LHS_W'(desc_i.ncw) * LHS_W'(desc_i.e);
       data_s1_q   <= (desc_i.nfft == NFFT_1024) ? data_1024 : (data_1024 >> 1);
       qam_s1_q    <= desc_i.qam;
     end
@@ -108,7 +121,6 @@ module ssn_ctl_check
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       fields_s2_q <= fields_s1_q;
-      lhs_s2_q    <= lhs_s1_q;
       case (qam_s1_q)
         QAM_4:   rhs_s2_q <= RHS_W'(data_s1_q) << 1;
         QAM_16:  rhs_s2_q <= RHS_W'(data_s1_q) << 2;
@@ -122,7 +134,7 @@ module ssn_ctl_check
   // Stage 3: compare
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      ok_s3_q <= fields_s2_q && (lhs_s2_q <= LHS_W'(rhs_s2_q));
+      ok_s3_q <= fields_s2_q && (lhs_s2 <= LHS_W'(rhs_s2_q));
     end
   end
 
