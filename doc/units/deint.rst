@@ -71,8 +71,10 @@ Each pick is therefore the one a single tree over all sixteen candidates
 would make among the chunks that were candidates in both the current and
 the previous cycle.
 
-The pool engine takes one chunk per cycle from the issue register through four
-stages (address and flag, read data and side part registered, merge and add,
+The rows form each chunk's pool column and slice bank as it moves to the
+issue register, so the pool's flag lookup starts from flops. The pool engine
+takes one chunk per cycle from the issue register through four stages
+(address and flag, read data and side part registered, merge and add,
 write):
 
 * If the flag is clear, the chunk is written in the fourth stage, with zeros

@@ -23,7 +23,7 @@ prove: read_slang -D SSN_LEMMAS --top ssn_deint_pool_formal ssn_pkg.sv ssn_ram_1
 prep -top ssn_deint_pool_formal
 cutpoint w:u_dut.u_pool.bank_rdata w:u_dut.u_pool.side_rdata w:u_dut.u_pool.s1_rmw
 cutpoint w:u_dut.div_count_q w:u_dut.row_q
-cutpoint w:u_dut.op_valid w:u_dut.op w:u_dut.op_data w:u_dut.fit_a w:u_dut.fit_ab w:u_dut.rows_busy
+cutpoint w:u_dut.op_valid w:u_dut.op w:u_dut.op_col w:u_dut.op_bank w:u_dut.op_data w:u_dut.fit_a w:u_dut.fit_ab w:u_dut.rows_busy
 cutpoint w:u_dut.side_we w:u_dut.side_waddr w:u_dut.side_wdata
 opt_clean
 memory_map

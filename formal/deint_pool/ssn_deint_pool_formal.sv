@@ -125,11 +125,20 @@ module ssn_deint_pool_formal
 
   // The rows are cut out. They send a chunk only for an open group, inside
   // its stored columns, and count as busy for that group while they do.
+  // The pool column and bank come with the chunk.
+  logic [POOL_COL_W:0] op_sum;
+
+  assign op_sum = (POOL_COL_W + 1)'(u_dut.first_cols[u_dut.op.tag]) + (POOL_COL_W + 1)'(u_dut.op.col);
+
   always_comb begin
     if (rst_ni && u_dut.op_valid) begin
       assume (group_active[u_dut.op.tag]);
       assume (u_dut.rows_busy[u_dut.op.tag]);
       assume (u_dut.op.col < u_dut.stored_q);
+      assume (u_dut.op_col == ((op_sum >= (POOL_COL_W + 1)'(POOL_COLS)) ?
+          POOL_COL_W'(op_sum - POOL_COLS) : POOL_COL_W'(op_sum)));
+      assume (u_dut.op_bank == BANK_W'((BANK_W'(u_dut.op.slot) << u_dut.z_q) |
+          BANK_W'(u_dut.op.chunk)));
     end
   end
 

@@ -172,6 +172,8 @@ module ssn_deint
   logic                            pool_busy        [          2];
 
   ssn_deint_op_t                   op;
+  logic           [POOL_COL_W-1:0] op_col;
+  logic           [    BANK_W-1:0] op_bank;
   logic                            op_valid;
   logic                            op_ready;
   logic           [     LLR_W-1:0] op_data          [CHUNK_LANES];
@@ -207,6 +209,7 @@ module ssn_deint
   logic                            complete;
   logic                            groups_idle;
   logic                            beat_done;
+  logic                            hdr_take;
 
   assign kill_now = ctl_kill_i[burst_q.seq] && (state_q != ST_IDLE);
   assign flush = killed_q;
@@ -265,6 +268,11 @@ module ssn_deint
   assign groups_idle = !ctx_q[0].active && !ctx_q[1].active;
   assign complete = ctx_q[done_tag_q].active && (ctx_q[done_tag_q].input_done || flush) &&
       !rows_busy[done_tag_q] && !pool_busy[done_tag_q] && out_ready;
+
+  // A header is taken on its own terms, which keeps the symbol walk out of
+  // the enables of the burst settings
+  assign hdr_take = in_valid && (in_beat.kind == BEAT_HDR) && (state_q == ST_IDLE) && !complete &&
+      out_ready;
 
   // Input handshake and output pushes
   always_comb begin
@@ -332,7 +340,7 @@ module ssn_deint
     end else begin
       case (state_q)
         ST_IDLE: begin
-          if (in_valid && in_ready && (in_beat.kind == BEAT_HDR)) begin
+          if (hdr_take) begin
             state_q <= ST_DIV_NS;
             div_count_q <= '0;
             killed_q <= 1'b0;
@@ -426,7 +434,7 @@ module ssn_deint
   always_ff @(posedge clk_i) begin
     case (state_q)
       ST_IDLE: begin
-        if (in_valid && in_ready && (in_beat.kind == BEAT_HDR)) begin
+        if (hdr_take) begin
           burst_q <= in_beat.burst;
           qm_q <= QM_W'(qam_bits(in_beat.burst.desc.qam));
           z_q <= in_beat.burst.desc.z;
@@ -568,6 +576,8 @@ module ssn_deint
       .chunk_last_i((CHUNK_W'(1) << z_q) - 1'b1),
       .col_last_i  (ncols_q - 1'b1),
       .wrapped_i   (wrapped_q),
+      .first_col_i (first_cols),
+      .z_i         (z_q),
       .sym_a_i     (sym_a),
       .sym_b_i     (sym_b),
       .llr_a_i     (llr_a),
@@ -578,6 +588,8 @@ module ssn_deint
       .do_b_i      (do_b),
       .op_valid_o  (op_valid),
       .op_o        (op),
+      .op_col_o    (op_col),
+      .op_bank_o   (op_bank),
       .op_data_o   (op_data),
       .op_ready_i  (op_ready),
       .side_we_o   (side_we),
@@ -592,10 +604,10 @@ module ssn_deint
   ) u_pool (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .z_i          (z_q),
-      .first_col_i  (first_cols),
       .op_valid_i   (op_valid),
       .op_i         (op),
+      .op_col_i     (op_col),
+      .op_bank_i    (op_bank),
       .op_data_i    (op_data),
       .op_ready_o   (op_ready),
       .claim_valid_i(claim),

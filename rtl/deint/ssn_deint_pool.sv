@@ -14,14 +14,13 @@ module ssn_deint_pool
     input logic clk_i,
     input logic rst_ni,
 
-    input lift_e                  z_i,
-    input logic  [POOL_COL_W-1:0] first_col_i[2],
-
     // chunk ops
-    input  logic                      op_valid_i,
-    input  ssn_deint_op_t             op_i,
-    input  logic          [LLR_W-1:0] op_data_i [CHUNK_LANES],
-    output logic                      op_ready_o,
+    input  logic                           op_valid_i,
+    input  ssn_deint_op_t                  op_i,
+    input  logic          [POOL_COL_W-1:0] op_col_i,
+    input  logic          [    BANK_W-1:0] op_bank_i,
+    input  logic          [     LLR_W-1:0] op_data_i [CHUNK_LANES],
+    output logic                           op_ready_o,
 
     // claims clear the written flags
     input logic                  claim_valid_i,
@@ -91,7 +90,6 @@ module ssn_deint_pool
   logic [ POOL_COL_W-1:0] rd1_col_q;
   logic [SLICE_BANKS-1:0] rd1_written;
 
-  logic [   POOL_COL_W:0] s1_sum;
   logic [ POOL_COL_W-1:0] s1_col;
   logic [     BANK_W-1:0] s1_bank;
   logic                   s1_rmw;
@@ -101,15 +99,14 @@ module ssn_deint_pool
   logic [     WORD_W-1:0] side_rdata;
   logic [     WORD_W-1:0] side_wdata;
 
-  assign unused_op_order = ^{op_i.stamp, op_i.second};
+  // The rows give the pool column and bank with the op
+  assign unused_op_order = ^{op_i.stamp, op_i.second, op_i.slot, op_i.col, op_i.chunk};
 
   // Op address
   always_comb begin
-    s1_sum = (POOL_COL_W + 1)'(first_col_i[op_i.tag]) + (POOL_COL_W + 1)'(op_i.col);
-    s1_col = (s1_sum >= (POOL_COL_W + 1)'(POOL_COLS)) ? POOL_COL_W'(s1_sum - POOL_COLS) :
-        POOL_COL_W'(s1_sum);
-    s1_bank = BANK_W'((BANK_W'(op_i.slot) << z_i) | BANK_W'(op_i.chunk));
-    s1_rmw = 1'b0;
+    s1_col  = op_col_i;
+    s1_bank = op_bank_i;
+    s1_rmw  = 1'b0;
     for (int c = 0; c < POOL_COLS; c++) begin
       for (int b = 0; b < SLICE_BANKS; b++) begin
         if ((s1_col == POOL_COL_W'(c)) && (s1_bank == BANK_W'(b))) begin

@@ -13,13 +13,15 @@ module ssn_deint_rows
     input logic rst_ni,
 
     // burst settings
-    input logic                         load_i,
-    input logic                         flush_i,
-    input ssn_deint_pos_t               start_i     [ROWS],
-    input logic           [   QM_W-1:0] qm_i,
-    input logic           [CHUNK_W-1:0] chunk_last_i,
-    input logic           [  COL_W-1:0] col_last_i,
-    input logic                         wrapped_i,
+    input logic                            load_i,
+    input logic                            flush_i,
+    input ssn_deint_pos_t                  start_i     [ROWS],
+    input logic           [      QM_W-1:0] qm_i,
+    input logic           [   CHUNK_W-1:0] chunk_last_i,
+    input logic           [     COL_W-1:0] col_last_i,
+    input logic                            wrapped_i,
+    input logic           [POOL_COL_W-1:0] first_col_i [   2],
+    input lift_e                           z_i,
 
     // symbols of this cycle
     input  ssn_deint_sym_t             sym_a_i,
@@ -32,10 +34,12 @@ module ssn_deint_rows
     input  logic                       do_b_i,
 
     // chunk to the pool
-    output logic                      op_valid_o,
-    output ssn_deint_op_t             op_o,
-    output logic          [LLR_W-1:0] op_data_o [CHUNK_LANES],
-    input  logic                      op_ready_i,
+    output logic                           op_valid_o,
+    output ssn_deint_op_t                  op_o,
+    output logic          [POOL_COL_W-1:0] op_col_o,
+    output logic          [    BANK_W-1:0] op_bank_o,
+    output logic          [     LLR_W-1:0] op_data_o [CHUNK_LANES],
+    input  logic                           op_ready_i,
 
     // side store writes
     output logic              side_we_o,
@@ -113,6 +117,10 @@ module ssn_deint_rows
   logic                              issue_load;
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
+  logic           [  POOL_COL_W-1:0] issue_col_q;
+  logic           [      BANK_W-1:0] issue_bank_q;
+  logic           [  POOL_COL_W-1:0] pick_col;
+  logic           [      BANK_W-1:0] pick_bank;
   logic           [       LLR_W-1:0] issue_data_q     [CHUNK_LANES];
   ssn_deint_op_t                     pick_op;
   logic           [       LLR_W-1:0] pick_data        [CHUNK_LANES];
@@ -410,11 +418,13 @@ module ssn_deint_rows
   // The pick is registered as an index, and the chunk it names moves to the
   // issue register a cycle later. This keeps the second level of the pick
   // and the 16-way chunk select in separate cycles, and the issue register
-  // keeps the select and the pool's address and flag lookup apart.
+  // keeps the select and the pool's flag lookup apart.
   assign issue_load = picked_valid_q && !flush_i && (!issue_valid_q || op_ready_i);
   assign pick_load = !picked_valid_q || issue_load;
   assign op_valid_o = issue_valid_q && !flush_i;
   assign op_o = issue_op_q;
+  assign op_col_o = issue_col_q;
+  assign op_bank_o = issue_bank_q;
   assign op_data_o = issue_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -458,10 +468,23 @@ module ssn_deint_rows
     end
   end
 
+  // Pool column and slice bank of the chunk, formed here so that the pool's
+  // flag lookup starts from a register. The group's first column holds
+  // still while any of its chunks is pending.
+  always_comb begin
+    logic [POOL_COL_W:0] sum;
+    sum = (POOL_COL_W + 1)'(first_col_i[pick_op.tag]) + (POOL_COL_W + 1)'(pick_op.col);
+    pick_col = (sum >= (POOL_COL_W + 1)'(POOL_COLS)) ? POOL_COL_W'(sum - POOL_COLS) :
+        POOL_COL_W'(sum);
+    pick_bank = BANK_W'((BANK_W'(pick_op.slot) << z_i) | BANK_W'(pick_op.chunk));
+  end
+
   always_ff @(posedge clk_i) begin
     if (issue_load) begin
       issue_op_q   <= pick_op;
       issue_data_q <= pick_data;
+      issue_col_q  <= pick_col;
+      issue_bank_q <= pick_bank;
     end
   end
 
