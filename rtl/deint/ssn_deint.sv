@@ -118,6 +118,7 @@ module ssn_deint
   logic           [           3:0] group_first_q;
   ssn_deint_pos_t                  step_q;
   ssn_deint_pos_t                  start_q          [       ROWS];
+  ssn_deint_pos_t                  row_start_q;
   logic           [     ROW_W-1:0] row_q;
 
   // Serial divider
@@ -479,6 +480,7 @@ module ssn_deint
             step_q.col <= COL_W'({div_quo_q[DIV_W-2:0], div_take} >> z_q);
             step_q.chunk <= CHUNK_W'({div_quo_q[DIV_W-2:0], div_take}) & ((CHUNK_W'(1) << z_q) - 1'b1);
             start_q[0] <= '0;
+            row_start_q <= '0;
           end
         end
       end
@@ -492,9 +494,11 @@ module ssn_deint
               LAYER_W'(BG_CORE_LAYERS) : LAYER_W'(stored_q + COL_W'(2) - COL_W'(kb_q));
         end
       end
+      // The last start is kept apart, so no row select stands before the add
       ST_ROWS: begin
         if (row_q != ROW_W'(ROWS - 1)) begin
-          start_q[ROW_W'(row_q+1'b1)] <= pos_add(start_q[row_q], step_q);
+          start_q[ROW_W'(row_q+1'b1)] <= pos_add(row_start_q, step_q);
+          row_start_q <= pos_add(row_start_q, step_q);
         end
       end
       default: begin

@@ -59,56 +59,40 @@ module ssn_deint_rows
   localparam logic [LANE_W-1:0] LANE_LAST = LANE_W'(CHUNK_LANES - 1);
 
   // Row state
-  ssn_deint_pos_t                    pos_q            [       ROWS];
-  logic           [      LANE_W-1:0] lo_q             [       ROWS];
-  logic           [       LLR_W-1:0] asm_q            [       ROWS] [CHUNK_LANES];
+  ssn_deint_pos_t                    pos_q           [       ROWS];
+  logic           [      LANE_W-1:0] lo_q            [       ROWS];
+  logic           [       LLR_W-1:0] asm_q           [       ROWS] [CHUNK_LANES];
 
   // Pending chunks, one full or end chunk and one row-start chunk per row
-  logic                              main_valid_q     [       ROWS];
-  ssn_deint_op_t                     main_op_q        [       ROWS];
-  logic           [       LLR_W-1:0] main_data_q      [       ROWS] [CHUNK_LANES];
-  logic                              start_valid_q    [       ROWS];
-  ssn_deint_op_t                     start_op_q       [       ROWS];
-  logic           [       LLR_W-1:0] start_data_q     [       ROWS] [CHUNK_LANES];
+  logic                              main_valid_q    [       ROWS];
+  ssn_deint_op_t                     main_op_q       [       ROWS];
+  logic           [       LLR_W-1:0] main_data_q     [       ROWS] [CHUNK_LANES];
+  logic                              start_valid_q   [       ROWS];
+  ssn_deint_op_t                     start_op_q      [       ROWS];
+  logic           [       LLR_W-1:0] start_data_q    [       ROWS] [CHUNK_LANES];
 
   logic           [SIDE_ENTRIES-1:0] side_valid_q;
   logic           [     STAMP_W-1:0] stamp_q;
 
   // Age of each pending chunk, always stamp_q minus its op's stamp. It is
   // counted here so that the selection starts from registers.
-  logic           [     STAMP_W-1:0] main_age_q       [       ROWS];
-  logic           [     STAMP_W-1:0] start_age_q      [       ROWS];
+  logic           [     STAMP_W-1:0] main_age_q      [       ROWS];
+  logic           [     STAMP_W-1:0] start_age_q     [       ROWS];
 
   // Per-row events
-  ssn_deint_pos_t                    pos_b            [       ROWS];
-  logic                              flush_a          [       ROWS];
-  logic                              flush_b          [       ROWS];
-  logic                              is_start_a       [       ROWS];
-  logic                              is_start_b       [       ROWS];
-  ssn_deint_op_t                     op_a             [       ROWS];
-  ssn_deint_op_t                     op_b             [       ROWS];
-  logic           [      LANE_W-1:0] lo_b             [       ROWS];
+  ssn_deint_pos_t                    pos_b           [       ROWS];
+  logic                              flush_a         [       ROWS];
+  logic                              flush_b         [       ROWS];
+  logic                              is_start_a      [       ROWS];
+  logic                              is_start_b      [       ROWS];
+  ssn_deint_op_t                     op_a            [       ROWS];
+  ssn_deint_op_t                     op_b            [       ROWS];
+  logic           [      LANE_W-1:0] lo_b            [       ROWS];
 
   // Selection
-  logic                              cand_valid       [ CANDIDATES];
-  logic           [      RANK_W-1:0] cand_rank        [ CANDIDATES];
-  logic                              group_cand_valid [     GROUPS] [ GROUP_SIZE];
-  logic                              group_rest_cand  [     GROUPS] [ GROUP_SIZE];
-  logic           [      RANK_W-1:0] group_cand_rank  [     GROUPS] [ GROUP_SIZE];
-  logic                              group_top_valid  [     GROUPS];
-  logic           [       SUB_W-1:0] group_top_index  [     GROUPS];
-  logic           [      RANK_W-1:0] group_top_rank   [     GROUPS];
-  logic                              group_rest_valid [     GROUPS];
-  logic           [       SUB_W-1:0] group_rest_index [     GROUPS];
-  logic           [      RANK_W-1:0] group_rest_rank  [     GROUPS];
-  logic                              group_taken      [     GROUPS];
-  logic                              group_valid_q    [     GROUPS];
-  logic           [  GROUP_SIZE-1:0] group_hot_q      [     GROUPS];
-  logic           [       SUB_W-1:0] group_index_q    [     GROUPS];
-  logic           [      RANK_W-1:0] group_rank_q     [     GROUPS];
+  logic                              cand_valid      [ CANDIDATES];
+  logic           [      RANK_W-1:0] cand_rank       [ CANDIDATES];
   logic                              pick_valid;
-  logic           [     GROUP_W-1:0] pick_group;
-  logic           [      RANK_W-1:0] unused_pick_rank;
   logic           [      CAND_W-1:0] pick;
   logic                              pick_load;
   logic                              picked_valid_q;
@@ -117,13 +101,9 @@ module ssn_deint_rows
   logic                              issue_load;
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
-  logic           [  POOL_COL_W-1:0] issue_col_q;
-  logic           [      BANK_W-1:0] issue_bank_q;
-  logic           [  POOL_COL_W-1:0] pick_col;
-  logic           [      BANK_W-1:0] pick_bank;
-  logic           [       LLR_W-1:0] issue_data_q     [CHUNK_LANES];
+  logic           [       LLR_W-1:0] issue_data_q    [CHUNK_LANES];
   ssn_deint_op_t                     pick_op;
-  logic           [       LLR_W-1:0] pick_data        [CHUNK_LANES];
+  logic           [       LLR_W-1:0] pick_data       [CHUNK_LANES];
   logic                              side_pick_valid;
   logic           [       ROW_W-1:0] side_pick;
 
@@ -316,6 +296,23 @@ module ssn_deint_rows
     end
   end
 
+  logic                  group_cand_valid [GROUPS] [GROUP_SIZE];
+  logic                  group_rest_cand  [GROUPS] [GROUP_SIZE];
+  logic [    RANK_W-1:0] group_cand_rank  [GROUPS] [GROUP_SIZE];
+  logic                  group_top_valid  [GROUPS];
+  logic [     SUB_W-1:0] group_top_index  [GROUPS];
+  logic [    RANK_W-1:0] group_top_rank   [GROUPS];
+  logic                  group_rest_valid [GROUPS];
+  logic [     SUB_W-1:0] group_rest_index [GROUPS];
+  logic [    RANK_W-1:0] group_rest_rank  [GROUPS];
+  logic                  group_taken      [GROUPS];
+  logic                  group_valid_q    [GROUPS];
+  logic [GROUP_SIZE-1:0] group_hot_q      [GROUPS];
+  logic [     SUB_W-1:0] group_index_q    [GROUPS];
+  logic [    RANK_W-1:0] group_rank_q     [GROUPS];
+  logic [   GROUP_W-1:0] pick_group;
+  logic [    RANK_W-1:0] unused_pick_rank;
+
   // The pick takes two levels. Each group of four candidates registers its
   // winner, and in the next cycle the pick chooses among the group winners.
   // Every group register is loaded in the same cycle and every age steps
@@ -414,6 +411,11 @@ module ssn_deint_rows
       end
     end
   end
+
+  logic [POOL_COL_W-1:0] issue_col_q;
+  logic [    BANK_W-1:0] issue_bank_q;
+  logic [POOL_COL_W-1:0] pick_col;
+  logic [    BANK_W-1:0] pick_bank;
 
   // The pick is registered as an index, and the chunk it names moves to the
   // issue register a cycle later. This keeps the second level of the pick
