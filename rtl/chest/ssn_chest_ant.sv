@@ -1,8 +1,8 @@
 // One antenna of the Wiener filter: pilot history, time filter on one grid
 // point per cycle, a 13-point window of time-filtered values, and the
 // 12-tap frequency filter on two carriers per cycle. Control and taps come
-// from ssn_chest with fixed stage offsets, and every register holds while en_i
-// is low.
+// from ssn_chest with fixed stage offsets, and every register, those inside
+// the multipliers included, holds while en_i is low.
 module ssn_chest_ant
   import ssn_pkg::*;
 #(
@@ -21,9 +21,9 @@ module ssn_chest_ant
     input  logic    [       1:0] s1_base_i,
     input  logic    [       2:0] s1_count_i,
     input  ssn_iq_t              s2_taps_i   [COEF_TIME_TAPS],
-    input  logic                 s6_shift_i,
-    input  logic                 s7_delta_i,
-    input  ssn_iq_t              s7_taps_i   [             2][COEF_FREQ_TAPS],
+    input  logic                 s7_shift_i,
+    input  logic                 s8_delta_i,
+    input  ssn_iq_t              s9_taps_i   [             2][COEF_FREQ_TAPS],
     output ssn_iq_t              h_o         [             2]
 );
 
@@ -57,13 +57,15 @@ module ssn_chest_ant
 
   // Time filter: newest pilot first, pilots past the valid count are zero
   ssn_iq_t pilot_s2[COEF_TIME_TAPS];
-  logic signed [PROD_W-1:0] tprod_s3[COEF_TIME_TAPS][4];
-  logic signed [PROD_W:0] tre_s4[COEF_TIME_TAPS];
-  logic signed [PROD_W:0] tim_s4[COEF_TIME_TAPS];
-  logic signed [PROD_W+1:0] tre_s5[2];
-  logic signed [PROD_W+1:0] tim_s5[2];
-  logic signed [PROD_W+2:0] tre_s6;
-  logic signed [PROD_W+2:0] tim_s6;
+  logic [IQ_W-1:0] tmul_tap[COEF_TIME_TAPS][4];
+  logic [IQ_W-1:0] tmul_pilot[COEF_TIME_TAPS][4];
+  logic [PROD_W-1:0] tprod_s4[COEF_TIME_TAPS][4];
+  logic signed [PROD_W:0] tre_s5[COEF_TIME_TAPS];
+  logic signed [PROD_W:0] tim_s5[COEF_TIME_TAPS];
+  logic signed [PROD_W+1:0] tre_s6[2];
+  logic signed [PROD_W+1:0] tim_s6[2];
+  logic signed [PROD_W+2:0] tre_s7;
+  logic signed [PROD_W+2:0] tim_s7;
   logic signed [PROD_W:0] tre_sum[COEF_TIME_TAPS];
   logic signed [PROD_W:0] tim_sum[COEF_TIME_TAPS];
   logic signed [PROD_W+1:0] tre_pair[2];
@@ -77,13 +79,51 @@ module ssn_chest_ant
     return scaled[HT_W-1:0];
   endfunction
 
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      for (int j = 0; j < COEF_TIME_TAPS; j++) begin
+        pilot_s2[j] <= (3'(j) < s1_count_i) ? hist_rdata[2'(s1_base_i-2'(j))] : '0;
+      end
+    end
+  end
+
+  // Products: i·i, q·q, i·q and q·i of pilot and tap
+  always_comb begin
+    for (int j = 0; j < COEF_TIME_TAPS; j++) begin
+      tmul_pilot[j][0] = pilot_s2[j].i;
+      tmul_pilot[j][1] = pilot_s2[j].q;
+      tmul_pilot[j][2] = pilot_s2[j].i;
+      tmul_pilot[j][3] = pilot_s2[j].q;
+      tmul_tap[j][0]   = s2_taps_i[j].i;
+      tmul_tap[j][1]   = s2_taps_i[j].q;
+      tmul_tap[j][2]   = s2_taps_i[j].q;
+      tmul_tap[j][3]   = s2_taps_i[j].i;
+    end
+  end
+
+  for (genvar j = 0; j < COEF_TIME_TAPS; j++) begin : g_time_mul
+    for (genvar k = 0; k < 4; k++) begin : g_part
+      ssn_mul #(
+          .A_W(IQ_W),
+          .B_W(IQ_W)
+      ) u_mul (
+          .clk_i(clk_i),
+          .en_i (en_i),
+          .a_i  (tmul_tap[j][k]),
+          .b_i  (tmul_pilot[j][k]),
+          .p_o  (tprod_s4[j][k])
+      );
+    end
+  end
+
+  // Complex sum of each tap, then the pairs
   for (genvar j = 0; j < COEF_TIME_TAPS; j++) begin : g_time_sum
     ssn_chest_add #(
         .WIDTH   (PROD_W),
         .SUBTRACT(1'b1)
     ) u_re (
-        .a_i  (tprod_s3[j][0]),
-        .b_i  (tprod_s3[j][1]),
+        .a_i  (tprod_s4[j][0]),
+        .b_i  (tprod_s4[j][1]),
         .sum_o(tre_sum[j])
     );
 
@@ -91,8 +131,8 @@ module ssn_chest_ant
         .WIDTH   (PROD_W),
         .SUBTRACT(1'b0)
     ) u_im (
-        .a_i  (tprod_s3[j][2]),
-        .b_i  (tprod_s3[j][3]),
+        .a_i  (tprod_s4[j][2]),
+        .b_i  (tprod_s4[j][3]),
         .sum_o(tim_sum[j])
     );
   end
@@ -102,8 +142,8 @@ module ssn_chest_ant
         .WIDTH   (PROD_W + 1),
         .SUBTRACT(1'b0)
     ) u_re (
-        .a_i  (tre_s4[2*n]),
-        .b_i  (tre_s4[2*n+1]),
+        .a_i  (tre_s5[2*n]),
+        .b_i  (tre_s5[2*n+1]),
         .sum_o(tre_pair[n])
     );
 
@@ -111,29 +151,20 @@ module ssn_chest_ant
         .WIDTH   (PROD_W + 1),
         .SUBTRACT(1'b0)
     ) u_im (
-        .a_i  (tim_s4[2*n]),
-        .b_i  (tim_s4[2*n+1]),
+        .a_i  (tim_s5[2*n]),
+        .b_i  (tim_s5[2*n+1]),
         .sum_o(tim_pair[n])
     );
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      for (int j = 0; j < COEF_TIME_TAPS; j++) begin
-        pilot_s2[j] <= (3'(j) < s1_count_i) ? hist_rdata[2'(s1_base_i-2'(j))] : '0;
-        tprod_s3[j][0] <= pilot_s2[j].i * s2_taps_i[j].i;
-        tprod_s3[j][1] <= pilot_s2[j].q * s2_taps_i[j].q;
-        tprod_s3[j][2] <= pilot_s2[j].i * s2_taps_i[j].q;
-        tprod_s3[j][3] <= pilot_s2[j].q * s2_taps_i[j].i;
-        tre_s4[j] <= tre_sum[j];
-        tim_s4[j] <= tim_sum[j];
-      end
-      for (int n = 0; n < 2; n++) begin
-        tre_s5[n] <= tre_pair[n];
-        tim_s5[n] <= tim_pair[n];
-      end
-      tre_s6 <= (PROD_W + 3)'(tre_s5[0]) + (PROD_W + 3)'(tre_s5[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
-      tim_s6 <= (PROD_W + 3)'(tim_s5[0]) + (PROD_W + 3)'(tim_s5[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
+      tre_s5 <= tre_sum;
+      tim_s5 <= tim_sum;
+      tre_s6 <= tre_pair;
+      tim_s6 <= tim_pair;
+      tre_s7 <= (PROD_W + 3)'(tre_s6[0]) + (PROD_W + 3)'(tre_s6[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
+      tim_s7 <= (PROD_W + 3)'(tim_s6[0]) + (PROD_W + 3)'(tim_s6[1]) + (PROD_W + 3)'(2 ** (COEF_FRAC - 1));
     end
   end
 
@@ -141,9 +172,9 @@ module ssn_chest_ant
   ht_iq_t window_q[WINDOW];
 
   always_ff @(posedge clk_i) begin
-    if (en_i && s6_shift_i) begin
-      window_q[0].i <= sat_ht(tre_s6);
-      window_q[0].q <= sat_ht(tim_s6);
+    if (en_i && s7_shift_i) begin
+      window_q[0].i <= sat_ht(tre_s7);
+      window_q[0].q <= sat_ht(tim_s7);
       for (int n = 1; n < WINDOW; n++) begin
         window_q[n] <= window_q[n-1];
       end
@@ -152,57 +183,88 @@ module ssn_chest_ant
 
   // Frequency filter: carrier 1 of the pair starts at window index 11,
   // carrier 0 one further back when its window starts one grid point lower.
-  // Each product is formed in two stages, as partial products on the upper
-  // and lower byte of the tap and then their sum, because the whole 18 x 16
-  // product after the window's fan-out missed the clock.
-  localparam int unsigned TAP_LO_W = IQ_W / 2;
-  localparam int unsigned PART_W = HT_W + TAP_LO_W + 1;
-
-  typedef struct packed {
-    logic signed [PART_W-1:0] hi;
-    logic signed [PART_W-1:0] lo;
-  } fpart_t;
-
-  function automatic fpart_t tap_parts(ht_t value, logic signed [IQ_W-1:0] tap);
-    fpart_t parts;
-    parts.hi = PART_W'(value * $signed(tap[IQ_W-1:TAP_LO_W]));
-    parts.lo = PART_W'(value * $signed({1'b0, tap[TAP_LO_W-1:0]}));
-    return parts;
-  endfunction
-
-  fpart_t fpart_s8[2][COEF_FREQ_TAPS][4];
-  logic signed [FPROD_W-1:0] fprod_s9[2][COEF_FREQ_TAPS][4];
-  logic signed [FPROD_W:0] fre_s10[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W:0] fim_s10[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W+1:0] fre_s11[2][6];
-  logic signed [FPROD_W+1:0] fim_s11[2][6];
-  logic signed [FPROD_W+2:0] fre_s12[2][3];
-  logic signed [FPROD_W+2:0] fim_s12[2][3];
-  logic signed [FSUM_W-1:0] fre_s13[2];
-  logic signed [FSUM_W-1:0] fim_s13[2];
+  // The selected window values are registered before the products, because
+  // the select after the window's fan-out and the product did not fit one
+  // cycle together.
+  ht_iq_t tap_input[2][COEF_FREQ_TAPS];
+  ht_iq_t tap_input_s9[2][COEF_FREQ_TAPS];
+  logic [IQ_W-1:0] fmul_tap[2][COEF_FREQ_TAPS][4];
+  logic [HT_W-1:0] fmul_value[2][COEF_FREQ_TAPS][4];
+  logic [FPROD_W-1:0] fprod_s11[2][COEF_FREQ_TAPS][4];
+  logic signed [FPROD_W:0] fre_s12[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W:0] fim_s12[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W+1:0] fre_s13[2][6];
+  logic signed [FPROD_W+1:0] fim_s13[2][6];
+  logic signed [FPROD_W+2:0] fre_s14[2][3];
+  logic signed [FPROD_W+2:0] fim_s14[2][3];
+  logic signed [FPROD_W+3:0] fre_s15[2][2];
+  logic signed [FPROD_W+3:0] fim_s15[2][2];
+  logic signed [FSUM_W-1:0] fre_s16[2];
+  logic signed [FSUM_W-1:0] fim_s16[2];
   logic signed [FPROD_W:0] fre_sum[2][COEF_FREQ_TAPS];
   logic signed [FPROD_W:0] fim_sum[2][COEF_FREQ_TAPS];
   logic signed [FPROD_W+1:0] fre_pair[2][6];
   logic signed [FPROD_W+1:0] fim_pair[2][6];
   logic signed [FPROD_W+2:0] fre_quad[2][3];
   logic signed [FPROD_W+2:0] fim_quad[2][3];
-  ht_iq_t tap_input[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W+3:0] fre_half[2];
+  logic signed [FPROD_W+3:0] fim_half[2];
+  logic signed [FSUM_W-1:0] fre_total[2];
+  logic signed [FSUM_W-1:0] fim_total[2];
 
   always_comb begin
     for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
       tap_input[1][i] = window_q[COEF_FREQ_TAPS-1-i];
-      tap_input[0][i] = s7_delta_i ? window_q[COEF_FREQ_TAPS-i] : window_q[COEF_FREQ_TAPS-1-i];
+      tap_input[0][i] = s8_delta_i ? window_q[COEF_FREQ_TAPS-i] : window_q[COEF_FREQ_TAPS-1-i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      tap_input_s9 <= tap_input;
+    end
+  end
+
+  // Products: i·i, q·q, i·q and q·i of window value and tap
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
+        fmul_value[c][i][0] = tap_input_s9[c][i].i;
+        fmul_value[c][i][1] = tap_input_s9[c][i].q;
+        fmul_value[c][i][2] = tap_input_s9[c][i].i;
+        fmul_value[c][i][3] = tap_input_s9[c][i].q;
+        fmul_tap[c][i][0]   = s9_taps_i[c][i].i;
+        fmul_tap[c][i][1]   = s9_taps_i[c][i].q;
+        fmul_tap[c][i][2]   = s9_taps_i[c][i].q;
+        fmul_tap[c][i][3]   = s9_taps_i[c][i].i;
+      end
     end
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_carrier
+    for (genvar i = 0; i < COEF_FREQ_TAPS; i++) begin : g_freq_mul
+      for (genvar k = 0; k < 4; k++) begin : g_part
+        ssn_mul #(
+            .A_W(IQ_W),
+            .B_W(HT_W)
+        ) u_mul (
+            .clk_i(clk_i),
+            .en_i (en_i),
+            .a_i  (fmul_tap[c][i][k]),
+            .b_i  (fmul_value[c][i][k]),
+            .p_o  (fprod_s11[c][i][k])
+        );
+      end
+    end
+
+    // Complex sum of each tap, then a tree of two-operand sums
     for (genvar i = 0; i < COEF_FREQ_TAPS; i++) begin : g_freq_sum
       ssn_chest_add #(
           .WIDTH   (FPROD_W),
           .SUBTRACT(1'b1)
       ) u_re (
-          .a_i  (fprod_s9[c][i][0]),
-          .b_i  (fprod_s9[c][i][1]),
+          .a_i  (fprod_s11[c][i][0]),
+          .b_i  (fprod_s11[c][i][1]),
           .sum_o(fre_sum[c][i])
       );
 
@@ -210,8 +272,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fprod_s9[c][i][2]),
-          .b_i  (fprod_s9[c][i][3]),
+          .a_i  (fprod_s11[c][i][2]),
+          .b_i  (fprod_s11[c][i][3]),
           .sum_o(fim_sum[c][i])
       );
     end
@@ -221,8 +283,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 1),
           .SUBTRACT(1'b0)
       ) u_re (
-          .a_i  (fre_s10[c][2*n]),
-          .b_i  (fre_s10[c][2*n+1]),
+          .a_i  (fre_s12[c][2*n]),
+          .b_i  (fre_s12[c][2*n+1]),
           .sum_o(fre_pair[c][n])
       );
 
@@ -230,8 +292,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 1),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fim_s10[c][2*n]),
-          .b_i  (fim_s10[c][2*n+1]),
+          .a_i  (fim_s12[c][2*n]),
+          .b_i  (fim_s12[c][2*n+1]),
           .sum_o(fim_pair[c][n])
       );
     end
@@ -241,8 +303,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 2),
           .SUBTRACT(1'b0)
       ) u_re (
-          .a_i  (fre_s11[c][2*n]),
-          .b_i  (fre_s11[c][2*n+1]),
+          .a_i  (fre_s13[c][2*n]),
+          .b_i  (fre_s13[c][2*n+1]),
           .sum_o(fre_quad[c][n])
       );
 
@@ -250,11 +312,49 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 2),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fim_s11[c][2*n]),
-          .b_i  (fim_s11[c][2*n+1]),
+          .a_i  (fim_s13[c][2*n]),
+          .b_i  (fim_s13[c][2*n+1]),
           .sum_o(fim_quad[c][n])
       );
     end
+
+    // The rounding constant joins the third quad, so that the last two
+    // levels hold one add each
+    ssn_chest_add #(
+        .WIDTH   (FPROD_W + 3),
+        .SUBTRACT(1'b0)
+    ) u_re_half (
+        .a_i  (fre_s14[c][0]),
+        .b_i  (fre_s14[c][1]),
+        .sum_o(fre_half[c])
+    );
+
+    ssn_chest_add #(
+        .WIDTH   (FPROD_W + 3),
+        .SUBTRACT(1'b0)
+    ) u_im_half (
+        .a_i  (fim_s14[c][0]),
+        .b_i  (fim_s14[c][1]),
+        .sum_o(fim_half[c])
+    );
+
+    ssn_chest_add #(
+        .WIDTH   (FPROD_W + 4),
+        .SUBTRACT(1'b0)
+    ) u_re_total (
+        .a_i  (fre_s15[c][0]),
+        .b_i  (fre_s15[c][1]),
+        .sum_o(fre_total[c])
+    );
+
+    ssn_chest_add #(
+        .WIDTH   (FPROD_W + 4),
+        .SUBTRACT(1'b0)
+    ) u_im_total (
+        .a_i  (fim_s15[c][0]),
+        .b_i  (fim_s15[c][1]),
+        .sum_o(fim_total[c])
+    );
   end
 
   function automatic logic signed [IQ_W-1:0] sat_out(logic signed [FSUM_W-1:0] value);
@@ -267,33 +367,21 @@ module ssn_chest_ant
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
+      fre_s12 <= fre_sum;
+      fim_s12 <= fim_sum;
+      fre_s13 <= fre_pair;
+      fim_s13 <= fim_pair;
+      fre_s14 <= fre_quad;
+      fim_s14 <= fim_quad;
       for (int c = 0; c < 2; c++) begin
-        for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
-          fpart_s8[c][i][0] <= tap_parts(tap_input[c][i].i, s7_taps_i[c][i].i);
-          fpart_s8[c][i][1] <= tap_parts(tap_input[c][i].q, s7_taps_i[c][i].q);
-          fpart_s8[c][i][2] <= tap_parts(tap_input[c][i].i, s7_taps_i[c][i].q);
-          fpart_s8[c][i][3] <= tap_parts(tap_input[c][i].q, s7_taps_i[c][i].i);
-          for (int k = 0; k < 4; k++) begin
-            fprod_s9[c][i][k] <= (FPROD_W'(fpart_s8[c][i][k].hi) <<< TAP_LO_W)
-                + FPROD_W'(fpart_s8[c][i][k].lo);
-          end
-          fre_s10[c][i] <= fre_sum[c][i];
-          fim_s10[c][i] <= fim_sum[c][i];
-        end
-        for (int n = 0; n < 6; n++) begin
-          fre_s11[c][n] <= fre_pair[c][n];
-          fim_s11[c][n] <= fim_pair[c][n];
-        end
-        for (int n = 0; n < 3; n++) begin
-          fre_s12[c][n] <= fre_quad[c][n];
-          fim_s12[c][n] <= fim_quad[c][n];
-        end
-        fre_s13[c] <= FSUM_W'(fre_s12[c][0]) + FSUM_W'(fre_s12[c][1]) + FSUM_W'(fre_s12[c][2])
-                    + FSUM_W'(2 ** (COEF_FRAC - 1));
-        fim_s13[c] <= FSUM_W'(fim_s12[c][0]) + FSUM_W'(fim_s12[c][1]) + FSUM_W'(fim_s12[c][2])
-                    + FSUM_W'(2 ** (COEF_FRAC - 1));
-        h_o[c].i <= sat_out(fre_s13[c]);
-        h_o[c].q <= sat_out(fim_s13[c]);
+        fre_s15[c][0] <= fre_half[c];
+        fim_s15[c][0] <= fim_half[c];
+        fre_s15[c][1] <= (FPROD_W + 4)'(fre_s14[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
+        fim_s15[c][1] <= (FPROD_W + 4)'(fim_s14[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
+        fre_s16[c] <= fre_total[c];
+        fim_s16[c] <= fim_total[c];
+        h_o[c].i <= sat_out(fre_s16[c]);
+        h_o[c].q <= sat_out(fim_s16[c]);
       end
     end
   end
