@@ -28,7 +28,7 @@ module ssn_chest
     input  logic       [      SEQ_N-1:0]      ctl_kill_i
 );
 
-  localparam int unsigned STAGES = 17;
+  localparam int unsigned STAGES = 16;
   localparam int unsigned TIME_ADDR_W = $clog2(COEF_TIME_VECTORS);
   localparam int unsigned FREQ_ADDR_W = $clog2(COEF_FREQ_VECTORS);
   localparam int unsigned PHASE_SLOTS = 8;
@@ -397,15 +397,15 @@ module ssn_chest
   ssn_iq_t time_taps[COEF_TIME_TAPS];
   ssn_iq_t freq_taps[2][COEF_FREQ_TAPS];
   ssn_iq_t time_taps_s2[COEF_TIME_TAPS];
-  ssn_iq_t freq_taps_s9[2][COEF_FREQ_TAPS];
+  ssn_iq_t freq_taps_s8[2][COEF_FREQ_TAPS];
   logic [FREQ_ADDR_W-1:0] freq_addr[2];
   logic time_re;
   logic freq_re;
 
   assign time_re = en && issue_grid;
-  assign freq_re = en && token_q[7].pair;
-  assign freq_addr[0] = token_q[7].vector0;
-  assign freq_addr[1] = token_q[7].vector1;
+  assign freq_re = en && token_q[6].pair;
+  assign freq_addr[0] = token_q[6].vector0;
+  assign freq_addr[1] = token_q[6].vector1;
 
   ssn_chest_coef u_coef (
       .clk_i       (clk_i),
@@ -426,12 +426,12 @@ module ssn_chest
   always_ff @(posedge clk_i) begin
     if (en) begin
       time_taps_s2 <= time_taps;
-      freq_taps_s9 <= freq_taps;
+      freq_taps_s8 <= freq_taps;
     end
   end
 
   // Antennas
-  ssn_iq_t h_s17[NANT][2];
+  ssn_iq_t h_s16[NANT][2];
 
   for (genvar a = 0; a < NANT; a++) begin : g_ant
     ssn_chest_ant u_ant (
@@ -447,9 +447,9 @@ module ssn_chest
         .s1_count_i  (token_q[1].count),
         .s2_taps_i   (time_taps_s2),
         .s7_shift_i  (token_q[7].grid),
-        .s8_delta_i  (token_q[8].delta),
-        .s9_taps_i   (freq_taps_s9),
-        .h_o         (h_s17[a])
+        .s7_delta_i  (token_q[7].delta),
+        .s8_taps_i   (freq_taps_s8),
+        .h_o         (h_s16[a])
     );
   end
 
@@ -493,7 +493,7 @@ module ssn_chest
     for (int a = 0; a < NANT; a++) begin
       for (int c = 0; c < 2; c++) begin
         out_h[(2*a+c)*$bits(ssn_iq_t)+:$bits(ssn_iq_t)] = (last_token.pair && burst_q.desc.ant[a]) ?
-            h_s17[a][c] : '0;
+            h_s16[a][c] : '0;
       end
     end
   end

@@ -22,8 +22,8 @@ module ssn_chest_ant
     input  logic    [       2:0] s1_count_i,
     input  ssn_iq_t              s2_taps_i   [COEF_TIME_TAPS],
     input  logic                 s7_shift_i,
-    input  logic                 s8_delta_i,
-    input  ssn_iq_t              s9_taps_i   [             2][COEF_FREQ_TAPS],
+    input  logic                 s7_delta_i,
+    input  ssn_iq_t              s8_taps_i   [             2][COEF_FREQ_TAPS],
     output ssn_iq_t              h_o         [             2]
 );
 
@@ -170,37 +170,46 @@ module ssn_chest_ant
 
   // Window of time-filtered grid points, newest at index 0
   ht_iq_t window_q[WINDOW];
+  ht_iq_t window_next[WINDOW];
+
+  always_comb begin
+    window_next = window_q;
+    if (s7_shift_i) begin
+      window_next[0].i = sat_ht(tre_s7);
+      window_next[0].q = sat_ht(tim_s7);
+      for (int n = 1; n < WINDOW; n++) begin
+        window_next[n] = window_q[n-1];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (en_i && s7_shift_i) begin
-      window_q[0].i <= sat_ht(tre_s7);
-      window_q[0].q <= sat_ht(tim_s7);
-      for (int n = 1; n < WINDOW; n++) begin
-        window_q[n] <= window_q[n-1];
-      end
+      window_q <= window_next;
     end
   end
 
   // Frequency filter: carrier 1 of the pair starts at window index 11,
   // carrier 0 one further back when its window starts one grid point lower.
-  // The selected window values are registered before the products, because
-  // the select after the window's fan-out and the product did not fit one
-  // cycle together.
+  // Carrier 1 multiplies the window itself. Carrier 0 gets its own copy,
+  // selected from the window's next value in the stage of the shift, so that
+  // its products start from flops without a select in front and without a
+  // stage of their own.
   ht_iq_t tap_input[2][COEF_FREQ_TAPS];
-  ht_iq_t tap_input_s9[2][COEF_FREQ_TAPS];
+  ht_iq_t carrier0_q[COEF_FREQ_TAPS];
   logic [IQ_W-1:0] fmul_tap[2][COEF_FREQ_TAPS][4];
   logic [HT_W-1:0] fmul_value[2][COEF_FREQ_TAPS][4];
-  logic [FPROD_W-1:0] fprod_s11[2][COEF_FREQ_TAPS][4];
-  logic signed [FPROD_W:0] fre_s12[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W:0] fim_s12[2][COEF_FREQ_TAPS];
-  logic signed [FPROD_W+1:0] fre_s13[2][6];
-  logic signed [FPROD_W+1:0] fim_s13[2][6];
-  logic signed [FPROD_W+2:0] fre_s14[2][3];
-  logic signed [FPROD_W+2:0] fim_s14[2][3];
-  logic signed [FPROD_W+3:0] fre_s15[2][2];
-  logic signed [FPROD_W+3:0] fim_s15[2][2];
-  logic signed [FSUM_W-1:0] fre_s16[2];
-  logic signed [FSUM_W-1:0] fim_s16[2];
+  logic [FPROD_W-1:0] fprod_s10[2][COEF_FREQ_TAPS][4];
+  logic signed [FPROD_W:0] fre_s11[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W:0] fim_s11[2][COEF_FREQ_TAPS];
+  logic signed [FPROD_W+1:0] fre_s12[2][6];
+  logic signed [FPROD_W+1:0] fim_s12[2][6];
+  logic signed [FPROD_W+2:0] fre_s13[2][3];
+  logic signed [FPROD_W+2:0] fim_s13[2][3];
+  logic signed [FPROD_W+3:0] fre_s14[2][2];
+  logic signed [FPROD_W+3:0] fim_s14[2][2];
+  logic signed [FSUM_W-1:0] fre_s15[2];
+  logic signed [FSUM_W-1:0] fim_s15[2];
   logic signed [FPROD_W:0] fre_sum[2][COEF_FREQ_TAPS];
   logic signed [FPROD_W:0] fim_sum[2][COEF_FREQ_TAPS];
   logic signed [FPROD_W+1:0] fre_pair[2][6];
@@ -215,13 +224,15 @@ module ssn_chest_ant
   always_comb begin
     for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
       tap_input[1][i] = window_q[COEF_FREQ_TAPS-1-i];
-      tap_input[0][i] = s8_delta_i ? window_q[COEF_FREQ_TAPS-i] : window_q[COEF_FREQ_TAPS-1-i];
+      tap_input[0][i] = carrier0_q[i];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      tap_input_s9 <= tap_input;
+      for (int n = 0; n < COEF_FREQ_TAPS; n++) begin
+        carrier0_q[n] <= s7_delta_i ? window_next[COEF_FREQ_TAPS-n] : window_next[COEF_FREQ_TAPS-1-n];
+      end
     end
   end
 
@@ -229,14 +240,14 @@ module ssn_chest_ant
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       for (int i = 0; i < COEF_FREQ_TAPS; i++) begin
-        fmul_value[c][i][0] = tap_input_s9[c][i].i;
-        fmul_value[c][i][1] = tap_input_s9[c][i].q;
-        fmul_value[c][i][2] = tap_input_s9[c][i].i;
-        fmul_value[c][i][3] = tap_input_s9[c][i].q;
-        fmul_tap[c][i][0]   = s9_taps_i[c][i].i;
-        fmul_tap[c][i][1]   = s9_taps_i[c][i].q;
-        fmul_tap[c][i][2]   = s9_taps_i[c][i].q;
-        fmul_tap[c][i][3]   = s9_taps_i[c][i].i;
+        fmul_value[c][i][0] = tap_input[c][i].i;
+        fmul_value[c][i][1] = tap_input[c][i].q;
+        fmul_value[c][i][2] = tap_input[c][i].i;
+        fmul_value[c][i][3] = tap_input[c][i].q;
+        fmul_tap[c][i][0]   = s8_taps_i[c][i].i;
+        fmul_tap[c][i][1]   = s8_taps_i[c][i].q;
+        fmul_tap[c][i][2]   = s8_taps_i[c][i].q;
+        fmul_tap[c][i][3]   = s8_taps_i[c][i].i;
       end
     end
   end
@@ -252,7 +263,7 @@ module ssn_chest_ant
             .en_i (en_i),
             .a_i  (fmul_tap[c][i][k]),
             .b_i  (fmul_value[c][i][k]),
-            .p_o  (fprod_s11[c][i][k])
+            .p_o  (fprod_s10[c][i][k])
         );
       end
     end
@@ -263,8 +274,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W),
           .SUBTRACT(1'b1)
       ) u_re (
-          .a_i  (fprod_s11[c][i][0]),
-          .b_i  (fprod_s11[c][i][1]),
+          .a_i  (fprod_s10[c][i][0]),
+          .b_i  (fprod_s10[c][i][1]),
           .sum_o(fre_sum[c][i])
       );
 
@@ -272,8 +283,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fprod_s11[c][i][2]),
-          .b_i  (fprod_s11[c][i][3]),
+          .a_i  (fprod_s10[c][i][2]),
+          .b_i  (fprod_s10[c][i][3]),
           .sum_o(fim_sum[c][i])
       );
     end
@@ -283,8 +294,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 1),
           .SUBTRACT(1'b0)
       ) u_re (
-          .a_i  (fre_s12[c][2*n]),
-          .b_i  (fre_s12[c][2*n+1]),
+          .a_i  (fre_s11[c][2*n]),
+          .b_i  (fre_s11[c][2*n+1]),
           .sum_o(fre_pair[c][n])
       );
 
@@ -292,8 +303,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 1),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fim_s12[c][2*n]),
-          .b_i  (fim_s12[c][2*n+1]),
+          .a_i  (fim_s11[c][2*n]),
+          .b_i  (fim_s11[c][2*n+1]),
           .sum_o(fim_pair[c][n])
       );
     end
@@ -303,8 +314,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 2),
           .SUBTRACT(1'b0)
       ) u_re (
-          .a_i  (fre_s13[c][2*n]),
-          .b_i  (fre_s13[c][2*n+1]),
+          .a_i  (fre_s12[c][2*n]),
+          .b_i  (fre_s12[c][2*n+1]),
           .sum_o(fre_quad[c][n])
       );
 
@@ -312,8 +323,8 @@ module ssn_chest_ant
           .WIDTH   (FPROD_W + 2),
           .SUBTRACT(1'b0)
       ) u_im (
-          .a_i  (fim_s13[c][2*n]),
-          .b_i  (fim_s13[c][2*n+1]),
+          .a_i  (fim_s12[c][2*n]),
+          .b_i  (fim_s12[c][2*n+1]),
           .sum_o(fim_quad[c][n])
       );
     end
@@ -324,8 +335,8 @@ module ssn_chest_ant
         .WIDTH   (FPROD_W + 3),
         .SUBTRACT(1'b0)
     ) u_re_half (
-        .a_i  (fre_s14[c][0]),
-        .b_i  (fre_s14[c][1]),
+        .a_i  (fre_s13[c][0]),
+        .b_i  (fre_s13[c][1]),
         .sum_o(fre_half[c])
     );
 
@@ -333,8 +344,8 @@ module ssn_chest_ant
         .WIDTH   (FPROD_W + 3),
         .SUBTRACT(1'b0)
     ) u_im_half (
-        .a_i  (fim_s14[c][0]),
-        .b_i  (fim_s14[c][1]),
+        .a_i  (fim_s13[c][0]),
+        .b_i  (fim_s13[c][1]),
         .sum_o(fim_half[c])
     );
 
@@ -342,8 +353,8 @@ module ssn_chest_ant
         .WIDTH   (FPROD_W + 4),
         .SUBTRACT(1'b0)
     ) u_re_total (
-        .a_i  (fre_s15[c][0]),
-        .b_i  (fre_s15[c][1]),
+        .a_i  (fre_s14[c][0]),
+        .b_i  (fre_s14[c][1]),
         .sum_o(fre_total[c])
     );
 
@@ -351,8 +362,8 @@ module ssn_chest_ant
         .WIDTH   (FPROD_W + 4),
         .SUBTRACT(1'b0)
     ) u_im_total (
-        .a_i  (fim_s15[c][0]),
-        .b_i  (fim_s15[c][1]),
+        .a_i  (fim_s14[c][0]),
+        .b_i  (fim_s14[c][1]),
         .sum_o(fim_total[c])
     );
   end
@@ -367,21 +378,21 @@ module ssn_chest_ant
 
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      fre_s12 <= fre_sum;
-      fim_s12 <= fim_sum;
-      fre_s13 <= fre_pair;
-      fim_s13 <= fim_pair;
-      fre_s14 <= fre_quad;
-      fim_s14 <= fim_quad;
+      fre_s11 <= fre_sum;
+      fim_s11 <= fim_sum;
+      fre_s12 <= fre_pair;
+      fim_s12 <= fim_pair;
+      fre_s13 <= fre_quad;
+      fim_s13 <= fim_quad;
       for (int c = 0; c < 2; c++) begin
-        fre_s15[c][0] <= fre_half[c];
-        fim_s15[c][0] <= fim_half[c];
-        fre_s15[c][1] <= (FPROD_W + 4)'(fre_s14[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
-        fim_s15[c][1] <= (FPROD_W + 4)'(fim_s14[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
-        fre_s16[c] <= fre_total[c];
-        fim_s16[c] <= fim_total[c];
-        h_o[c].i <= sat_out(fre_s16[c]);
-        h_o[c].q <= sat_out(fim_s16[c]);
+        fre_s14[c][0] <= fre_half[c];
+        fim_s14[c][0] <= fim_half[c];
+        fre_s14[c][1] <= (FPROD_W + 4)'(fre_s13[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
+        fim_s14[c][1] <= (FPROD_W + 4)'(fim_s13[c][2]) + (FPROD_W + 4)'(2 ** (COEF_FRAC - 1));
+        fre_s15[c] <= fre_total[c];
+        fim_s15[c] <= fim_total[c];
+        h_o[c].i <= sat_out(fre_s15[c]);
+        h_o[c].q <= sat_out(fim_s15[c]);
       end
     end
   end
