@@ -396,8 +396,6 @@ module ssn_chest
   // Coefficients
   ssn_iq_t time_taps[COEF_TIME_TAPS];
   ssn_iq_t freq_taps[2][COEF_FREQ_TAPS];
-  ssn_iq_t time_taps_s2[COEF_TIME_TAPS];
-  ssn_iq_t freq_taps_s8[2][COEF_FREQ_TAPS];
   logic [FREQ_ADDR_W-1:0] freq_addr[2];
   logic time_re;
   logic freq_re;
@@ -423,13 +421,6 @@ module ssn_chest
       .freq_taps_o (freq_taps)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (en) begin
-      time_taps_s2 <= time_taps;
-      freq_taps_s8 <= freq_taps;
-    end
-  end
-
   // Antennas
   ssn_iq_t h_s16[NANT][2];
 
@@ -445,10 +436,10 @@ module ssn_chest
         .hist_raddr_i(grid_next_q),
         .s1_base_i   (token_q[1].base),
         .s1_count_i  (token_q[1].count),
-        .s2_taps_i   (time_taps_s2),
+        .s1_taps_i   (time_taps),
         .s7_shift_i  (token_q[7].grid),
         .s7_delta_i  (token_q[7].delta),
-        .s8_taps_i   (freq_taps_s8),
+        .s7_taps_i   (freq_taps),
         .h_o         (h_s16[a])
     );
   end

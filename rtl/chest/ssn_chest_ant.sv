@@ -20,10 +20,10 @@ module ssn_chest_ant
     input  logic    [GRID_W-1:0] hist_raddr_i,
     input  logic    [       1:0] s1_base_i,
     input  logic    [       2:0] s1_count_i,
-    input  ssn_iq_t              s2_taps_i   [COEF_TIME_TAPS],
+    input  ssn_iq_t              s1_taps_i   [COEF_TIME_TAPS],
     input  logic                 s7_shift_i,
     input  logic                 s7_delta_i,
-    input  ssn_iq_t              s8_taps_i   [             2][COEF_FREQ_TAPS],
+    input  ssn_iq_t              s7_taps_i   [             2][COEF_FREQ_TAPS],
     output ssn_iq_t              h_o         [             2]
 );
 
@@ -57,6 +57,7 @@ module ssn_chest_ant
 
   // Time filter: newest pilot first, pilots past the valid count are zero
   ssn_iq_t pilot_s2[COEF_TIME_TAPS];
+  ssn_iq_t time_taps_s2[COEF_TIME_TAPS];
   logic [IQ_W-1:0] tmul_tap[COEF_TIME_TAPS][4];
   logic [IQ_W-1:0] tmul_pilot[COEF_TIME_TAPS][4];
   logic [PROD_W-1:0] tprod_s4[COEF_TIME_TAPS][4];
@@ -84,6 +85,7 @@ module ssn_chest_ant
       for (int j = 0; j < COEF_TIME_TAPS; j++) begin
         pilot_s2[j] <= (3'(j) < s1_count_i) ? hist_rdata[2'(s1_base_i-2'(j))] : '0;
       end
+      time_taps_s2 <= s1_taps_i;
     end
   end
 
@@ -94,10 +96,10 @@ module ssn_chest_ant
       tmul_pilot[j][1] = pilot_s2[j].q;
       tmul_pilot[j][2] = pilot_s2[j].i;
       tmul_pilot[j][3] = pilot_s2[j].q;
-      tmul_tap[j][0]   = s2_taps_i[j].i;
-      tmul_tap[j][1]   = s2_taps_i[j].q;
-      tmul_tap[j][2]   = s2_taps_i[j].q;
-      tmul_tap[j][3]   = s2_taps_i[j].i;
+      tmul_tap[j][0]   = time_taps_s2[j].i;
+      tmul_tap[j][1]   = time_taps_s2[j].q;
+      tmul_tap[j][2]   = time_taps_s2[j].q;
+      tmul_tap[j][3]   = time_taps_s2[j].i;
     end
   end
 
@@ -197,6 +199,7 @@ module ssn_chest_ant
   // stage of their own.
   ht_iq_t tap_input[2][COEF_FREQ_TAPS];
   ht_iq_t carrier0_q[COEF_FREQ_TAPS];
+  ssn_iq_t freq_taps_s8[2][COEF_FREQ_TAPS];
   logic [IQ_W-1:0] fmul_tap[2][COEF_FREQ_TAPS][4];
   logic [HT_W-1:0] fmul_value[2][COEF_FREQ_TAPS][4];
   logic [FPROD_W-1:0] fprod_s10[2][COEF_FREQ_TAPS][4];
@@ -233,6 +236,7 @@ module ssn_chest_ant
       for (int n = 0; n < COEF_FREQ_TAPS; n++) begin
         carrier0_q[n] <= s7_delta_i ? window_next[COEF_FREQ_TAPS-n] : window_next[COEF_FREQ_TAPS-1-n];
       end
+      freq_taps_s8 <= s7_taps_i;
     end
   end
 
@@ -244,10 +248,10 @@ module ssn_chest_ant
         fmul_value[c][i][1] = tap_input[c][i].q;
         fmul_value[c][i][2] = tap_input[c][i].i;
         fmul_value[c][i][3] = tap_input[c][i].q;
-        fmul_tap[c][i][0]   = s8_taps_i[c][i].i;
-        fmul_tap[c][i][1]   = s8_taps_i[c][i].q;
-        fmul_tap[c][i][2]   = s8_taps_i[c][i].q;
-        fmul_tap[c][i][3]   = s8_taps_i[c][i].i;
+        fmul_tap[c][i][0]   = freq_taps_s8[c][i].i;
+        fmul_tap[c][i][1]   = freq_taps_s8[c][i].q;
+        fmul_tap[c][i][2]   = freq_taps_s8[c][i].q;
+        fmul_tap[c][i][3]   = freq_taps_s8[c][i].i;
       end
     end
   end
