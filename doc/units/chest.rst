@@ -85,7 +85,7 @@ starts as soon as the SYM beat of ``n`` itself is in (see below). At its start t
 for each of the four chains, the newest pilot symbol ``m0 <= u(n)``, the count
 ``v`` and the time vector ``t = 4·(d+3) + v - 1`` with ``d = m0 - n``.
 
-One issue stage then drives a single pipeline of 14 stages. In each cycle it
+One issue stage then drives a single pipeline of 16 stages. In each cycle it
 issues at most one grid point to the time filter and at most one carrier pair
 to the frequency filter:
 
@@ -101,20 +101,60 @@ to the frequency filter:
   lower.
 * Both coefficient copies are read two stages before the multiply, at the
   vectors ``f(2p)`` and ``f(2p+1)``, so the pass never waits for coefficients.
-* Each frequency-filter product takes two stages, partial products on the
-  upper and lower byte of the tap and then their sum, because synthesis found
-  the whole 18 x 16 product too slow for one cycle.
-* The two-operand sums of both filters (the difference or sum of two products
-  and the pair sums after them) are written out as carry-select adders in
-  ``ssn_chest_add``. The low half and both versions of the high half are
-  formed side by side, and the low half's carry picks one. Left to itself,
-  synthesis built these sums of 33 to 37 bits as ripple-carry chains that
-  missed the clock.
+
+Every product of a pilot or window value and a tap is formed by the common
+multiplier ``ssn_mul`` in two stages, on the pipeline's enable, and both of
+its operands come straight from flops. Each antenna registers its own copy of
+the taps. Carrier ``2p+1`` multiplies the window registers themselves.
+Carrier ``2p`` has a register of its own, which is loaded from the window's
+next value in the same stage as the window shift and with the one-entry
+offset already applied. This keeps the select out of the product's stage
+without a stage of its own.
+
+Every sum behind the products starts from flops. The two-operand sums of both
+filters are written out as carry-select adders in ``ssn_chest_add``, in which
+the low half and both versions of the high half are formed side by side and
+the low half's carry picks one. Left to itself, synthesis built these sums of
+33 to 37 bits as ripple-carry chains that missed the clock. Each level of the
+frequency filter's tree holds one add per value. It adds its rounding constant
+to the third of its three quad sums, so that the last two levels are plain
+two-operand sums. The time filter adds its two pair sums and the rounding
+constant in one stage. The registers are listed below by the stage of the token
+that they go with (the issue is stage 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+   * - 1
+     - History and time tap read data
+   * - 2
+     - Pilots selected by the chain's base and count, time taps
+   * - 3, 4
+     - Time filter partial products, products
+   * - 5, 6
+     - Complex sum per tap, sum of tap pairs
+   * - 7
+     - Last sum with rounding, frequency tap read data
+   * - 8
+     - Window (saturated to 18 bits), carrier ``2p`` window, frequency taps
+   * - 9, 10
+     - Frequency filter partial products, products
+   * - 11 to 13
+     - Complex sum per tap, pairs, quads
+   * - 14
+     - Sum of the first two quads, third quad with rounding
+   * - 15
+     - Sum of both
+   * - 16
+     - Estimates after saturation to 16 bits
 
 A pass takes 1 set-up cycle, 11 fill cycles and ``Nu/2`` pair cycles, plus the
-14-stage latency once. At 840 carriers the last beat of a pass leaves 446
-cycles after the SYM beat that started it. The whole pipeline, RAM read
-enables included, holds while ``ssn_pipe`` at the output is full, so
+16-stage latency once. At 840 carriers the last beat of a pass leaves 448
+cycles after the SYM beat that started it, and the testbench, which counts
+from the cycle in which it drives that beat, sees 449. The whole pipeline, RAM
+read enables included, holds while ``ssn_pipe`` at the output is full, so
 back-pressure from the equalizer loses nothing. Beats from the pilot unit
 enter a two-entry register slice (``ssn_skid``) before the input decode, so
 ``pilot_chest_ready_o`` comes straight from a flop and no path runs from the
