@@ -153,3 +153,21 @@ arrives. A unit that holds data of a killed burst drops it and forwards the
 header and trailer as usual. A unit that owns a ring slot or pool columns of a
 killed burst frees them in the normal order, so every slot and column has
 exactly one owner at every moment.
+
+Timing structure
+----------------
+
+At the slow corner a 16 x 16 product takes about 1.5 ns of the 1.739 ns
+period, so no stage can hold a product together with an operand select, a
+rounding add or a sum. Every product of two variable operands therefore goes
+through one shared multiplier, ``ssn_mul`` in ``rtl/common``. Its first stage
+holds the partial products of A with the upper and lower parts of B, its second
+their sum, and the product leaves from a flop two enabled cycles after its
+operands. No unit writes ``*`` except by a constant. A sum behind a product that
+has three or more operands, or is 24 bits or wider, starts from flops, so the
+operand selects, roundings and sums around a product each take a stage of their
+own.
+
+Every stream between units passes a register slice (``ssn_skid``) or a register
+on entry, and every unit output comes from a flop, so no path crosses from one
+unit into the next.
