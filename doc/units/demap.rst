@@ -112,8 +112,15 @@ Per burst, the header starts ``ssn_demap_scale``, which normalizes
 ``sync_noise`` by its leading zeros, takes a seed and one Newton step for its
 reciprocal and multiplies by ``A²·A_act`` to give ``K·A²/n`` as a 16-bit
 mantissa and a power of two. The factor ``N/4^S`` is a power of two and goes
-into the exponent. The
-demapper takes no beat for eight cycles after a header while this runs.
+into the exponent. Its three products take two cycles each, and the
+whole sequence takes ten. The demapper takes no beat for eleven cycles after a
+header while it runs.
+
+Every product of two variable operands goes through ``ssn_mul``, which takes
+two cycles: the first holds partial products of one operand with the upper and
+lower halves of the other, the second their sum. A sum behind a wide product
+(the rounding of ``x·C``, ``x'·w - σ·w·2^12`` and the final rounding) takes
+the product straight from the multiplier's output register.
 
 .. list-table::
    :header-rows: 1
@@ -121,20 +128,25 @@ demapper takes no beat for eight cycles after a header while this runs.
    * - Stage
      - Work
    * - 1
-     - Beat registered with the burst's ``1/A`` and scale
+     - Partial products of ``x·C`` per dimension and of the weight ``m·scale``
+       per carrier, from the input slice and the burst's ``1/A`` and scale
    * - 2
-     - ``x·C`` per dimension, weight ``m·scale`` per carrier
+     - ``x·C`` and ``m·scale``
    * - 3
-     - ``x'`` rounded to 12 fraction bits, leading zeros of the weight
+     - ``x'`` rounded to 12 fraction bits, its interval and table terms,
+       weight normalized to 12 bits
    * - 4
-     - Interval and table terms, weight normalized to 12 bits, final shift
+     - Partial products of ``x'·w`` per dimension and ``σ·w`` per bit, final
+       shift
    * - 5
-     - ``x'·w`` per dimension, ``σ·w`` per bit
+     - ``x'·w`` and ``σ·w``
    * - 6
      - ``x'·w - σ·w·2^12`` per bit
    * - 7
-     - Times ``δ``
+     - Partial products of the product with ``δ``
    * - 8
+     - Times ``δ``
+   * - 9
      - Shift, round to nearest and saturate, zero above ``Qm``
 
 Every stage holds while the output slice is full. The slice's ready comes from

@@ -24,7 +24,7 @@ module ssn_demap
     input logic [SEQ_N-1:0] ctl_kill_i
 );
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 9;
   localparam int unsigned HOLD_W = 4;
   localparam logic signed [LLR_W-1:0] LLR_MAX = LLR_W'((1 << (LLR_W - 1)) - 1);
 
@@ -135,80 +135,75 @@ module ssn_demap
     end
   end
 
-  // Stage 1: input
-  ssn_eqsym_t [1:0] sym_s1;
-  logic [INV_A_W-1:0] inv_a_s1;
-  logic [MANT_W-1:0] scale_mant_s1;
-  logic signed [EXP_W-1:0] scale_exp_s1;
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      sym_s1 <= in_beat.lane;
-      inv_a_s1 <= INV_A[qam_q];
-      scale_mant_s1 <= scale_mant;
-      scale_exp_s1 <= scale_exp;
-    end
-  end
-
-  // Stage 2: x times 1/A, csi mantissa times the burst scale
+  // Stages 1 and 2: x times 1/A, csi mantissa times the burst scale
   localparam int unsigned XA_W = IQ_W + INV_A_W + 1;
   logic signed [XA_W-1:0] xa_s2[2][2];
   logic [G_W-1:0] g_s2[2];
+  logic [CSI_EXP_W-1:0] csi_exp_s1[2];
+  logic signed [EXP_W-1:0] scale_exp_s1;
   logic signed [EXP_W-1:0] g_exp_s2[2];
 
+  for (genvar l = 0; l < 2; l++) begin : g_lane_x
+    logic [IQ_W+INV_A_W-1:0] xa_product[2];
+    logic signed [IQ_W-1:0] x_dim[2];
+
+    assign x_dim[0] = in_beat.lane[l].x.i;
+    assign x_dim[1] = in_beat.lane[l].x.q;
+
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      ssn_mul #(
+          .A_W     (IQ_W),
+          .B_W     (INV_A_W),
+          .A_SIGNED(1'b1),
+          .B_SIGNED(1'b0)
+      ) u_xa (
+          .clk_i(clk_i),
+          .en_i (advance),
+          .a_i  (x_dim[d]),
+          .b_i  (INV_A[qam_q]),
+          .p_o  (xa_product[d])
+      );
+
+      assign xa_s2[l][d] = XA_W'($signed(xa_product[d]));
+    end
+
+    ssn_mul #(
+        .A_W     (CSI_MANT_W),
+        .B_W     (MANT_W),
+        .A_SIGNED(1'b0),
+        .B_SIGNED(1'b0)
+    ) u_g (
+        .clk_i(clk_i),
+        .en_i (advance),
+        .a_i  (in_beat.lane[l].csi[CSI_MANT_W-1:0]),
+        .b_i  (scale_mant),
+        .p_o  (g_s2[l])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      scale_exp_s1 <= scale_exp;
       for (int l = 0; l < 2; l++) begin
-        xa_s2[l][0] <= sym_s1[l].x.i * $signed({1'b0, inv_a_s1});
-        xa_s2[l][1] <= sym_s1[l].x.q * $signed({1'b0, inv_a_s1});
-        g_s2[l] <= sym_s1[l].csi[CSI_MANT_W-1:0] * scale_mant_s1;
-        g_exp_s2[l] <= scale_exp_s1 + EXP_W'(sym_s1[l].csi[CSI_W-1-:CSI_EXP_W]);
+        csi_exp_s1[l] <= in_beat.lane[l].csi[CSI_W-1-:CSI_EXP_W];
+        g_exp_s2[l]   <= scale_exp_s1 + EXP_W'(csi_exp_s1[l]);
       end
     end
   end
 
-  // Stage 3: x' rounded to 12 fraction bits, leading zeros of the weight
+  // Stage 3: x' rounded to 12 fraction bits with its interval terms, weight
+  // normalized to 12 bits
   localparam logic signed [XA_W-1:0] XA_HALF = XA_W'(1 << (X_FRAC - 1));
+  localparam int unsigned INTERVALS = 32;
   logic signed [XA_W-1:0] xa_rounded[2][2];
+  logic [4:0] interval[2][2];
   logic signed [XP_W-1:0] xp_s3[2][2];
-  logic [G_W-1:0] g_s3[2];
+  logic [39:0] terms_s3[2][2];
   logic [4:0] g_lzc[2];
+  logic [G_W-1:0] g_norm[2];
+  logic [WEIGHT_W-1:0] g_mant_s3[2];
   logic [4:0] g_lzc_s3[2];
   logic signed [EXP_W-1:0] g_exp_s3[2];
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      for (int d = 0; d < 2; d++) begin
-        xa_rounded[l][d] = (xa_s2[l][d] + XA_HALF) >>> X_FRAC;
-      end
-      g_lzc[l] = 5'(G_W - 1);
-      for (int b = 0; b < G_W; b++) begin
-        if (g_s2[l][b]) g_lzc[l] = 5'(G_W - 1 - b);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int d = 0; d < 2; d++) begin
-          xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
-        end
-        g_s3[l] <= g_s2[l];
-        g_lzc_s3[l] <= g_lzc[l];
-        g_exp_s3[l] <= g_exp_s2[l];
-      end
-    end
-  end
-
-  // Stage 4: interval terms, normalized weight and the final shift
-  localparam int unsigned INTERVALS = 32;
-  logic [4:0] interval[2][2];
-  logic [39:0] terms_s4[2][2];
-  logic signed [XP_W-1:0] xp_s4[2][2];
-  logic [WEIGHT_W-1:0] g_mant_s4[2];
-  logic signed [EXP_W-1:0] shift_s4[2];
-  logic [G_W-1:0] g_norm[2];
 
   function automatic logic [4:0] clamp_interval(logic signed [XP_W-XP_FRAC-1:0] floor_xp,
                                                 qam_e qam);
@@ -223,10 +218,15 @@ module ssn_demap
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      g_norm[l] = g_s3[l] << g_lzc_s3[l];
       for (int d = 0; d < 2; d++) begin
-        interval[l][d] = clamp_interval(xp_s3[l][d][XP_W-1:XP_FRAC], ctl_q[3].qam);
+        xa_rounded[l][d] = (xa_s2[l][d] + XA_HALF) >>> X_FRAC;
+        interval[l][d]   = clamp_interval(xa_rounded[l][d][XP_W-1:XP_FRAC], ctl_q[2].qam);
       end
+      g_lzc[l] = 5'(G_W - 1);
+      for (int b = 0; b < G_W; b++) begin
+        if (g_s2[l][b]) g_lzc[l] = 5'(G_W - 1 - b);
+      end
+      g_norm[l] = g_s2[l] << g_lzc[l];
     end
   end
 
@@ -234,34 +234,77 @@ module ssn_demap
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
-          terms_s4[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[3].qam, interval[l][d]}];
-          xp_s4[l][d] <= xp_s3[l][d];
+          xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
+          terms_s3[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[2].qam, interval[l][d]}];
         end
-        g_mant_s4[l] <= g_norm[l][G_W-1-:WEIGHT_W];
-        // The weight is g_mant 2^(exp + 12 - lzc); the product below carries
-        // 2^-10 from x' and the factor 4, so the LLR is p 2^-(shift).
-        shift_s4[l]  <= EXP_W'(10 - (G_W - WEIGHT_W)) - g_exp_s3[l] + EXP_W'(g_lzc_s3[l]);
+        g_mant_s3[l] <= g_norm[l][G_W-1-:WEIGHT_W];
+        g_lzc_s3[l]  <= g_lzc[l];
+        g_exp_s3[l]  <= g_exp_s2[l];
       end
     end
   end
 
-  // Stage 5: x' times the weight, sigma times the weight
+  // Stages 4 and 5: x' times the weight, sigma times the weight
   localparam int unsigned SG_W = TERM_W + WEIGHT_W + 1;
   logic signed [Y_W-1:0] y_s5[2][2];
   logic signed [SG_W-1:0] sg_s5[2][2][DIM_BITS];
+  term_t delta_s4[2][2][DIM_BITS];
   term_t delta_s5[2][2][DIM_BITS];
+  logic signed [EXP_W-1:0] shift_s4[2];
   logic signed [EXP_W-1:0] shift_s5[2];
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane_y
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      logic [XP_W+WEIGHT_W-1:0] y_product;
+
+      ssn_mul #(
+          .A_W     (WEIGHT_W),
+          .B_W     (XP_W),
+          .A_SIGNED(1'b0),
+          .B_SIGNED(1'b1)
+      ) u_y (
+          .clk_i(clk_i),
+          .en_i (advance),
+          .a_i  (g_mant_s3[l]),
+          .b_i  (xp_s3[l][d]),
+          .p_o  (y_product)
+      );
+
+      assign y_s5[l][d] = Y_W'($signed(y_product));
+
+      for (genvar j = 0; j < DIM_BITS; j++) begin : g_bit
+        logic [TERM_W+WEIGHT_W-1:0] sg_product;
+
+        ssn_mul #(
+            .A_W     (TERM_W),
+            .B_W     (WEIGHT_W),
+            .A_SIGNED(1'b1),
+            .B_SIGNED(1'b0)
+        ) u_sg (
+            .clk_i(clk_i),
+            .en_i (advance),
+            .a_i  (terms_s3[l][d][10*j+:TERM_W]),
+            .b_i  (g_mant_s3[l]),
+            .p_o  (sg_product)
+        );
+
+        assign sg_s5[l][d][j] = SG_W'($signed(sg_product));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
-          y_s5[l][d] <= xp_s4[l][d] * $signed({1'b0, g_mant_s4[l]});
           for (int j = 0; j < DIM_BITS; j++) begin
-            sg_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+:TERM_W]) * $signed({1'b0, g_mant_s4[l]});
-            delta_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+TERM_W+:TERM_W]);
+            delta_s4[l][d][j] <= term_t'(terms_s3[l][d][10*j+TERM_W+:TERM_W]);
+            delta_s5[l][d][j] <= delta_s4[l][d][j];
           end
         end
+        // The weight is g_mant 2^(exp + 12 - lzc); the product below carries
+        // 2^-10 from x' and the factor 4, so the LLR is p 2^-(shift).
+        shift_s4[l] <= EXP_W'(10 - (G_W - WEIGHT_W)) - g_exp_s3[l] + EXP_W'(g_lzc_s3[l]);
         shift_s5[l] <= shift_s4[l];
       end
     end
@@ -286,24 +329,40 @@ module ssn_demap
     end
   end
 
-  // Stage 7: times delta
-  logic signed [P_W-1:0] p_s7[2][2][DIM_BITS];
+  // Stages 7 and 8: times delta
+  logic signed [P_W-1:0] p_s8[2][2][DIM_BITS];
   logic signed [EXP_W-1:0] shift_s7[2];
+  logic signed [EXP_W-1:0] shift_s8[2];
 
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int d = 0; d < 2; d++) begin
-          for (int j = 0; j < DIM_BITS; j++) begin
-            p_s7[l][d][j] <= P_W'(v_s6[l][d][j]) * P_W'(delta_s6[l][d][j]);
-          end
-        end
-        shift_s7[l] <= shift_s6[l];
+  for (genvar l = 0; l < 2; l++) begin : g_lane_p
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      for (genvar j = 0; j < DIM_BITS; j++) begin : g_bit
+        ssn_mul #(
+            .A_W     (TERM_W),
+            .B_W     (V_W),
+            .A_SIGNED(1'b1),
+            .B_SIGNED(1'b1)
+        ) u_p (
+            .clk_i(clk_i),
+            .en_i (advance),
+            .a_i  (delta_s6[l][d][j]),
+            .b_i  (v_s6[l][d][j]),
+            .p_o  (p_s8[l][d][j])
+        );
       end
     end
   end
 
-  // Stage 8: round, scale and saturate
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        shift_s7[l] <= shift_s6[l];
+        shift_s8[l] <= shift_s7[l];
+      end
+    end
+  end
+
+  // Stage 9: round, scale and saturate
   function automatic llr_t to_llr(logic signed [P_W-1:0] p, logic signed [EXP_W-1:0] shift);
     logic signed [P_W+3:0] wide;
     logic signed [P_W+3:0] half;
@@ -320,15 +379,15 @@ module ssn_demap
     return wide[LLR_W-1:0];
   endfunction
 
-  llr_t [1:0][7:0] llr_s8;
+  llr_t [1:0][7:0] llr_s9;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
           for (int j = 0; j < DIM_BITS; j++) begin
-            llr_s8[l][2*j+d] <= (ctl_q[7].kind == BEAT_DATA && l < int'(ctl_q[7].count)) ?
-                to_llr(p_s7[l][d][j], shift_s7[l]) : '0;
+            llr_s9[l][2*j+d] <= (ctl_q[8].kind == BEAT_DATA && l < int'(ctl_q[8].count)) ?
+                to_llr(p_s8[l][d][j], shift_s8[l]) : '0;
           end
         end
       end
@@ -392,7 +451,7 @@ module ssn_demap
       .rst_ni     (rst_ni),
       .in_valid_i (out_valid),
       .in_ready_o (out_ready),
-      .in_data_i  ({out_beat, llr_s8}),
+      .in_data_i  ({out_beat, llr_s9}),
       .out_valid_o(demap_deint_valid_o),
       .out_ready_i(demap_deint_ready_i),
       .out_data_o (out_data)

@@ -19,7 +19,7 @@ package ssn_demap_pkg;
   localparam int unsigned CSI_EXP_W = 4;
   localparam int unsigned CSI_MANT_W = 12;
   localparam int unsigned G_W = CSI_MANT_W + MANT_W;
-  localparam int unsigned SETUP_CYCLES = 8;
+  localparam int unsigned SETUP_CYCLES = 11;
 
   // 1/A in U4.12 and A^2 as mantissa and negative exponent, per QAM order
   localparam logic [INV_A_W-1:0] INV_A[4] = '{16'd5793, 16'd12953, 16'd26545, 16'd53405};

@@ -25,7 +25,27 @@ module ssn_demap_scale
   localparam int unsigned R_W = SEED_W + NEWTON_W;
   localparam int unsigned AN_W = MANT_W + 3;
   localparam int unsigned PA_W = AN_W + RECIP_W;
-  localparam int unsigned STAGES = 7;
+  localparam int unsigned ACTIVE_N = NANT_MAX + 1;
+  localparam int unsigned STAGES = 11;
+
+  // A^2 times each antenna count, per QAM order
+  typedef logic [ACTIVE_N-1:0][AN_W-1:0] a2_row_t;
+
+  function automatic a2_row_t a2_row(logic [MANT_W-1:0] mant);
+    a2_row_t row;
+    row[0] = '0;
+    for (int n = 1; n < ACTIVE_N; n++) begin
+      row[n] = row[n-1] + AN_W'(mant);
+    end
+    return row;
+  endfunction
+
+  localparam a2_row_t A2_ANT[4] = '{
+      a2_row(A2_MANT[0]),
+      a2_row(A2_MANT[1]),
+      a2_row(A2_MANT[2]),
+      a2_row(A2_MANT[3])
+  };
 
   logic [STAGES-1:0] valid_q;
 
@@ -75,85 +95,125 @@ module ssn_demap_scale
       mant_c1 <= noise_floor << noise_lzc;
       exp_c1  <= EXP_W'(LLR_W) - EXP_W'(36) - EXP_W'(NOISE_W - 1) + EXP_W'(noise_lzc)
           - ((nfft_i == NFFT_1024) ? EXP_W'(10) : EXP_W'(9)) + EXP_W'({halvings, 1'b0});
-      a2_ant_c1 <= A2_MANT[qam_i] * active;
+      a2_ant_c1 <= A2_ANT[qam_i][active];
       a2_exp_c1 <= A2_EXP[qam_i];
     end
   end
 
-  // Seed, Newton step
+  // Seed and Newton step. Each product takes two cycles, and its stages
+  // move only while a burst's scale is on its way through.
   logic [SEED_W-1:0] seed_c2;
-  logic [SEED_W-1:0] seed_c3;
-  logic [SEED_W-1:0] seed_c4;
+  logic [SEED_W-1:0] seed_d[3:5];
   logic [MANT_W-1:0] mant_c2;
-  logic [T_W-1:0] product_c3;
-  logic [NEWTON_W-1:0] error_c4;
-  logic [RECIP_W-1:0] recip_c5;
-  logic [R_W-1:0] recip_full;
+  logic [T_W-1:0] product_c4;
+  logic [NEWTON_W-1:0] error_c5;
+  logic [R_W-1:0] recip_c7;
   logic [T_W:0] two;
-  logic signed [EXP_W-1:0] exp_d[4];
-  logic [AN_W-1:0] a2_ant_d[4];
-  logic [EXP_W-1:0] a2_exp_d[4];
+  logic signed [EXP_W-1:0] exp_d[2:10];
+  logic [AN_W-1:0] a2_ant_d[2:7];
 
   assign two = (T_W + 1)'(1) << T_W;
-  assign recip_full = seed_c4 * error_c4;
 
+  // Side data, indexed by the cycle it is valid in
   always_ff @(posedge clk_i) begin
     if (valid_q[0]) begin
       seed_c2 <= ssn_demap_tables_pkg::SEED_TABLE[mant_c1[MANT_W-2-:7]];
       mant_c2 <= mant_c1;
+      exp_d[2] <= exp_c1 - signed'(a2_exp_c1);
+      a2_ant_d[2] <= a2_ant_c1;
     end
     if (valid_q[1]) begin
-      product_c3 <= mant_c2 * seed_c2;
-      seed_c3 <= seed_c2;
+      seed_d[3] <= seed_c2;
     end
-    if (valid_q[2]) begin
-      error_c4 <= NEWTON_W'((two - (T_W + 1)'(product_c3)) >> (T_W - NEWTON_W));
-      seed_c4  <= seed_c3;
-    end
-    if (valid_q[3]) begin
-      recip_c5 <= RECIP_W'(recip_full >> 11);
-    end
-    for (int d = 0; d < 4; d++) begin
-      if (valid_q[d]) begin
-        exp_d[d] <= (d == 0) ? exp_c1 : exp_d[(d==0)?0 : d-1];
-        a2_ant_d[d] <= (d == 0) ? a2_ant_c1 : a2_ant_d[(d==0)?0 : d-1];
-        a2_exp_d[d] <= (d == 0) ? a2_exp_c1 : a2_exp_d[(d==0)?0 : d-1];
+    for (int c = 4; c <= 5; c++) begin
+      if (valid_q[c-2]) begin
+        seed_d[c] <= seed_d[c-1];
       end
     end
-  end
-
-  // Times A^2, then normalize
-  logic [PA_W-1:0] product_c6;
-  logic signed [EXP_W-1:0] exp_c6;
-  logic [5:0] product_lzc;
-
-  always_ff @(posedge clk_i) begin
-    if (valid_q[4]) begin
-      product_c6 <= a2_ant_d[3] * recip_c5;
-      exp_c6 <= exp_d[3] - signed'(a2_exp_d[3]);
+    for (int c = 3; c <= 10; c++) begin
+      if (valid_q[c-2]) begin
+        exp_d[c] <= exp_d[c-1];
+      end
+    end
+    for (int c = 3; c <= 7; c++) begin
+      if (valid_q[c-2]) begin
+        a2_ant_d[c] <= a2_ant_d[c-1];
+      end
+    end
+    if (valid_q[3]) begin
+      error_c5 <= NEWTON_W'((two - (T_W + 1)'(product_c4)) >> (T_W - NEWTON_W));
     end
   end
+
+  ssn_mul #(
+      .A_W     (SEED_W),
+      .B_W     (MANT_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_product (
+      .clk_i(clk_i),
+      .en_i (valid_q[1] || valid_q[2]),
+      .a_i  (seed_c2),
+      .b_i  (mant_c2),
+      .p_o  (product_c4)
+  );
+
+  ssn_mul #(
+      .A_W     (SEED_W),
+      .B_W     (NEWTON_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_recip (
+      .clk_i(clk_i),
+      .en_i (valid_q[4] || valid_q[5]),
+      .a_i  (seed_d[5]),
+      .b_i  (error_c5),
+      .p_o  (recip_c7)
+  );
+
+  // Times A^2, then normalize
+  logic [PA_W-1:0] product_c9;
+  logic [5:0] product_lzc;
+  logic [PA_W-1:0] product_norm;
+  logic [MANT_W-1:0] mant_c10;
+  logic [5:0] lzc_c10;
+
+  ssn_mul #(
+      .A_W     (RECIP_W),
+      .B_W     (AN_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_scaled (
+      .clk_i(clk_i),
+      .en_i (valid_q[6] || valid_q[7]),
+      .a_i  (recip_c7[R_W-1-:RECIP_W]),
+      .b_i  (a2_ant_d[7]),
+      .p_o  (product_c9)
+  );
 
   always_comb begin
     product_lzc = 6'(PA_W - 1);
     for (int b = 0; b < PA_W; b++) begin
-      if (product_c6[b]) product_lzc = 6'(PA_W - 1 - b);
+      if (product_c9[b]) product_lzc = 6'(PA_W - 1 - b);
     end
   end
 
-  logic [PA_W-1:0] product_norm;
-  assign product_norm = product_c6 << product_lzc;
+  assign product_norm = product_c9 << product_lzc;
 
-  logic unused_norm_bits;
-  assign unused_norm_bits = ^product_norm[PA_W-MANT_W-1:0];
+  logic unused_low_bits;
+  assign unused_low_bits = ^{product_norm[PA_W-MANT_W-1:0], recip_c7[R_W-RECIP_W-1:0]};
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[5]) begin
-      scale_mant_o <= product_norm[PA_W-1-:MANT_W];
-      scale_exp_o  <= exp_c6 + EXP_W'(PA_W - 1) - EXP_W'(product_lzc);
+    if (valid_q[8]) begin
+      mant_c10 <= product_norm[PA_W-1-:MANT_W];
+      lzc_c10  <= product_lzc;
+    end
+    if (valid_q[9]) begin
+      scale_mant_o <= mant_c10;
+      scale_exp_o  <= exp_d[10] + EXP_W'(PA_W - 1) - EXP_W'(lzc_c10);
     end
   end
 
-  assign done_o = valid_q[6];
+  assign done_o = valid_q[10];
 
 endmodule
