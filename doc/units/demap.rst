@@ -112,9 +112,9 @@ Per burst, the header starts ``ssn_demap_scale``, which normalizes
 ``sync_noise`` by its leading zeros, takes a seed and one Newton step for its
 reciprocal and multiplies by ``A²·A_act`` to give ``K·A²/n`` as a 16-bit
 mantissa and a power of two. The factor ``N/4^S`` is a power of two and goes
-into the exponent. Its three products take two cycles each, and the
-whole sequence takes ten. The demapper takes no beat for eleven cycles after a
-header while it runs.
+into the exponent. Its products take two cycles each, and the whole
+sequence takes ten cycles. The demapper takes no beat for eleven cycles after
+a header while it runs.
 
 Every product of two variable operands goes through ``ssn_mul``, which takes
 two cycles: the first holds partial products of one operand with the upper and
@@ -145,9 +145,15 @@ the product straight from the multiplier's output register.
    * - 7
      - Partial products of the product with ``δ``
    * - 8
-     - Times ``δ``
+     - Times ``δ``, final shift decoded into its rounding constant and
+       saturation limit
    * - 9
      - Shift, round to nearest and saturate, zero above ``Qm``
+
+For a right shift by ``s``, the rounded LLR saturates high when
+``p >= L`` and low when ``p < -L``, with ``L = (2·LLR_MAX + 1)·2^(s-1)``.
+Stage 9 compares ``p`` with ``L`` beside the rounding add rather than after
+the shift.
 
 Every stage holds while the output slice is full. The slice's ready comes from
 a flop, so the hold reaches the stages without a long path. Header and trailer

@@ -32,25 +32,26 @@ module ssn_demap
   typedef logic signed [TERM_W-1:0] term_t;
 
   // Admission and burst settings
-  logic                     run_q;
-  logic                     advance;
-  logic                     accept;
-  logic                     insert;
-  logic        [HOLD_W-1:0] hold_q;
-  logic        [       1:0] context_used_q;
-  logic                     context_pop;
-  logic        [ SEQ_W-1:0] seq_q;
-  qam_e                     qam_q;
-  logic                     scale_done;
-  logic        [MANT_W-1:0] scale_mant;
-  logic signed [ EXP_W-1:0] scale_exp;
-  logic                     is_header;
+  logic                      run_q;
+  logic                      advance;
+  logic                      accept;
+  logic                      insert;
+  logic        [ HOLD_W-1:0] hold_q;
+  logic        [        1:0] context_used_q;
+  logic                      context_pop;
+  logic        [  SEQ_W-1:0] seq_q;
+  qam_e                      qam_q;
+  logic        [INV_A_W-1:0] inv_a_q        [2][2];
+  logic                      scale_done;
+  logic        [ MANT_W-1:0] scale_mant;
+  logic signed [  EXP_W-1:0] scale_exp;
+  logic                      is_header;
 
   // Input slice, so that the ready seen by the equalizer comes from a flop
   // and the decode below starts from registers
-  logic                     in_valid;
-  logic                     in_ready;
-  ssn_eqout_t               in_beat;
+  logic                      in_valid;
+  logic                      in_ready;
+  ssn_eqout_t                in_beat;
 
   ssn_skid #(
       .WIDTH($bits(ssn_eqout_t))
@@ -88,6 +89,17 @@ module ssn_demap
       end
       context_used_q <= context_used_q + 2'(accept && (in_beat.kind != BEAT_DATA))
           - 2'(context_pop);
+    end
+  end
+
+  // 1/A of the burst, one copy per product to keep the fan-out low
+  always_ff @(posedge clk_i) begin
+    if (is_header) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int d = 0; d < 2; d++) begin
+          inv_a_q[l][d] <= INV_A[in_beat.burst.desc.qam];
+        end
+      end
     end
   end
 
@@ -160,7 +172,7 @@ module ssn_demap
           .clk_i(clk_i),
           .en_i (advance),
           .a_i  (x_dim[d]),
-          .b_i  (INV_A[qam_q]),
+          .b_i  (inv_a_q[l][d]),
           .p_o  (xa_product[d])
       );
 
@@ -329,54 +341,83 @@ module ssn_demap
     end
   end
 
-  // Stages 7 and 8: times delta
+  // Stages 7 and 8: times delta. Since |y| < 2^31 and |sigma w 2^12| < 2^28,
+  // v fits in one bit less than V_W and the multiplier skips its top bit.
   logic signed [P_W-1:0] p_s8[2][2][DIM_BITS];
   logic signed [EXP_W-1:0] shift_s7[2];
-  logic signed [EXP_W-1:0] shift_s8[2];
 
   for (genvar l = 0; l < 2; l++) begin : g_lane_p
     for (genvar d = 0; d < 2; d++) begin : g_dim
       for (genvar j = 0; j < DIM_BITS; j++) begin : g_bit
+        logic [P_W-2:0] p_product;
+
         ssn_mul #(
             .A_W     (TERM_W),
-            .B_W     (V_W),
+            .B_W     (V_W - 1),
             .A_SIGNED(1'b1),
             .B_SIGNED(1'b1)
         ) u_p (
             .clk_i(clk_i),
             .en_i (advance),
             .a_i  (delta_s6[l][d][j]),
-            .b_i  (v_s6[l][d][j]),
-            .p_o  (p_s8[l][d][j])
+            .b_i  (v_s6[l][d][j][V_W-2:0]),
+            .p_o  (p_product)
         );
+
+        assign p_s8[l][d][j] = P_W'($signed(p_product));
       end
     end
   end
+
+  // Final shift, decoded a stage early. For a right shift by s, the rounded
+  // value saturates high when p >= L and low when p < -L, with
+  // L = (2 LLR_MAX + 1) 2^(s-1), and otherwise its low bits are those of
+  // p >>> s plus bit s-1 of p. We compare p with L and take the slice at once
+  // instead of rounding all of p first.
+  localparam int unsigned WIDE_W = P_W + 4;
+  localparam int unsigned LIMIT_W = P_W + LLR_W + 1;
+  localparam logic signed [LIMIT_W-1:0] LIMIT_BASE = LIMIT_W'((1 << LLR_W) - 1);
+  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, (LLR_W - 1)'(0)};
+
+  typedef struct packed {
+    logic                      left;
+    logic                      zero;
+    logic [EXP_W-1:0]          amount;
+    logic signed [LIMIT_W-1:0] high;
+    logic signed [LIMIT_W-1:0] low;
+  } llr_shift_t;
+
+  llr_shift_t llr_shift_s8[2];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         shift_s7[l] <= shift_s6[l];
-        shift_s8[l] <= shift_s7[l];
+        llr_shift_s8[l].left <= (shift_s7[l] <= 0);
+        llr_shift_s8[l].zero <= (shift_s7[l] > EXP_W'(P_W));
+        llr_shift_s8[l].amount <= (shift_s7[l] <= 0) ? -shift_s7[l] : shift_s7[l] - 1'b1;
+        llr_shift_s8[l].high <= LIMIT_BASE <<< (shift_s7[l] - 1);
+        llr_shift_s8[l].low <= -(LIMIT_BASE <<< (shift_s7[l] - 1));
       end
     end
   end
 
   // Stage 9: round, scale and saturate
-  function automatic llr_t to_llr(logic signed [P_W-1:0] p, logic signed [EXP_W-1:0] shift);
-    logic signed [P_W+3:0] wide;
-    logic signed [P_W+3:0] half;
-    if (shift <= 0) begin
-      wide = (P_W + 4)'(p) <<< (-shift);
-    end else if (shift > EXP_W'(P_W)) begin
-      wide = '0;
-    end else begin
-      half = (P_W + 4)'(1) <<< (shift - 1);
-      wide = ((P_W + 4)'(p) + half) >>> shift;
+  function automatic llr_t to_llr(logic signed [P_W-1:0] p, llr_shift_t shift);
+    logic signed [WIDE_W-1:0] wide;
+    logic sign_copies;
+    if (shift.left) begin
+      wide = WIDE_W'(p) <<< shift.amount;
+      sign_copies = (&wide[WIDE_W-1:LLR_W-1]) || !(|wide[WIDE_W-1:LLR_W-1]);
+      if (!sign_copies) return wide[WIDE_W-1] ? -LLR_MAX : LLR_MAX;
+      if (wide[LLR_W-1:0] == LLR_MIN) return -LLR_MAX;
+      return wide[LLR_W-1:0];
     end
-    if (wide > (P_W + 4)'(LLR_MAX)) return LLR_MAX;
-    if (wide < -(P_W + 4)'(LLR_MAX)) return -LLR_MAX;
-    return wide[LLR_W-1:0];
+    if (shift.zero) return '0;
+    if (LIMIT_W'(p) >= $signed(shift.high)) return LLR_MAX;
+    if (LIMIT_W'(p) < $signed(shift.low)) return -LLR_MAX;
+    wide = WIDE_W'(p) >>> shift.amount;
+    return wide[LLR_W:1] + LLR_W'(wide[0]);
   endfunction
 
   llr_t [1:0][7:0] llr_s9;
@@ -387,7 +428,7 @@ module ssn_demap
         for (int d = 0; d < 2; d++) begin
           for (int j = 0; j < DIM_BITS; j++) begin
             llr_s9[l][2*j+d] <= (ctl_q[8].kind == BEAT_DATA && l < int'(ctl_q[8].count)) ?
-                to_llr(p_s8[l][d][j], shift_s8[l]) : '0;
+                to_llr(p_s8[l][d][j], llr_shift_s8[l]) : '0;
           end
         end
       end

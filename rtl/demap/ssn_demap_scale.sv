@@ -171,46 +171,63 @@ module ssn_demap_scale
       .p_o  (recip_c7)
   );
 
-  // Times A^2, then normalize
-  logic [PA_W-1:0] product_c9;
+  // Times A^2 in two halves, which we add before the normalization
+  localparam int unsigned A2_LO_W = 10;
+  localparam int unsigned A2_HI_W = AN_W - A2_LO_W;
+  logic [A2_HI_W+RECIP_W-1:0] product_hi_c9;
+  logic [A2_LO_W+RECIP_W-1:0] product_lo_c9;
+  logic [PA_W-1:0] product_c10;
   logic [5:0] product_lzc;
   logic [PA_W-1:0] product_norm;
-  logic [MANT_W-1:0] mant_c10;
-  logic [5:0] lzc_c10;
 
   ssn_mul #(
-      .A_W     (RECIP_W),
-      .B_W     (AN_W),
+      .A_W     (A2_HI_W),
+      .B_W     (RECIP_W),
       .A_SIGNED(1'b0),
       .B_SIGNED(1'b0)
-  ) u_scaled (
+  ) u_scaled_hi (
       .clk_i(clk_i),
       .en_i (valid_q[6] || valid_q[7]),
-      .a_i  (recip_c7[R_W-1-:RECIP_W]),
-      .b_i  (a2_ant_d[7]),
-      .p_o  (product_c9)
+      .a_i  (a2_ant_d[7][AN_W-1:A2_LO_W]),
+      .b_i  (recip_c7[R_W-1-:RECIP_W]),
+      .p_o  (product_hi_c9)
   );
+
+  ssn_mul #(
+      .A_W     (A2_LO_W),
+      .B_W     (RECIP_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_scaled_lo (
+      .clk_i(clk_i),
+      .en_i (valid_q[6] || valid_q[7]),
+      .a_i  (a2_ant_d[7][A2_LO_W-1:0]),
+      .b_i  (recip_c7[R_W-1-:RECIP_W]),
+      .p_o  (product_lo_c9)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[8]) begin
+      product_c10 <= (PA_W'(product_hi_c9) << A2_LO_W) + PA_W'(product_lo_c9);
+    end
+  end
 
   always_comb begin
     product_lzc = 6'(PA_W - 1);
     for (int b = 0; b < PA_W; b++) begin
-      if (product_c9[b]) product_lzc = 6'(PA_W - 1 - b);
+      if (product_c10[b]) product_lzc = 6'(PA_W - 1 - b);
     end
   end
 
-  assign product_norm = product_c9 << product_lzc;
+  assign product_norm = product_c10 << product_lzc;
 
   logic unused_low_bits;
   assign unused_low_bits = ^{product_norm[PA_W-MANT_W-1:0], recip_c7[R_W-RECIP_W-1:0]};
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[8]) begin
-      mant_c10 <= product_norm[PA_W-1-:MANT_W];
-      lzc_c10  <= product_lzc;
-    end
     if (valid_q[9]) begin
-      scale_mant_o <= mant_c10;
-      scale_exp_o  <= exp_d[10] + EXP_W'(PA_W - 1) - EXP_W'(lzc_c10);
+      scale_mant_o <= product_norm[PA_W-1-:MANT_W];
+      scale_exp_o  <= exp_d[10] + EXP_W'(PA_W - 1) - EXP_W'(product_lzc);
     end
   end
 
