@@ -213,7 +213,8 @@ module ssn_demap
   logic [39:0] terms_s3[2][2];
   logic [4:0] g_lzc[2];
   logic [G_W-1:0] g_norm[2];
-  logic [WEIGHT_W-1:0] g_mant_s3[2];
+  logic [WEIGHT_W-1:0] g_mant_y_s3[2][2];
+  logic [WEIGHT_W-1:0] g_mant_sg_s3[2][2];
   logic [4:0] g_lzc_s3[2];
   logic signed [EXP_W-1:0] g_exp_s3[2];
 
@@ -249,9 +250,13 @@ module ssn_demap
           xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
           terms_s3[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[2].qam, interval[l][d]}];
         end
-        g_mant_s3[l] <= g_norm[l][G_W-1-:WEIGHT_W];
-        g_lzc_s3[l]  <= g_lzc[l];
-        g_exp_s3[l]  <= g_exp_s2[l];
+        // One copy of the weight per product group to keep the fan-out low
+        for (int d = 0; d < 2; d++) begin
+          g_mant_y_s3[l][d]  <= g_norm[l][G_W-1-:WEIGHT_W];
+          g_mant_sg_s3[l][d] <= g_norm[l][G_W-1-:WEIGHT_W];
+        end
+        g_lzc_s3[l] <= g_lzc[l];
+        g_exp_s3[l] <= g_exp_s2[l];
       end
     end
   end
@@ -277,7 +282,7 @@ module ssn_demap
       ) u_y (
           .clk_i(clk_i),
           .en_i (advance),
-          .a_i  (g_mant_s3[l]),
+          .a_i  (g_mant_y_s3[l][d]),
           .b_i  (xp_s3[l][d]),
           .p_o  (y_product)
       );
@@ -296,7 +301,7 @@ module ssn_demap
             .clk_i(clk_i),
             .en_i (advance),
             .a_i  (terms_s3[l][d][10*j+:TERM_W]),
-            .b_i  (g_mant_s3[l]),
+            .b_i  (g_mant_sg_s3[l][d]),
             .p_o  (sg_product)
         );
 
@@ -377,6 +382,7 @@ module ssn_demap
   localparam int unsigned WIDE_W = P_W + 4;
   localparam int unsigned LIMIT_W = P_W + LLR_W + 1;
   localparam logic signed [LIMIT_W-1:0] LIMIT_BASE = LIMIT_W'((1 << LLR_W) - 1);
+  localparam logic signed [LIMIT_W-1:0] LIMIT_LOW_BASE = -LIMIT_BASE;
   localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, (LLR_W - 1)'(0)};
 
   typedef struct packed {
@@ -397,7 +403,7 @@ module ssn_demap
         llr_shift_s8[l].zero <= (shift_s7[l] > EXP_W'(P_W));
         llr_shift_s8[l].amount <= (shift_s7[l] <= 0) ? -shift_s7[l] : shift_s7[l] - 1'b1;
         llr_shift_s8[l].high <= LIMIT_BASE <<< (shift_s7[l] - 1);
-        llr_shift_s8[l].low <= -(LIMIT_BASE <<< (shift_s7[l] - 1));
+        llr_shift_s8[l].low <= LIMIT_LOW_BASE <<< (shift_s7[l] - 1);
       end
     end
   end
