@@ -119,8 +119,8 @@ a header while it runs.
 Every product of two variable operands goes through ``ssn_mul``, which takes
 two cycles: the first holds partial products of one operand with the upper and
 lower halves of the other, the second their sum. A sum behind a wide product
-(the rounding of ``x·C``, ``x'·w - σ·w·2^12`` and the final rounding) takes
-the product straight from the multiplier's output register.
+(the rounding of ``x·C``, ``x'·w - σ·w·2^12`` and the saturation compares)
+takes the product straight from the multiplier's output register.
 
 .. list-table::
    :header-rows: 1
@@ -145,15 +145,18 @@ the product straight from the multiplier's output register.
    * - 7
      - Partial products of the product with ``δ``
    * - 8
-     - Times ``δ``, final shift decoded into its rounding constant and
-       saturation limit
+     - Times ``δ``, final shift decoded into its saturation limits
    * - 9
      - Shift, round to nearest and saturate, zero above ``Qm``
 
 For a right shift by ``s``, the rounded LLR saturates high when
 ``p >= L`` and low when ``p < -L``, with ``L = (2·LLR_MAX + 1)·2^(s-1)``.
-Stage 9 compares ``p`` with ``L`` beside the rounding add rather than after
-the shift.
+Otherwise its bits are those of ``p >>> s`` plus bit ``s-1`` of ``p``. Stage 9
+therefore compares ``p`` with both limits and adds the rounding bit to a
+slice of ``p``, rather than rounding the whole product before the shift. For
+example, at ``LLR_W = 6`` and ``s = 4`` the limit is ``L = 63·8 = 504``.
+``p = 503`` (31.4 steps) rounds to 31 in range, while ``p = 504``
+(31.5 steps) would round to 32 and saturates.
 
 Every stage holds while the output slice is full. The slice's ready comes from
 a flop, so the hold reaches the stages without a long path. Header and trailer
