@@ -41,7 +41,7 @@ module ssn_demap
   logic                      context_pop;
   logic        [  SEQ_W-1:0] seq_q;
   qam_e                      qam_q;
-  logic        [INV_A_W-1:0] inv_a_q        [2][2];
+  logic        [INV_A_W-1:0] inv_a_q;
   logic                      scale_done;
   logic        [ MANT_W-1:0] scale_mant;
   logic signed [  EXP_W-1:0] scale_exp;
@@ -92,14 +92,10 @@ module ssn_demap
     end
   end
 
-  // 1/A of the burst, one copy per product to keep the fan-out low
+  // 1/A of the burst, from a flop so that the products start from registers
   always_ff @(posedge clk_i) begin
     if (is_header) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int d = 0; d < 2; d++) begin
-          inv_a_q[l][d] <= INV_A[in_beat.burst.desc.qam];
-        end
-      end
+      inv_a_q <= INV_A[in_beat.burst.desc.qam];
     end
   end
 
@@ -172,7 +168,7 @@ module ssn_demap
           .clk_i(clk_i),
           .en_i (advance),
           .a_i  (x_dim[d]),
-          .b_i  (inv_a_q[l][d]),
+          .b_i  (inv_a_q),
           .p_o  (xa_product[d])
       );
 
@@ -213,8 +209,7 @@ module ssn_demap
   logic [39:0] terms_s3[2][2];
   logic [4:0] g_lzc[2];
   logic [G_W-1:0] g_norm[2];
-  logic [WEIGHT_W-1:0] g_mant_y_s3[2][2];
-  logic [WEIGHT_W-1:0] g_mant_sg_s3[2][2];
+  logic [WEIGHT_W-1:0] g_mant_s3[2];
   logic [4:0] g_lzc_s3[2];
   logic signed [EXP_W-1:0] g_exp_s3[2];
 
@@ -250,13 +245,9 @@ module ssn_demap
           xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
           terms_s3[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[2].qam, interval[l][d]}];
         end
-        // One copy of the weight per product group to keep the fan-out low
-        for (int d = 0; d < 2; d++) begin
-          g_mant_y_s3[l][d]  <= g_norm[l][G_W-1-:WEIGHT_W];
-          g_mant_sg_s3[l][d] <= g_norm[l][G_W-1-:WEIGHT_W];
-        end
-        g_lzc_s3[l] <= g_lzc[l];
-        g_exp_s3[l] <= g_exp_s2[l];
+        g_mant_s3[l] <= g_norm[l][G_W-1-:WEIGHT_W];
+        g_lzc_s3[l]  <= g_lzc[l];
+        g_exp_s3[l]  <= g_exp_s2[l];
       end
     end
   end
@@ -282,7 +273,7 @@ module ssn_demap
       ) u_y (
           .clk_i(clk_i),
           .en_i (advance),
-          .a_i  (g_mant_y_s3[l][d]),
+          .a_i  (g_mant_s3[l]),
           .b_i  (xp_s3[l][d]),
           .p_o  (y_product)
       );
@@ -301,7 +292,7 @@ module ssn_demap
             .clk_i(clk_i),
             .en_i (advance),
             .a_i  (terms_s3[l][d][10*j+:TERM_W]),
-            .b_i  (g_mant_sg_s3[l][d]),
+            .b_i  (g_mant_s3[l]),
             .p_o  (sg_product)
         );
 
