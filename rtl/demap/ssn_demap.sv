@@ -210,6 +210,7 @@ module ssn_demap
   logic [4:0] g_lzc[2];
   logic [G_W-1:0] g_norm[2];
   logic [WEIGHT_W-1:0] g_mant_s3[2];
+  logic [WEIGHT_W-1:0] g_sigma_mant_s3[2];
   logic [4:0] g_lzc_s3[2];
   logic signed [EXP_W-1:0] g_exp_s3[2];
 
@@ -246,8 +247,12 @@ module ssn_demap
           terms_s3[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[2].qam, interval[l][d]}];
         end
         g_mant_s3[l] <= g_norm[l][G_W-1-:WEIGHT_W];
-        g_lzc_s3[l]  <= g_lzc[l];
-        g_exp_s3[l]  <= g_exp_s2[l];
+        // The sigma products take their own copy of the weight, to halve its
+        // fan-out. The copy is zero outside data beats, whose LLRs are zero
+        // anyway, so that synthesis keeps it apart from the first.
+        g_sigma_mant_s3[l] <= (ctl_q[2].kind == BEAT_DATA) ? g_norm[l][G_W-1-:WEIGHT_W] : '0;
+        g_lzc_s3[l] <= g_lzc[l];
+        g_exp_s3[l] <= g_exp_s2[l];
       end
     end
   end
@@ -292,7 +297,7 @@ module ssn_demap
             .clk_i(clk_i),
             .en_i (advance),
             .a_i  (terms_s3[l][d][10*j+:TERM_W]),
-            .b_i  (g_mant_s3[l]),
+            .b_i  (g_sigma_mant_s3[l]),
             .p_o  (sg_product)
         );
 
