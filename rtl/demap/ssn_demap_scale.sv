@@ -25,10 +25,12 @@ module ssn_demap_scale
   localparam int unsigned R_W = SEED_W + NEWTON_W;
   localparam int unsigned AN_W = MANT_W + 3;
   localparam int unsigned PA_W = AN_W + RECIP_W;
-  localparam int unsigned ACTIVE_N = NANT_MAX + 1;
+  localparam int unsigned ACTIVE_W = $clog2(NANT_MAX + 1);
+  localparam int unsigned ACTIVE_N = 1 << ACTIVE_W;
   localparam int unsigned STAGES = 11;
 
-  // A^2 times each antenna count, per QAM order
+  // A^2 times each antenna count, per QAM order, with a row entry for every
+  // value of the count so that no read passes the end
   typedef logic [ACTIVE_N-1:0][AN_W-1:0] a2_row_t;
 
   function automatic a2_row_t a2_row(logic [MANT_W-1:0] mant);
@@ -64,7 +66,7 @@ module ssn_demap_scale
   logic signed [EXP_W-1:0] exp_c1;
   logic [AN_W-1:0] a2_ant_c1;
   logic [EXP_W-1:0] a2_exp_c1;
-  logic [2:0] active;
+  logic [ACTIVE_W-1:0] active;
   logic [3:0] halvings;
 
   assign noise_floor = (noise_i == '0) ? NOISE_W'(1) : noise_i;
@@ -75,7 +77,7 @@ module ssn_demap_scale
   always_comb begin
     active = '0;
     for (int a = 0; a < NANT_MAX; a++) begin
-      active = active + 3'(ant_i[a]);
+      active = active + ACTIVE_W'(ant_i[a]);
     end
     halvings = '0;
     for (int b = 0; b < SCALE_W; b++) begin
