@@ -24,7 +24,7 @@ module ssn_demap
     input logic [SEQ_N-1:0] ctl_kill_i
 );
 
-  localparam int unsigned STAGES = 8;
+  localparam int unsigned STAGES = 9;
   localparam int unsigned HOLD_W = 4;
   localparam logic signed [LLR_W-1:0] LLR_MAX = LLR_W'((1 << (LLR_W - 1)) - 1);
 
@@ -32,25 +32,26 @@ module ssn_demap
   typedef logic signed [TERM_W-1:0] term_t;
 
   // Admission and burst settings
-  logic                     run_q;
-  logic                     advance;
-  logic                     accept;
-  logic                     insert;
-  logic        [HOLD_W-1:0] hold_q;
-  logic        [       1:0] context_used_q;
-  logic                     context_pop;
-  logic        [ SEQ_W-1:0] seq_q;
-  qam_e                     qam_q;
-  logic                     scale_done;
-  logic        [MANT_W-1:0] scale_mant;
-  logic signed [ EXP_W-1:0] scale_exp;
-  logic                     is_header;
+  logic                      run_q;
+  logic                      advance;
+  logic                      accept;
+  logic                      insert;
+  logic        [ HOLD_W-1:0] hold_q;
+  logic        [        1:0] context_used_q;
+  logic                      context_pop;
+  logic        [  SEQ_W-1:0] seq_q;
+  qam_e                      qam_q;
+  logic        [INV_A_W-1:0] inv_a_q;
+  logic                      scale_done;
+  logic        [ MANT_W-1:0] scale_mant;
+  logic signed [  EXP_W-1:0] scale_exp;
+  logic                      is_header;
 
   // Input slice, so that the ready seen by the equalizer comes from a flop
   // and the decode below starts from registers
-  logic                     in_valid;
-  logic                     in_ready;
-  ssn_eqout_t               in_beat;
+  logic                      in_valid;
+  logic                      in_ready;
+  ssn_eqout_t                in_beat;
 
   ssn_skid #(
       .WIDTH($bits(ssn_eqout_t))
@@ -88,6 +89,13 @@ module ssn_demap
       end
       context_used_q <= context_used_q + 2'(accept && (in_beat.kind != BEAT_DATA))
           - 2'(context_pop);
+    end
+  end
+
+  // 1/A of the burst, from a flop so that the products start from registers
+  always_ff @(posedge clk_i) begin
+    if (is_header) begin
+      inv_a_q <= INV_A[in_beat.burst.desc.qam];
     end
   end
 
@@ -135,80 +143,76 @@ module ssn_demap
     end
   end
 
-  // Stage 1: input
-  ssn_eqsym_t [1:0] sym_s1;
-  logic [INV_A_W-1:0] inv_a_s1;
-  logic [MANT_W-1:0] scale_mant_s1;
-  logic signed [EXP_W-1:0] scale_exp_s1;
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      sym_s1 <= in_beat.lane;
-      inv_a_s1 <= INV_A[qam_q];
-      scale_mant_s1 <= scale_mant;
-      scale_exp_s1 <= scale_exp;
-    end
-  end
-
-  // Stage 2: x times 1/A, csi mantissa times the burst scale
+  // Stages 1 and 2: x times 1/A, csi mantissa times the burst scale
   localparam int unsigned XA_W = IQ_W + INV_A_W + 1;
   logic signed [XA_W-1:0] xa_s2[2][2];
   logic [G_W-1:0] g_s2[2];
+  logic [CSI_EXP_W-1:0] csi_exp_s1[2];
+  logic signed [EXP_W-1:0] scale_exp_s1;
   logic signed [EXP_W-1:0] g_exp_s2[2];
 
+  for (genvar l = 0; l < 2; l++) begin : g_lane_x
+    logic [IQ_W+INV_A_W-1:0] xa_product[2];
+    logic signed [IQ_W-1:0] x_dim[2];
+
+    assign x_dim[0] = in_beat.lane[l].x.i;
+    assign x_dim[1] = in_beat.lane[l].x.q;
+
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      ssn_mul #(
+          .A_W     (IQ_W),
+          .B_W     (INV_A_W),
+          .A_SIGNED(1'b1),
+          .B_SIGNED(1'b0)
+      ) u_xa (
+          .clk_i(clk_i),
+          .en_i (advance),
+          .a_i  (x_dim[d]),
+          .b_i  (inv_a_q),
+          .p_o  (xa_product[d])
+      );
+
+      assign xa_s2[l][d] = XA_W'($signed(xa_product[d]));
+    end
+
+    ssn_mul #(
+        .A_W     (CSI_MANT_W),
+        .B_W     (MANT_W),
+        .A_SIGNED(1'b0),
+        .B_SIGNED(1'b0)
+    ) u_g (
+        .clk_i(clk_i),
+        .en_i (advance),
+        .a_i  (in_beat.lane[l].csi[CSI_MANT_W-1:0]),
+        .b_i  (scale_mant),
+        .p_o  (g_s2[l])
+    );
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance) begin
+      scale_exp_s1 <= scale_exp;
       for (int l = 0; l < 2; l++) begin
-        xa_s2[l][0] <= sym_s1[l].x.i * $signed({1'b0, inv_a_s1});
-        xa_s2[l][1] <= sym_s1[l].x.q * $signed({1'b0, inv_a_s1});
-        g_s2[l] <= sym_s1[l].csi[CSI_MANT_W-1:0] * scale_mant_s1;
-        g_exp_s2[l] <= scale_exp_s1 + EXP_W'(sym_s1[l].csi[CSI_W-1-:CSI_EXP_W]);
+        csi_exp_s1[l] <= in_beat.lane[l].csi[CSI_W-1-:CSI_EXP_W];
+        g_exp_s2[l]   <= scale_exp_s1 + EXP_W'(csi_exp_s1[l]);
       end
     end
   end
 
-  // Stage 3: x' rounded to 12 fraction bits, leading zeros of the weight
+  // Stage 3: x' rounded to 12 fraction bits with its interval terms, weight
+  // normalized to 12 bits
   localparam logic signed [XA_W-1:0] XA_HALF = XA_W'(1 << (X_FRAC - 1));
+  localparam int unsigned INTERVALS = 32;
   logic signed [XA_W-1:0] xa_rounded[2][2];
+  logic [4:0] interval[2][2];
   logic signed [XP_W-1:0] xp_s3[2][2];
-  logic [G_W-1:0] g_s3[2];
+  logic [39:0] terms_s3[2][2];
   logic [4:0] g_lzc[2];
+  logic [G_W-1:0] g_norm[2];
+  logic [WEIGHT_W-1:0] g_mant_s3[2];
+  logic [WEIGHT_W-1:0] g_sigma_mant_s3[2];
   logic [4:0] g_lzc_s3[2];
   logic signed [EXP_W-1:0] g_exp_s3[2];
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      for (int d = 0; d < 2; d++) begin
-        xa_rounded[l][d] = (xa_s2[l][d] + XA_HALF) >>> X_FRAC;
-      end
-      g_lzc[l] = 5'(G_W - 1);
-      for (int b = 0; b < G_W; b++) begin
-        if (g_s2[l][b]) g_lzc[l] = 5'(G_W - 1 - b);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int d = 0; d < 2; d++) begin
-          xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
-        end
-        g_s3[l] <= g_s2[l];
-        g_lzc_s3[l] <= g_lzc[l];
-        g_exp_s3[l] <= g_exp_s2[l];
-      end
-    end
-  end
-
-  // Stage 4: interval terms, normalized weight and the final shift
-  localparam int unsigned INTERVALS = 32;
-  logic [4:0] interval[2][2];
-  logic [39:0] terms_s4[2][2];
-  logic signed [XP_W-1:0] xp_s4[2][2];
-  logic [WEIGHT_W-1:0] g_mant_s4[2];
-  logic signed [EXP_W-1:0] shift_s4[2];
-  logic [G_W-1:0] g_norm[2];
 
   function automatic logic [4:0] clamp_interval(logic signed [XP_W-XP_FRAC-1:0] floor_xp,
                                                 qam_e qam);
@@ -223,10 +227,15 @@ module ssn_demap
 
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      g_norm[l] = g_s3[l] << g_lzc_s3[l];
       for (int d = 0; d < 2; d++) begin
-        interval[l][d] = clamp_interval(xp_s3[l][d][XP_W-1:XP_FRAC], ctl_q[3].qam);
+        xa_rounded[l][d] = (xa_s2[l][d] + XA_HALF) >>> X_FRAC;
+        interval[l][d]   = clamp_interval(xa_rounded[l][d][XP_W-1:XP_FRAC], ctl_q[2].qam);
       end
+      g_lzc[l] = 5'(G_W - 1);
+      for (int b = 0; b < G_W; b++) begin
+        if (g_s2[l][b]) g_lzc[l] = 5'(G_W - 1 - b);
+      end
+      g_norm[l] = g_s2[l] << g_lzc[l];
     end
   end
 
@@ -234,34 +243,81 @@ module ssn_demap
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
-          terms_s4[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[3].qam, interval[l][d]}];
-          xp_s4[l][d] <= xp_s3[l][d];
+          xp_s3[l][d] <= xa_rounded[l][d][XP_W-1:0];
+          terms_s3[l][d] <= ssn_demap_tables_pkg::TERM_TABLE[{ctl_q[2].qam, interval[l][d]}];
         end
-        g_mant_s4[l] <= g_norm[l][G_W-1-:WEIGHT_W];
-        // The weight is g_mant 2^(exp + 12 - lzc); the product below carries
-        // 2^-10 from x' and the factor 4, so the LLR is p 2^-(shift).
-        shift_s4[l]  <= EXP_W'(10 - (G_W - WEIGHT_W)) - g_exp_s3[l] + EXP_W'(g_lzc_s3[l]);
+        g_mant_s3[l] <= g_norm[l][G_W-1-:WEIGHT_W];
+        // The sigma products take their own copy of the weight, to halve its
+        // fan-out. The copy is zero outside data beats, whose LLRs are zero
+        // anyway, so that synthesis keeps it apart from the first.
+        g_sigma_mant_s3[l] <= (ctl_q[2].kind == BEAT_DATA) ? g_norm[l][G_W-1-:WEIGHT_W] : '0;
+        g_lzc_s3[l] <= g_lzc[l];
+        g_exp_s3[l] <= g_exp_s2[l];
       end
     end
   end
 
-  // Stage 5: x' times the weight, sigma times the weight
+  // Stages 4 and 5: x' times the weight, sigma times the weight
   localparam int unsigned SG_W = TERM_W + WEIGHT_W + 1;
   logic signed [Y_W-1:0] y_s5[2][2];
   logic signed [SG_W-1:0] sg_s5[2][2][DIM_BITS];
+  term_t delta_s4[2][2][DIM_BITS];
   term_t delta_s5[2][2][DIM_BITS];
+  logic signed [EXP_W-1:0] shift_s4[2];
   logic signed [EXP_W-1:0] shift_s5[2];
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane_y
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      logic [XP_W+WEIGHT_W-1:0] y_product;
+
+      ssn_mul #(
+          .A_W     (WEIGHT_W),
+          .B_W     (XP_W),
+          .A_SIGNED(1'b0),
+          .B_SIGNED(1'b1)
+      ) u_y (
+          .clk_i(clk_i),
+          .en_i (advance),
+          .a_i  (g_mant_s3[l]),
+          .b_i  (xp_s3[l][d]),
+          .p_o  (y_product)
+      );
+
+      assign y_s5[l][d] = Y_W'($signed(y_product));
+
+      for (genvar j = 0; j < DIM_BITS; j++) begin : g_bit
+        logic [TERM_W+WEIGHT_W-1:0] sg_product;
+
+        ssn_mul #(
+            .A_W     (TERM_W),
+            .B_W     (WEIGHT_W),
+            .A_SIGNED(1'b1),
+            .B_SIGNED(1'b0)
+        ) u_sg (
+            .clk_i(clk_i),
+            .en_i (advance),
+            .a_i  (terms_s3[l][d][10*j+:TERM_W]),
+            .b_i  (g_sigma_mant_s3[l]),
+            .p_o  (sg_product)
+        );
+
+        assign sg_s5[l][d][j] = SG_W'($signed(sg_product));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
-          y_s5[l][d] <= xp_s4[l][d] * $signed({1'b0, g_mant_s4[l]});
           for (int j = 0; j < DIM_BITS; j++) begin
-            sg_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+:TERM_W]) * $signed({1'b0, g_mant_s4[l]});
-            delta_s5[l][d][j] <= term_t'(terms_s4[l][d][10*j+TERM_W+:TERM_W]);
+            delta_s4[l][d][j] <= term_t'(terms_s3[l][d][10*j+TERM_W+:TERM_W]);
+            delta_s5[l][d][j] <= delta_s4[l][d][j];
           end
         end
+        // The weight is g_mant 2^(exp + 12 - lzc); the product below carries
+        // 2^-10 from x' and the factor 4, so the LLR is p 2^-(shift).
+        shift_s4[l] <= EXP_W'(10 - (G_W - WEIGHT_W)) - g_exp_s3[l] + EXP_W'(g_lzc_s3[l]);
         shift_s5[l] <= shift_s4[l];
       end
     end
@@ -286,49 +342,95 @@ module ssn_demap
     end
   end
 
-  // Stage 7: times delta
-  logic signed [P_W-1:0] p_s7[2][2][DIM_BITS];
+  // Stages 7 and 8: times delta. Since |y| < 2^31 and |sigma w 2^12| < 2^28,
+  // v fits in one bit less than V_W and the multiplier skips its top bit.
+  logic signed [P_W-1:0] p_s8[2][2][DIM_BITS];
   logic signed [EXP_W-1:0] shift_s7[2];
 
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int d = 0; d < 2; d++) begin
-          for (int j = 0; j < DIM_BITS; j++) begin
-            p_s7[l][d][j] <= P_W'(v_s6[l][d][j]) * P_W'(delta_s6[l][d][j]);
-          end
-        end
-        shift_s7[l] <= shift_s6[l];
+  for (genvar l = 0; l < 2; l++) begin : g_lane_p
+    for (genvar d = 0; d < 2; d++) begin : g_dim
+      for (genvar j = 0; j < DIM_BITS; j++) begin : g_bit
+        logic [P_W-2:0] p_product;
+
+        ssn_mul #(
+            .A_W     (TERM_W),
+            .B_W     (V_W - 1),
+            .A_SIGNED(1'b1),
+            .B_SIGNED(1'b1)
+        ) u_p (
+            .clk_i(clk_i),
+            .en_i (advance),
+            .a_i  (delta_s6[l][d][j]),
+            .b_i  (v_s6[l][d][j][V_W-2:0]),
+            .p_o  (p_product)
+        );
+
+        assign p_s8[l][d][j] = P_W'($signed(p_product));
       end
     end
   end
 
-  // Stage 8: round, scale and saturate
-  function automatic llr_t to_llr(logic signed [P_W-1:0] p, logic signed [EXP_W-1:0] shift);
-    logic signed [P_W+3:0] wide;
-    logic signed [P_W+3:0] half;
-    if (shift <= 0) begin
-      wide = (P_W + 4)'(p) <<< (-shift);
-    end else if (shift > EXP_W'(P_W)) begin
-      wide = '0;
-    end else begin
-      half = (P_W + 4)'(1) <<< (shift - 1);
-      wide = ((P_W + 4)'(p) + half) >>> shift;
+  // Final shift, decoded a stage early. For a right shift by s, the rounded
+  // value saturates high when p >= L and low when p < -L, with
+  // L = (2 LLR_MAX + 1) 2^(s-1), and otherwise its low bits are those of
+  // p >>> s plus bit s-1 of p. We compare p with L and take the slice at once
+  // instead of rounding all of p first.
+  localparam int unsigned WIDE_W = P_W + 4;
+  localparam int unsigned LIMIT_W = P_W + LLR_W + 1;
+  localparam logic signed [LIMIT_W-1:0] LIMIT_BASE = LIMIT_W'((1 << LLR_W) - 1);
+  localparam logic signed [LIMIT_W-1:0] LIMIT_LOW_BASE = -LIMIT_BASE;
+  localparam logic [LLR_W-1:0] LLR_MIN = {1'b1, (LLR_W - 1)'(0)};
+
+  typedef struct packed {
+    logic                      left;
+    logic                      zero;
+    logic [EXP_W-1:0]          amount;
+    logic signed [LIMIT_W-1:0] high;
+    logic signed [LIMIT_W-1:0] low;
+  } llr_shift_t;
+
+  llr_shift_t llr_shift_s8[2];
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int l = 0; l < 2; l++) begin
+        shift_s7[l] <= shift_s6[l];
+        llr_shift_s8[l].left <= (shift_s7[l] <= 0);
+        llr_shift_s8[l].zero <= (shift_s7[l] > EXP_W'(P_W));
+        llr_shift_s8[l].amount <= (shift_s7[l] <= 0) ? -shift_s7[l] : shift_s7[l] - 1'b1;
+        llr_shift_s8[l].high <= LIMIT_BASE <<< (shift_s7[l] - 1);
+        llr_shift_s8[l].low <= LIMIT_LOW_BASE <<< (shift_s7[l] - 1);
+      end
     end
-    if (wide > (P_W + 4)'(LLR_MAX)) return LLR_MAX;
-    if (wide < -(P_W + 4)'(LLR_MAX)) return -LLR_MAX;
-    return wide[LLR_W-1:0];
+  end
+
+  // Stage 9: round, scale and saturate
+  function automatic llr_t to_llr(logic signed [P_W-1:0] p, llr_shift_t shift);
+    logic signed [WIDE_W-1:0] wide;
+    logic sign_copies;
+    if (shift.left) begin
+      wide = WIDE_W'(p) <<< shift.amount;
+      sign_copies = (&wide[WIDE_W-1:LLR_W-1]) || !(|wide[WIDE_W-1:LLR_W-1]);
+      if (!sign_copies) return wide[WIDE_W-1] ? -LLR_MAX : LLR_MAX;
+      if (wide[LLR_W-1:0] == LLR_MIN) return -LLR_MAX;
+      return wide[LLR_W-1:0];
+    end
+    if (shift.zero) return '0;
+    if (LIMIT_W'(p) >= $signed(shift.high)) return LLR_MAX;
+    if (LIMIT_W'(p) < $signed(shift.low)) return -LLR_MAX;
+    wide = WIDE_W'(p) >>> shift.amount;
+    return wide[LLR_W:1] + LLR_W'(wide[0]);
   endfunction
 
-  llr_t [1:0][7:0] llr_s8;
+  llr_t [1:0][7:0] llr_s9;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int l = 0; l < 2; l++) begin
         for (int d = 0; d < 2; d++) begin
           for (int j = 0; j < DIM_BITS; j++) begin
-            llr_s8[l][2*j+d] <= (ctl_q[7].kind == BEAT_DATA && l < int'(ctl_q[7].count)) ?
-                to_llr(p_s7[l][d][j], shift_s7[l]) : '0;
+            llr_s9[l][2*j+d] <= (ctl_q[8].kind == BEAT_DATA && l < int'(ctl_q[8].count)) ?
+                to_llr(p_s8[l][d][j], llr_shift_s8[l]) : '0;
           end
         end
       end
@@ -392,7 +494,7 @@ module ssn_demap
       .rst_ni     (rst_ni),
       .in_valid_i (out_valid),
       .in_ready_o (out_ready),
-      .in_data_i  ({out_beat, llr_s8}),
+      .in_data_i  ({out_beat, llr_s9}),
       .out_valid_o(demap_deint_valid_o),
       .out_ready_i(demap_deint_ready_i),
       .out_data_o (out_data)
