@@ -985,6 +985,29 @@ Tiers and simulators of the other tests:
        ``build_llr5`` and ``build_llr7``, the ``top_ctl_*_long`` lines on
        seeds 2 to 5 (1 to 5 for credit), and ``rand_long_*``
 
+Shared multiplier
+-----------------
+
+Every product of two variable operands in the design goes through ``ssn_mul``,
+so it has a testbench of its own and a checker on every instance.
+``tb_mul`` (``dv/common``, test ``mul``, seeds 1 and 2) runs twelve instances
+in both simulators: 16x16 signed, 18x16 signed by unsigned, 8x8 unsigned,
+17x9 unsigned by signed, 25x18 signed, three with the split of B moved
+(13x13 at 5 bits, 10x7 at 1 bit, 9x12 at 11 bits), and 6x5 in all four
+signedness pairings, each of those checked over all 2,048 operand pairs. The
+others run every pair of corner values (both extremes, zero, one, minus one)
+and 4,000 random pairs. Random phases of stalls hold ``en_i`` low with junk on
+the operands, and the output is compared in every cycle with the plain product
+of the operands of two enabled edges before.
+
+``ssn_mul_chk`` is bound to every ``ssn_mul`` in every simulation of the
+block. It forms the plain product of each enabled edge's operands, carries it
+through two registers and asserts ``product_match`` against ``p_o`` once two
+enabled edges have passed. A product whose operands were unknown is not
+compared, because free-running instances see unknown operands before their
+unit leaves reset. The same property is proved by SymbiYosys at two small
+widths (``formal/mul``, see the Formal page).
+
 Decoder frame error rate
 ------------------------
 
