@@ -440,3 +440,27 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        register goes unknown. The testbench's schedule checks read internal
        signals that a netlist lacks, so that run is not scripted. The whole
        block's gate-level run is ``make gls``.
+   * - R42
+     - A stage that holds a whole product together with its operand select,
+       a rounding add or a sum, at the full period. At the slow corner a
+       16 x 16 product takes about 1.5 ns of the 1.739 ns period, so such a
+       stage has no room for the wires of a full-size die. The whole design
+       missed 575 MHz by 92 to 145 ps over a round of runs, and the latest
+       path moved between products from run to run: the sync
+       autocorrelation's operand pick, the FFT twiddle, the chest's tap window
+       select in front of its frequency products, the demapper, and the
+       equalizer's rotation and its numerator times the reciprocal. Each
+       earlier fix had split one product by hand in its own way.
+     - high
+     - One two-stage multiplier, ``ssn_mul`` (partial products of A with the
+       upper and lower parts of B, then their sum, output from a flop). Every
+       product of two variable operands goes through it, no unit writes
+       ``*`` except by a constant, and a sum behind a product that has three
+       or more operands or is 24 bits or wider starts from flops. The
+       deinterleaver's chunk pick is split in two levels (a registered
+       winner per group of four, then the pick among the groups) with the
+       same order and rate. The numbers computed are unchanged.
+     - ``mul`` (both simulators), ``ssn_mul_chk`` on every instance in every
+       simulation, ``formal/mul`` (bounded, in ``make formal``), every unit
+       and top-level test unchanged, ``make synth`` and ``make synth-units``
+       (figures on the Synthesis page).
