@@ -47,16 +47,16 @@ Results
 -------
 
 The figures below are from one run of ``make synth`` at its default settings
-(medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``
-on a loaded 8-core machine, on the tree with every unit's boundary slices and
-the preamble noise measurement. Slacks are those of the synthesis estimate of
-the layout (wires by a rough placement, buffered high-fanout nets, an
-estimated clock tree), not of a routed design. The "inner" column is the worst
-path that starts and ends at registers or macros inside the unit. The "ports"
-column is the worst path that starts or ends at a port of the unit, timed
-against the share of the period that synthesis gave that side of the port.
-The whole-design row times all units together, including the paths between
-them.
+(medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
+on commit ``2a3066d``, the tree with every product on ``ssn_mul``. The
+machine was loaded by a test run and layouts at the same time. Slacks are
+those of the synthesis estimate of the layout (wires by a rough placement,
+buffered high-fanout nets, an estimated clock tree), not of a routed design.
+The "inner" column is the worst path that starts and ends at registers or
+macros inside the unit. The "ports" column is the worst path that starts or
+ends at a port of the unit, timed against the share of the period that
+synthesis gave that side of the port. The whole-design row times all units
+together, including the paths between them.
 
 .. list-table::
    :header-rows: 1
@@ -69,109 +69,118 @@ them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,325
-     - 4,234
-     - 7,398
+     - 28,349
+     - 4,244
+     - 7,410
      - 0
-     - 11.8
-     - 1.0
+     - 9.5
+     - 1.6
    * - ``ssn_ingress``
-     - 18,642
-     - 8,610
-     - 5,663
+     - 18,776
+     - 8,636
+     - 5,743
      - 16
-     - 4.7
+     - -4.4
      - -9.7
    * - ``ssn_sync``
-     - 92,117
-     - 19,669
-     - 17,886
+     - 99,056
+     - 20,651
+     - 19,153
      - 16
-     - 40.7
-     - 7.7
+     - 39.3
+     - 4.7
    * - ``ssn_fft``
-     - 82,091
-     - 26,055
-     - 19,904
+     - 81,933
+     - 25,831
+     - 18,973
      - 60
-     - 2.7
-     - 12.7
+     - 0.1
+     - 8.8
    * - ``ssn_pilot``
-     - 51,333
-     - 10,566
-     - 10,349
+     - 51,421
+     - 10,674
+     - 10,705
      - 46
-     - 7.6
-     - -4.5
+     - 22.9
+     - -6.5
    * - ``ssn_chest``
-     - 280,094
-     - 54,830
-     - 38,476
+     - 278,482
+     - 55,290
+     - 41,157
      - 192
-     - 11.5
-     - -9.0
+     - 26.5
+     - -6.7
    * - ``ssn_eq``
-     - 80,998
-     - 11,395
-     - 14,521
+     - 81,806
+     - 11,976
+     - 16,140
      - 0
-     - 5.5
-     - 5.7
+     - 4.1
+     - 0.4
    * - ``ssn_demap``
-     - 41,889
-     - 5,572
-     - 5,406
+     - 43,509
+     - 6,034
+     - 7,175
      - 0
-     - 6.9
-     - 10.6
+     - 12.7
+     - 10.9
    * - ``ssn_deint``
-     - 78,305
-     - 23,976
-     - 14,926
+     - 75,770
+     - 23,712
+     - 14,659
      - 231
-     - -5.2
-     - -25.4
+     - 10.8
+     - -26.7
    * - ``ssn_ldpc``
-     - 358,336
-     - 112,563
+     - 358,089
+     - 112,554
      - 63,110
      - 670
-     - 12.5
-     - -15.3
+     - -15.6
+     - -18.3
    * - ``ssn_out``
-     - 11,783
-     - 2,556
+     - 11,728
+     - 2,551
      - 3,127
      - 9
-     - 40.6
+     - 21.7
      - -10.1
    * - Whole design
-     - 1,123,913
-     - 280,025
-     - 200,766
+     - 1,128,919
+     - 282,154
+     - 207,352
      -
-     - -117
+     - -167
      -
 
-The whole design misses the clock by 117 ps, on the equalizer's product of
-the numerator with the reciprocal (``u_eq/g_lane[1].u_lane.u_recip.recip_o``
-to ``px_i_s14``), which has 5.5 ps to spare in the unit's own estimate.
-Alone, the deinterleaver's chunk pick misses by 5.2 ps (``u_rows.main_age_q``
-to ``picked_hot_q``), and every other unit meets the clock between its
-registers. Seven port paths miss their share, each a register that drives
-the port directly (the deinterleaver's DATA valid by 25.4 ps, the decoder's
-output valid by 15.3 ps, the output unit's ready by 10.1 ps, the chest's
-release bank by 9.0 ps, the pilot unit's valid by 4.5 ps), plus
-``rst_ni`` to the ingress ready (9.7 ps), which is a false path at the top.
-Synthesis left each of those registers about 120 ps of the period, so they
-show how it splits a path between two units rather than logic to remove.
-Synthesis trades spare time for area, so a unit's figures move by tens of ps
-from run to run. Over the runs of the unit boundary work the whole-design
-figure went from -99 ps to between -92 and -145 ps, and the latest path moved
-between the sync autocorrelation, the FFT twiddle products, the chest's
-frequency products, the demapper and the equalizer's rotation and reciprocal.
-The best whole-design figure was -92 ps, on a tree with only the front units'
-slices and a trial setting that keeps a margin against the whole-die wires.
+The whole design misses the clock by 167 ps, on the first stage of the
+equalizer's product of the numerator with the reciprocal
+(``u_eq/g_lane[1].u_lane.q_i_s12`` to ``u_scale_i.hi_q``, a 16 x 10 partial
+product inside ``ssn_mul``). The equalizer's own estimate of that unit has
+4.1 ps to spare. The whole-design timing repeats every path with the wires of
+the whole die and less repair, and every unit was built to just meet its own
+estimate, so a path that a unit meets by a few ps can miss by over 100 ps
+there.
+
+A second run on the same commit kept a tenth of the period in each unit for
+the wires across the die (``SYNTH_FIGURES="hand_over 0 margin_die 0.1"``).
+It also missed by 167 ps, on the same product in the other lane, for 730 um²
+more. These two runs are the attempts at the clock with the shared
+multiplier. Before it the whole design missed by 92 to 145 ps over the runs
+of the unit boundary work (-117 ps in the last one), so the new structure has
+not closed the clock by this figure, and the miss stays listed on the Status
+page.
+
+We studied why each unit comes out near zero. A wrapper holding ``ssn_mul``
+at 16 x 16, 18 x 16, 18 x 18 and 16 x 17 between flops met the clock by 6 ps
+at 575 MHz, but the same wrapper met an 850 ps period when synthesis was given
+one. At medium effort synthesis spends every spare ps on area, so it builds
+ripple-carry adders wherever the clock allows them, and the estimate of each
+unit ends within a few tens of ps of zero whatever the RTL structure leaves.
+A variant that also split A, so that the first stage held four partial
+products of about 9 x 9 bits, reached about 770 ps in a speed build, but at
+575 MHz it came out 10 ps worse, because the same area recovery applied. It
+was not kept.
 
 Note that layout goes unit by unit, so a unit's own estimate is the closer
 model of what layout will see, and the whole-die wires of the whole-design
@@ -431,6 +440,81 @@ tests pass in both simulators after the change.
      - 150 ps (alone)
      - The kill bit is looked up at stage 17 and registered. The decoder and
        the output unit register all kill bits on entry.
+
+   * - every unit
+     - Stages that held a product together with an operand select, a
+       rounding add or a sum (review row R42)
+     - -92 to -145 ps (whole design, over the runs before)
+     - Every product of two variable operands goes through ``ssn_mul``, two
+       stages from flop to flop, and the sums behind the products start from
+       its output flops. The per-unit rows below give each unit's own
+       figures, synthesized alone by the same script before and after.
+   * - ``ssn_eq``
+     - ``u_recip.recip_o`` to ``px_i_s14``, the numerator times the
+       reciprocal, and the rotation, ``conj(H)·Yr``, squares, Newton step and
+       slope products
+     - 11.0 ps (alone)
+     - All on ``ssn_mul``, with the rotation's signs applied to the phasor
+       before the product. The channel power is formed in lane stages 2 and
+       3 beside the combining path and the reciprocal runs in stages 8 to
+       12, so the lane keeps its 15 stages. Alone 16.3 ps after.
+   * - ``ssn_fft``
+     - ``u_cmul.a2_re_q`` to the twiddle's partial products
+     - 4.7 ps (alone)
+     - Four ``ssn_mul`` per twiddle multiplier in place of the hand split.
+       The multiplier takes five stages instead of six, so each pipeline is
+       four cycles shorter (2,085 cycles from a symbol's last windowed sample
+       to its last ring write, against 2,089). Alone 16.4 ps after.
+   * - ``ssn_chest``
+     - ``window_q`` to the frequency filter's partial products
+     - -160 ps (alone, earlier run)
+     - 96 ``ssn_mul`` per antenna, each antenna with its own copy of the
+       taps, carrier 2p loaded into its own window register in the shift
+       stage, and the last level of the adder tree split in two. The
+       pipeline grows from 14 to 16 stages and an 840-carrier pass from 446
+       to 448 cycles. Alone 15.9 ps after.
+   * - ``ssn_sync``
+     - ``peak_e_o`` to ``noise_sum_q`` and the autocorrelation, detection
+       and fine-timing products
+     - 49.9 ps (alone)
+     - All products on ``ssn_mul``, the antenna pick registered ahead of the
+       45-bit sums, and the noise difference split over two finish steps.
+       Decisions leave 3 to 11 cycles later (up to 3,457 cycles after the
+       preamble, budget 4,000). Alone 70.2 ps after.
+   * - ``ssn_pilot``
+     - The least-squares, turn, moment and fix products
+     - 5.6 ps (alone)
+     - All on ``ssn_mul``. The grid point and bin are worked out on entry,
+       which takes a stage out of the arrival path, so the SYM beat leaves
+       144 cycles after the FFT's, against 145. Alone 24.3 ps after, on a
+       vectoring CORDIC iteration.
+   * - ``ssn_demap``
+     - The symbol, weight, sigma and delta products
+     - 17.1 ps (alone)
+     - All on ``ssn_mul``, with the interval and table lookup moved a stage
+       earlier and the LLR rounding taken on a slice of the product. The
+       pipeline grows from 8 to 9 stages. Alone 11.8 ps after, on the first
+       stage of ``x·1/A``.
+   * - ``ssn_deint``
+     - ``u_rows.main_age_q`` to ``picked_hot_q``, the 16-way pick
+     - -5.2 ps (alone)
+     - The pick runs in two levels, a registered winner per group of four
+       and then the pick among the four winners, with the same order and one
+       chunk per cycle. A chunk takes three cycles instead of two from its
+       pending register to the issue register. Alone 4.3 ps after.
+   * - ``ssn_ctl``
+     - ``u_regs.desc_q`` to ``u_check.lhs_s1_q``, the descriptor's ncw·E
+     - 23.9 ps (alone)
+     - On ``ssn_mul``, with the check's verdict still three cycles after the
+       post. Alone 38.4 ps after, on the timeout walker.
+   * - ``ssn_ingress``
+     - ``u_rotate.g_iter[11].step_q`` to ``g_iter[12].step_q``, the feeder
+       rotator's angle sign into its own adder and the 42 x and y bits
+     - 5.9 ps (alone)
+     - The angle runs one stage ahead of x and y, and each x and y stage
+       takes its direction from a register of its own. A sample reaches the
+       FFT one cycle later (27 or 28 cycles, budget 40). Alone 12.9 ps
+       after, on the gain multiply.
 
 Every negative slack in the port column is a path that leaves or enters a unit
 through a register and a wire, timed against the share of the period that
