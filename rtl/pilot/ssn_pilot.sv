@@ -63,7 +63,7 @@ module ssn_pilot
                                                        logic [CARRIER_W-1:0] half);
     logic signed [CARRIER_W:0] diff;
     diff = $signed({1'b0, k}) - $signed({1'b0, half});
-    return (k < half) ? diff : diff + 1'sb1;
+    return (k < half) ? diff : diff + (CARRIER_W + 1)'(1);
   endfunction
 
 
