@@ -464,3 +464,17 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        simulation, ``formal/mul`` (bounded, in ``make formal``), every unit
        and top-level test unchanged, ``make synth`` and ``make synth-units``
        (figures on the Synthesis page).
+   * - R43
+     - The pilot unit numbered the carriers above DC from bin -1 instead of
+       bin 1 (``diff + 1'sb1`` adds minus one), so every carrier above DC
+       took a bin two below its own. The sampling-offset phase slope was then
+       estimated and applied with the wrong bin on half of the band. The
+       unit and top-level tests passed, because their tolerances took up the
+       error, and it was found while the unit's products moved to
+       ``ssn_mul``.
+     - medium
+     - The bin above DC is ``k - Nu/2 + 1``, as the air interface defines.
+     - ``pilot_*`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
+       ``top_evm``, ``top_snr``, ``top_qam256_rayleigh``, ``top_qam64`` and
+       ``top_nant4`` in the simulator, run after the fix. No test was made
+       to fail on the old bin, so the fault has no test of its own.
