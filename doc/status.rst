@@ -20,8 +20,8 @@ Measured
      - Measured by
    * - LLRs of symbol n after the last sample of symbol n+3
      - 3,000 cycles
-     - 2,756 cycles at most on two antennas at every format, 2,877 on four
-       antennas, 1,643 on one
+     - 2,756 cycles at most on two antennas at every format, 2,876 on four
+       antennas, 1,642 on one
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``)
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
@@ -54,11 +54,11 @@ Measured
      - ``make test`` (``ldpc_*``)
    * - Preamble decision after its last sample
      - 4,000 cycles
-     - up to 3,459 cycles (one antenna), 3,443 (two), 3,364 (four)
+     - up to 3,316 cycles (one antenna), 3,457 (two), 3,370 (four)
      - ``make test`` (``sync_*``)
    * - Sample port to FFT input
      - about 40 cycles
-     - 26 to 27 cycles
+     - 27 to 28 cycles
      - ``make test`` (``ingress_2ant``)
    * - Symbol in the ring after its last windowed sample, N=1024, two antennas
      - 2·N + 100
@@ -70,13 +70,15 @@ Measured
      - ``make test`` (``pilot_*``)
    * - Channel estimator pass, 840 carriers
      - 450 cycles
-     - 446 cycles
+     - 449 cycles
      - ``make test`` (``chest_head``)
    * - ``snr_db`` against the true SNR at 0, 10, 20 and 30 dB on AWGN,
        two-path Rayleigh at 50 Hz and two-path Rayleigh at 100 Hz, twelve
        four-symbol bursts on two antennas
      - within ±1 dB
      - -0.67 to +0.38 dB, within 0.05 dB of the floating-point receiver
+       (completion records unchanged by the shared multiplier and the pilot
+       unit's bin fix, compared field by field)
      - ``make test`` (``top_snr``)
    * - Floating-point SNR report against the true SNR over the 21 model
        scenarios
@@ -89,15 +91,18 @@ Measured
      - ``make test`` (``top_b2b_max``)
    * - Line and branch coverage of every unit
      - 90 %
-     - lines 97.2 % (``ssn_pilot``) to 100 %, branches 90.4 % (``ssn_chest``)
-       to 100 %, whole RTL 98.9 % and 97.5 %, from 120 Verilator runs, unit
-       and top level. ``rtl/top`` has no statement or branch. Every cover
-       point of the test plan hit in 76 top-level runs.
+     - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
+       to 100 %, whole RTL 98.7 % and 97.4 %, from 125 Verilator runs, unit
+       and top level, the decoder's rotator included. ``rtl/top`` has no
+       statement or branch. Every cover point of the test plan hit in 76
+       top-level runs.
      - ``make coverage`` after ``make test`` in one ``.ci/run``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
-     - -117 ps for the whole design (alone, the deinterleaver misses by 5.2 ps)
-     - ``make synth``
+     - -167 ps for the whole design. Alone, every unit's own estimate meets
+       the clock (4.3 ps to 76.9 ps between registers), and the timing of the
+       whole unit misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
+     - ``make synth``, ``make synth-units``
 
 The synthesis table per unit, the constraints and the paths that synthesis
 forced to change are on the Synthesis page.
@@ -108,36 +113,37 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 117 ps for the whole
-  design (``make synth``), on the equalizer's product with the reciprocal.
-  Every unit now registers its inputs from other units and drives its outputs
-  from flops, but seven port paths still miss their share, each a register
-  straight to its port for which synthesis left about 120 ps, and alone the
-  deinterleaver's chunk pick misses by 5.2 ps. Over this round's runs the
-  whole-design figure stayed between -92 ps (best) and -145 ps, and each fix
-  moved the latest path to another unit (the Synthesis page lists the runs).
-  After these attempts the miss stays listed with its best figure. Slacks are
-  the synthesis estimate, not routed timing.
-* Synthesized alone by the script of ``make synth``, ``ssn_chest`` misses the
-  clock by 160 ps on the frequency filter's partial products, which synthesis
-  builds as ripple-carry arrays, and ``ssn_eq`` by 26 ps on the numerator's
-  product with the reciprocal (stage 14), both by the timing of the whole
-  unit.
-* ``make gls`` has not passed as one run. Its last run, on the tree with the
-  decoder's first-iteration fix, completed the burst through the netlist of
-  the 96-lane build with exact payload and completion and every control
-  output known after reset, but failed two checks of the internal latency
-  monitor, which a netlist does not have. The scoreboard now leaves those
-  checks out in a netlist run, and the target has not been run since
-  (Verification page, section Gate-level run).
-* ``make pnr`` lays out the units one at a time at the 96-lane build. Every
-  unit has routed clean, met setup at WC and hold at BC, and been proved
-  equal to its RTL, but nine of them (``ssn_out``, ``ssn_demap``,
-  ``ssn_ingress``, ``ssn_ctl``, ``ssn_pilot``, ``ssn_eq``, ``ssn_fft``,
-  ``ssn_deint``, ``ssn_sync``) on the RTL before their boundary slices. Only
-  ``ssn_ldpc`` and ``ssn_chest`` were laid out on the RTL as it stands, so
-  ``make pnr`` has not passed as one run on this tree. The figures are on the
-  Synthesis page.
+* The default build misses 575 MHz in synthesis by 167 ps for the whole
+  design (``make synth``, commit ``2a3066d``), on the first stage of the
+  equalizer's product of the numerator with the reciprocal inside
+  ``ssn_mul``. Every product of two variable operands now goes through that
+  two-stage multiplier, and each unit's own estimate meets the clock in that
+  run, but the timing of the whole repeats every path with the whole die's
+  wires and less repair, and synthesis builds each unit to just meet its own
+  estimate. Two attempts were made with the new structure, at the default
+  settings and with a tenth of the period kept for the die's wires, and both
+  missed by 167 ps. The best figure before the structure was -92 ps. The
+  miss stays listed after these attempts (Synthesis page). Slacks are the
+  synthesis estimate, not routed timing.
+* Synthesized alone by the same script (``make synth-units``), every unit's
+  own estimate meets the clock between its registers and at its ports, by
+  4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole
+  unit misses in two of them: ``ssn_chest`` by 101 ps and ``ssn_eq`` by
+  85 ps, each on the first stage of an ``ssn_mul``. No unit reaches the aim
+  of about 100 ps between registers, because at medium effort synthesis
+  spends the spare time of every path on area.
+* ``make gls`` has not passed as one run. Its last run, on the tree before the
+  shared multiplier, completed the burst through the netlist of the 96-lane
+  build with exact payload and completion and every control output known
+  after reset, but failed two checks of the internal latency monitor, which
+  a netlist does not have. The scoreboard now leaves those checks out in a
+  netlist run, and the target has not been run since (Verification page,
+  section Gate-level run).
+* ``make pnr`` has not been run on the tree with the shared multiplier. The
+  layout figures on the Synthesis page are from the trees before it, nine
+  units on the RTL before their boundary slices and ``ssn_ldpc`` and
+  ``ssn_chest`` after them, so ``make pnr`` has not passed as one run on
+  this tree.
 * The equivalence check after layout lets each constant x of the RTL take any
   value in the netlist, because every unit's RTL holds at least one.
 * The noise report is taken on the preamble's empty odd bins, which also
