@@ -213,3 +213,10 @@ slope change per symbol.
    * - ``pilot_drift``
      - 14 symbols at -6 dB per antenna with Doppler, checked as described
        in the section on the shared reference
+   * - ``pilot_slope``
+     - A steep sampling-offset ramp (0.8 to 1 mrad per bin and symbol) at
+       40 dB on two antennas, 14 symbols at 1024 points and 12 at 512, with
+       random back-pressure. The slope ends near 8000 codes. Cpe must match
+       the model within 6 codes plus 1 per symbol and the slope within 2
+       codes, so a carrier given the wrong bin fails the estimate and phase
+       checks

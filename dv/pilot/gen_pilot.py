@@ -21,6 +21,9 @@ CASES = {
                  true_cpe=0.04, true_slope=2.5e-4, doppler=0.0, offset=1e-4, kill_mid=(0, 4)),
     "drift": dict(bursts=[(9, 14, 1024, 3, -6, None)], cpe_tol=(40, 8), slope_tol=(12, 2), true_cpe=0.6, true_slope=2e-3,
                   doppler=0.004, offset=2e-4),
+    # slope: a steep sampling-offset ramp at 40 dB, so that a wrong bin above DC moves cpe and estimates
+    "slope": dict(bursts=[(10, 14, 1024, 3, 40, None), (11, 12, 512, 3, 40, None)], cpe_tol=(6, 1), slope_tol=(2, 0),
+                  true_cpe=0.04, true_slope=2e-3, doppler=0.0, offset=1e-3, offset_min=8e-4),
 }
 
 
@@ -56,7 +59,12 @@ def main():
         h = channel(rng, nsym, nu, case["doppler"])
         sigma = np.sqrt(np.mean(np.abs(h) ** 2) / 10 ** (snr / 10) / 2)
         phi = rng.uniform(0.05, 0.2) * np.arange(1, nsym + 1)
-        tau = rng.uniform(-case["offset"], case["offset"]) * np.arange(1, nsym + 1)
+        # offset_min keeps the ramp steep, with either sign
+        if "offset_min" in case:
+            rate = rng.choice([-1, 1]) * rng.uniform(case["offset_min"], case["offset"])
+        else:
+            rate = rng.uniform(-case["offset"], case["offset"])
+        tau = rate * np.arange(1, nsym + 1)
         x = pm.preamble_symbol(nu)
         y_pre = np.round(h[:, 0] * x + sigma * (rng.standard_normal((NANT, nu)) + 1j * rng.standard_normal((NANT, nu))))
         y_pre = np.clip(y_pre.real, -32768, 32767) + 1j * np.clip(y_pre.imag, -32768, 32767)
