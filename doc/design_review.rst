@@ -474,7 +474,8 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        ``ssn_mul``.
      - medium
      - The bin above DC is ``k - Nu/2 + 1``, as the air interface defines.
-     - ``pilot_*`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
+     - ``pilot_slope`` fails on the old bin in both simulators, on cpe,
+       slope and the estimates on both sides of DC, and passes after the fix.
+       ``pilot_*`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
        ``top_evm``, ``top_snr``, ``top_qam256_rayleigh``, ``top_qam64`` and
-       ``top_nant4`` in the simulator, run after the fix. No test was made
-       to fail on the old bin, so the fault has no test of its own.
+       ``top_nant4`` in the simulator, run after the fix.
