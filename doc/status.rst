@@ -191,6 +191,15 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the model's answer depends on the scale. For the same reason, codewords under
   an iteration cap of 1 to 3 are checked for framing and ``converged`` only
   where the model's count depends on the scale.
+* The proof of ``ssn_mul`` is bounded: 6 cycles at 6 x 6 signed and 7 x 5
+  signed by unsigned. Its induction fails at any depth, because a run of
+  stalls leaves the first stage's value unconstrained, and wider widths did
+  not finish (8 x 8 at depth 4 after two minutes). Every instance in every
+  simulation is checked by ``ssn_mul_chk`` instead.
+* In Verilator, the pilot testbench prints ``cpe`` and ``slope`` in its error
+  messages as very large numbers, probably from the ``%0d`` formatting of
+  those outputs. The checks give the same result in both simulators, so only
+  the printed value of a failure is wrong.
 * The column pool ownership proof is bounded at 16 cycles. Its k-induction did
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
