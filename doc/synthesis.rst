@@ -48,8 +48,9 @@ Results
 
 The figures below are from one run of ``make synth`` at its default settings
 (medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
-on commit ``2a3066d``, the tree with every product on ``ssn_mul``. The
-machine was loaded by a test run and layouts at the same time. Slacks are
+on commit ``99a248d``, the tree with every product on ``ssn_mul`` and the
+pilot unit's bin fix. The machine was loaded by a test run and a gate-level
+run at the same time. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
@@ -97,12 +98,12 @@ together, including the paths between them.
      - 0.1
      - 8.8
    * - ``ssn_pilot``
-     - 51,421
-     - 10,674
+     - 51,295
+     - 10,672
      - 10,705
      - 46
-     - 22.9
-     - -6.5
+     - 25.9
+     - -0.9
    * - ``ssn_chest``
      - 278,482
      - 55,290
@@ -146,30 +147,138 @@ together, including the paths between them.
      - 21.7
      - -10.1
    * - Whole design
-     - 1,128,919
-     - 282,154
+     - 1,128,793
+     - 282,151
      - 207,352
      -
-     - -167
+     - -172
      -
 
-The whole design misses the clock by 167 ps, on the first stage of the
+The whole design misses the clock by 172 ps, on the first stage of the
 equalizer's product of the numerator with the reciprocal
 (``u_eq/g_lane[1].u_lane.q_i_s12`` to ``u_scale_i.hi_q``, a 16 x 10 partial
 product inside ``ssn_mul``). The equalizer's own estimate of that unit has
-4.1 ps to spare. The whole-design timing repeats every path with the wires of
+4.1 ps to spare. In the same run the module estimates of ``ssn_ingress``
+(-4.4 ps, the feeder rotator's gain multiply) and ``ssn_ldpc`` (-15.6 ps,
+the check node's result register) miss between registers, which they meet
+when each is synthesized alone. The whole-design timing repeats every path with the wires of
 the whole die and less repair, and every unit was built to just meet its own
 estimate, so a path that a unit meets by a few ps can miss by over 100 ps
 there.
 
-A second run on the same commit kept a tenth of the period in each unit for
-the wires across the die (``SYNTH_FIGURES="hand_over 0 margin_die 0.1"``).
-It also missed by 167 ps, on the same product in the other lane, for 730 um²
-more. These two runs are the attempts at the clock with the shared
-multiplier. Before it the whole design missed by 92 to 145 ps over the runs
+Two runs on commit ``2a3066d``, the tree before the pilot unit's bin fix,
+were the attempts at the clock with the shared multiplier. At the default
+settings the whole design missed by 167 ps on the same product. With a tenth
+of the period kept in each unit for the wires across the die
+(``SYNTH_FIGURES="hand_over 0 margin_die 0.1"``) it also missed by 167 ps,
+on the same product in the other lane, for 730 um² more. Before it the whole design missed by 92 to 145 ps over the runs
 of the unit boundary work (-117 ps in the last one), so the new structure has
 not closed the clock by this figure, and the miss stays listed on the Status
 page.
+
+``make synth-units`` synthesizes each unit alone by the same script, as its
+own top with its ports timed against the constraints of the whole block. The
+table below is from one such run with ``SYNTH_UNIT_JOBS=3`` and
+``SYNTH_THREADS=2``, on the units' RTL as in commit ``99a248d``. The inner and
+port columns are the unit's own estimate as above, and the last column is the
+timing of the whole unit, with its wires and repair taken as in the
+whole-design row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - Cells
+     - Area (um²)
+     - Flops
+     - Inner slack (ps)
+     - Port slack (ps)
+     - Whole unit (ps)
+   * - ``ssn_ctl``
+     - 28,274
+     - 4,238
+     - 7,410
+     - 38.4
+     - 12.2
+     - 12
+   * - ``ssn_ingress``
+     - 18,551
+     - 8,606
+     - 5,727
+     - 12.9
+     - 211.8
+     - 13
+   * - ``ssn_sync``
+     - 98,230
+     - 20,612
+     - 19,153
+     - 70.2
+     - 404.1
+     - 70
+   * - ``ssn_fft``
+     - 81,812
+     - 25,828
+     - 18,973
+     - 16.4
+     - 690.3
+     - 16
+   * - ``ssn_pilot``
+     - 50,441
+     - 10,634
+     - 10,703
+     - 12.8
+     - 513.5
+     - 13
+   * - ``ssn_chest``
+     - 276,321
+     - 55,297
+     - 42,057
+     - 15.9
+     - 619.0
+     - -101
+   * - ``ssn_eq``
+     - 80,510
+     - 11,849
+     - 16,152
+     - 16.3
+     - 432.0
+     - -85
+   * - ``ssn_demap``
+     - 41,401
+     - 5,739
+     - 7,031
+     - 11.8
+     - 168.2
+     - 12
+   * - ``ssn_deint``
+     - 75,929
+     - 23,648
+     - 14,659
+     - 4.3
+     - 737.8
+     - 4
+   * - ``ssn_ldpc``
+     - 358,399
+     - 112,418
+     - 63,110
+     - 4.4
+     - 382.8
+     - 4
+   * - ``ssn_out``
+     - 11,716
+     - 2,551
+     - 3,127
+     - 76.9
+     - 525.8
+     - 77
+
+Every unit meets the clock by its own estimate. The timing of the whole unit
+misses in ``ssn_chest`` (-101 ps, a window register into the first stage of a
+frequency filter product) and ``ssn_eq`` (-85 ps, the numerator into the
+first stage of its product with the reciprocal). We tried the equalizer with
+the two operands of that product swapped, so that the reciprocal is split
+instead of the numerator. Alone it then missed by 72 ps and its own estimate
+by 10.7 ps, so the swap was not kept.
 
 We studied why each unit comes out near zero. A wrapper holding ``ssn_mul``
 at 16 x 16, 18 x 16, 18 x 18 and 16 x 17 between flops met the clock by 6 ps
