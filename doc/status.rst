@@ -99,7 +99,7 @@ Measured
      - ``make coverage`` after ``make test`` in one ``.ci/run``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
-     - -167 ps for the whole design. Alone, every unit's own estimate meets
+     - -172 ps for the whole design. Alone, every unit's own estimate meets
        the clock (4.3 ps to 76.9 ps between registers), and the timing of the
        whole unit misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
      - ``make synth``, ``make synth-units``
@@ -113,18 +113,20 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 167 ps for the whole
-  design (``make synth``, commit ``2a3066d``), on the first stage of the
+* The default build misses 575 MHz in synthesis by 172 ps for the whole
+  design (``make synth``, commit ``99a248d``), on the first stage of the
   equalizer's product of the numerator with the reciprocal inside
   ``ssn_mul``. Every product of two variable operands now goes through that
-  two-stage multiplier, and each unit's own estimate meets the clock in that
-  run, but the timing of the whole repeats every path with the whole die's
-  wires and less repair, and synthesis builds each unit to just meet its own
-  estimate. Two attempts were made with the new structure, at the default
-  settings and with a tenth of the period kept for the die's wires, and both
-  missed by 167 ps. The best figure before the structure was -92 ps. The
-  miss stays listed after these attempts (Synthesis page). Slacks are the
-  synthesis estimate, not routed timing.
+  two-stage multiplier. The timing of the whole repeats every path with the
+  whole die's wires and less repair, and synthesis builds each unit to just
+  meet its own estimate, so a path with a few ps to spare in its unit misses
+  there. In the same run the module estimates of ``ssn_ingress`` (-4.4 ps)
+  and ``ssn_ldpc`` (-15.6 ps) also miss between registers. Two attempts were
+  made with the new structure on commit ``2a3066d``, at the default settings
+  and with a tenth of the period kept for the die's wires, and both missed
+  by 167 ps. The best figure before the structure was -92 ps. The miss stays
+  listed after these attempts (Synthesis page). Slacks are the synthesis
+  estimate, not routed timing.
 * Synthesized alone by the same script (``make synth-units``), every unit's
   own estimate meets the clock between its registers and at its ports, by
   4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole
