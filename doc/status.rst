@@ -206,16 +206,15 @@ Each line is one open item and its reason. Tests that fail today are listed in
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons. The proof of mutant 27 (an extra loop pass that writes past the end
-  of a 12-tap array) covers ``ssn_chest_ant`` up to the mutated array with
-  its multipliers taken as opaque boxes, and the frequency filter behind it
-  is left out, being the same source on both sides. Mutants 4, 21, 22, 24, 29
-  and 31 left the table when their lines were rewritten or removed, and 32,
-  33, 35, 36 and 37 were drawn in their place after 31 (34 was drawn and left
-  at once, because slang refuses its out-of-range generate loop). The
-  mutants of one ``.ci/run`` gave 27 killed or equivalent and 2 waived, with
-  31 reported as gone, and mutant 37, drawn after that run, is killed by
-  ``fft`` (``scripts/mutants.py run --only 37``).
+  reasons (``make mutants`` in one ``.ci/run`` on commit ``2a3066d``). The
+  proofs of mutants 27 (an extra loop pass that writes past the end of a
+  12-tap array) and 32 (an extra pass of the demapper's component loop) take
+  ``ssn_mul`` as a black box, so its operands and products meet at its pins
+  on both sides, and the proof of 27 also leaves out the frequency filter
+  behind the mutated array, being the same source on both sides. Mutants 4,
+  21, 22, 24, 29 and 31 left the table when their lines were rewritten or
+  removed, and 32, 33, 35, 36 and 37 were drawn in their place (34 was drawn
+  and left at once, because slang refuses its out-of-range generate loop).
 * The long random seeds (``make regress``) ran in full in the simulator only:
   35 of 36 passed, and the one failure was a testbench rule on bursts aborted
   before their preamble decision, since corrected and passing. The Verilator
