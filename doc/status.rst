@@ -97,6 +97,13 @@ Measured
        statement or branch. Every cover point of the test plan hit in 76
        top-level runs.
      - ``make coverage`` after ``make test`` in one ``.ci/run``
+   * - Gate-level run: the 96-lane build's netlist from unknown state, one
+       QPSK burst
+     - payload and completion as the model, every control output known
+       after reset
+     - passed on commit ``99a248d``: 877,292 cells, 1,318 checks, payload and
+       completion record exact, no assertion fired
+     - ``make gls``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more
      - -172 ps for the whole design. Alone, every unit's own estimate meets
@@ -134,13 +141,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   85 ps, each on the first stage of an ``ssn_mul``. No unit reaches the aim
   of about 100 ps between registers, because at medium effort synthesis
   spends the spare time of every path on area.
-* ``make gls`` has not passed as one run. Its last run, on the tree before the
-  shared multiplier, completed the burst through the netlist of the 96-lane
-  build with exact payload and completion and every control output known
-  after reset, but failed two checks of the internal latency monitor, which
-  a netlist does not have. The scoreboard now leaves those checks out in a
-  netlist run, and the target has not been run since (Verification page,
-  section Gate-level run).
 * ``make pnr`` has not been run on the tree with the shared multiplier. The
   layout figures on the Synthesis page are from the trees before it, nine
   units on the RTL before their boundary slices and ``ssn_ldpc`` and

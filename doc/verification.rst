@@ -1057,16 +1057,15 @@ RTL tests too.
 
 The first run, on the tree before the unit boundary slices, went unknown
 about 3,000 cycles after the burst's last sample, in the decoder's first
-iteration (review row R41), and the completion never arrived. After that fix
-``make gls`` ran once on the tree with every unit's slices and the decoder
-fix. The netlist (low effort, about 0.9 million cells) completed the burst,
-with its payload and completion record equal to the model's and every
-control output known from reset on, and no assertion fired. The run still
-ended as a failure, on two checks of the latency monitor that a netlist
-lacks (no trailer seen by the monitor, no LLR latency measured). Since then
-the scoreboard leaves those checks out when ``SSN_NETLIST`` is defined and
-says so in its report. ``make gls`` has not been run again after that
-change. The simulation took about 30 minutes on a loaded machine.
+iteration (review row R41), and the completion never arrived. The scoreboard
+now leaves the latency monitor's checks out when ``SSN_NETLIST`` is defined
+and says so in its report, because a netlist has no internal monitors.
+
+``make gls`` passed as one run on commit ``99a248d``, the tree with every
+product on ``ssn_mul``. The netlist (low effort, 877,292 cells) completed the
+burst with its payload and completion record equal to the model's, 1,318
+checks passed, every control output was known from reset on, and no assertion
+fired. The run took about 25 minutes on a loaded machine.
 
 Known failures
 --------------
