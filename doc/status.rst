@@ -223,7 +223,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
   ``rand_long_lanes96``. The ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and
   ``depth32`` lines have not run in Verilator, because their builds did not
-  fit in the time on a loaded machine.
+  fit in the time on a loaded machine. A run of those five lines on the tree
+  with the shared multiplier was stopped before its builds finished, to leave
+  the machine to CI.
 * Ten top-level tests that need a Verilator build of their own or a long
   Verilator run (``top_nant1``, ``top_nant4``, ``top_nant4_ant3``,
   ``build_lanes96_llr5``, ``top_corners``, four ``top_ctl_`` tests and
@@ -235,13 +237,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* One whole ``.ci/run`` on a clean clone with an empty ``HOME`` took 47
-  minutes (lint 2.7, elaboration 0.2, ``make test`` 32.9, coverage 0.5, the
-  proofs beside the tests, mutants 11.2) on an 8-core machine that was also
-  running two layouts, a gate-level synthesis and simulation, and a Verilator
-  regression, so it does not show whether CI fits in half an hour on an idle
-  machine. The CI tier needs 31 Verilator builds, which share a compiler
-  cache. In that run ``top_ctl_coef_timeout`` failed on a testbench fault (its
-  probe read the bind answer in the request's cycle, which the controller now
-  gives ``BIND_LAT`` cycles later), since fixed and passing, and mutant 31,
-  whose line is gone, has since left the table.
+* One whole ``.ci/run`` on a clean clone with an empty ``HOME`` (commit
+  ``2a3066d``) took 41 minutes (lint 1.1, elaboration 0.1, ``make test``
+  31.8, coverage 0.3, the proofs beside the tests, mutants 7.4) on an 8-core
+  machine that was also running two whole-design syntheses, the units'
+  syntheses and, at low priority, layouts, so it does not show whether CI fits
+  in half an hour on an idle machine. The CI tier needs 31 Verilator builds,
+  which share a compiler cache.
