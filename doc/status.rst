@@ -39,7 +39,7 @@ Measured
      - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
-       at FER 1e-2, 2,000 frames per point, Z=96, ``kb``=10
+       at FER 1e-2, 2,000 frames per point, Z=96, ``kb`` = 10
      - within 0.2 dB
      - QPSK rate 1/5 at -3.01 dB floating point: 0.19 dB at ``LLR_W`` 5
        (-2.82 dB), 0.10 dB at 6 (-2.91 dB), 0.05 dB at 7 (-2.95 dB). 256-QAM
