@@ -237,10 +237,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* One whole ``.ci/run`` on a clean clone with an empty ``HOME`` (commit
-  ``2a3066d``) took 41 minutes (lint 1.1, elaboration 0.1, ``make test``
-  31.8, coverage 0.3, the proofs beside the tests, mutants 7.4) on an 8-core
-  machine that was also running two whole-design syntheses, the units'
-  syntheses and, at low priority, layouts, so it does not show whether CI fits
-  in half an hour on an idle machine. The CI tier needs 31 Verilator builds,
-  which share a compiler cache.
+* Two whole ``.ci/run`` on clean clones with an empty ``HOME`` passed on the
+  tree with the shared multiplier. The first (commit ``2a3066d``) took 41
+  minutes (lint 1.1, elaboration 0.1, ``make test`` 31.8, coverage 0.3, the
+  proofs beside the tests, mutants 7.4) on an 8-core machine that was also
+  running two whole-design syntheses, the units' syntheses and, at low
+  priority, layouts. The second (commit ``6fd6781``, the final RTL) took 39
+  minutes (``make test`` 31.9, mutants 5.8) beside a gate-level run and a
+  Verilator build. Neither shows whether CI fits in half an hour on an idle
+  machine. The CI tier needs 31 Verilator builds, which share a compiler
+  cache.
