@@ -17,7 +17,9 @@ if [[ $mode == build ]]; then
     cache=(-MAKEFLAGS OBJCACHE=ccache)
   fi
 
-  exec verilator --binary --timing --assert -O1 -j 4 \
+  # One object per generated file. With -j 4 Verilator would otherwise join them into four
+  # large units, and the slowest of those held a top-level build for over a quarter hour.
+  exec verilator --binary --timing --assert -O1 -j 4 --output-groups 0 \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     --x-assign unique --x-initial unique \
     "${cache[@]}" "$@" -F "$flist" --top-module "$top" --Mdir "$obj" -o "V$top"
