@@ -337,6 +337,15 @@ module tb_pilot;
         end
         2: begin
           real chain;
+          int  cpe;
+          int  slope;
+
+          // Print int copies of cpe and slope. Verilator hands the 16-bit
+          // fields to %0d with the other bits of their 32-bit word, so a
+          // positive value would print as a large number.
+          cpe   = out_cpe;
+          slope = out_slope;
+
           if (out_beat.kind != BEAT_SYM || out_beat.sym != SYM_W'(exp_field[0])) begin
             fail($sformatf(
                  "expected SYM %0d, got kind %0d sym %0d", exp_field[0], out_beat.kind, out_beat.sym
@@ -344,16 +353,16 @@ module tb_pilot;
           end
           checks += 5;
           if (magnitude(wrap_codes($itor(out_cpe) - exp_field[1])) > exp_field[3]) begin
-            fail($sformatf("sym %0d cpe %0d, model %0d", exp_field[0], out_cpe, exp_field[1]));
+            fail($sformatf("sym %0d cpe %0d, model %0d", exp_field[0], cpe, exp_field[1]));
           end
           if (magnitude($itor(out_slope) - exp_field[2]) > exp_field[4]) begin
-            fail($sformatf("sym %0d slope %0d, model %0d", exp_field[0], out_slope, exp_field[2]));
+            fail($sformatf("sym %0d slope %0d, model %0d", exp_field[0], slope, exp_field[2]));
           end
           if (magnitude(wrap_codes($itor(out_cpe) - exp_real[0])) > exp_real[2]) begin
-            fail($sformatf("sym %0d cpe %0d, applied %f", exp_field[0], out_cpe, exp_real[0]));
+            fail($sformatf("sym %0d cpe %0d, applied %f", exp_field[0], cpe, exp_real[0]));
           end
           if (magnitude($itor(out_slope) - exp_real[1]) > exp_real[3]) begin
-            fail($sformatf("sym %0d slope %0d, applied %f", exp_field[0], out_slope, exp_real[1]));
+            fail($sformatf("sym %0d slope %0d, applied %f", exp_field[0], slope, exp_real[1]));
           end
           chain = $atan2(acc_im, acc_re);
           if (magnitude(wrap_angle(chain - exp_real[4])) > error_tol) begin
