@@ -6,8 +6,9 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
 from R11 on, and faults that later top-level tests and synthesis showed in the
 design itself are entered from R17 on. The redesign of the noise report
-(R26) was reviewed in the same way, and its findings are R27 to R33. Each row gives the failing case, its severity, what was changed,
-and the test or run that covers it. A row whose test does not exist yet says so.
+(R32) was reviewed in the same way, and its findings are R33 to R39. Each row
+gives the failing case, its severity, what was changed, and the test or run
+that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -43,7 +44,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - high
      - Codewords with Z below LANES are decoded side by side in groups of
        LANES/Z with a segmented rotator, fed from a pool of 104 column words.
-     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. ``dec_worst_z48`` runs 96 of the smallest codewords (Z=48, kb=6, E=384, 256-QAM) with every iteration run and the LLR bound on every symbol, at cap 10, and ``dec_worst_small_cap16`` (long tier) at cap 16. Minimum E at Z=96 and the 96-lane build with that format are not run at the top level.
+     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. ``dec_worst_z48`` runs 96 of the smallest codewords (Z=48, kb=6, E=384, 256-QAM) with every iteration run and the LLR bound on every symbol, at cap 10, and ``dec_worst_small_cap16`` (long tier) at cap 16. ``build_lanes96_llr5`` sends five codewords at the smallest E at Z=96 (``kb`` 6, 256-QAM) as random bits on the 96-lane build, but no top-level test fills every symbol with codewords of that size.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with
@@ -75,13 +76,13 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - medium
      - A kill bit per sequence number, set only for a burst in the chain and
        cleared by its trailer. The trailer wins in its own cycle.
-     - ``ctl_default`` (abort and timeout in the trailer's cycle, abort of a completed burst) and the proof ``ctl_kill`` in ``make formal``.
+     - ``ctl_default`` (abort and timeout in the trailer's cycle, abort of a completed burst) and the bounded proof ``ctl_kill`` (20 cycles) in ``make formal``.
    * - R8
      - At four antennas one feeder fed two FFT pipelines, so the second pair
        waited 2,048 cycles and the LLR chain took about 3,870 cycles.
      - high
      - One feeder and CORDIC per FFT pipeline.
-     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. ``top_nant4`` measures both latency figures on the four-antenna build (worst LLR latency 2,852 cycles).
+     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. ``top_nant4`` measures both latency figures on the four-antenna build (figures on the Status page).
    * - R9
      - The decoder's worst case is 42 layers with 197 circulants, which at five
        stall cycles per layer takes 407 cycles per iteration.
@@ -124,7 +125,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        14,720 cycles against 12,075.
      - high
      - The short group goes first (1, 8, 8).
-     - ``deint_l384`` and ``deint_l96`` check that the short group comes first, and ``dec_worst_z48`` runs the 17 codewords with every iteration run (last sample to completion 6,278 to 6,533 cycles).
+     - ``deint_l384`` and ``deint_l96`` check that the short group comes first, and ``dec_worst_z48`` runs the 17 codewords with every iteration run (figures on the Status page).
    * - R15
      - Measuring phase against the previous pilot on each carrier forms four
        independent chains at low SNR, which drift apart, so the frequency
@@ -217,7 +218,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        applies and sends the burst's sum on the trailer. The equalizer divides
        the residual sum by it in the log domain. The coefficient format is
        unchanged.
-     - Superseded by R26, which removed the noise gain with the pilot
+     - Superseded by R32, which removed the noise gain with the pilot
        residual.
    * - R24
      - Synthesis of the whole design missed 1,739 ps by 93 to 121 ps on the
@@ -312,8 +313,9 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - The walk reads a 16-entry window whose upper four entries are zero,
        and the chest checker asserts that the step stays below 12 while the
        walk runs.
-     - ``make elab`` (no warning), ``chest_main``, ``chest_head``,
-       ``chest_abort``, ``chest_kill``.
+     - Superseded by R32, which removed the noise gain walk together with
+       its assertion. ``make elab``, ``chest_main``, ``chest_head``,
+       ``chest_abort`` and ``chest_kill`` run on the chest without it.
    * - R31
      - The RAM wrappers built a row select from a register that is never
        reset even when the macros form a single row, and synthesis kept it,
@@ -321,7 +323,9 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        with 384 loads.
      - low
      - A single row of macros drives the read data without a select.
-     - The unit tests of every unit with a macro RAM, and ``make synth``.
+     - ``ctl_ram_wrappers`` (both wrappers against an array model, at flop
+       size, as one macro and tiled in width and depth), the unit tests of
+       every unit with a macro RAM, and ``make synth``.
    * - R32
      - The pilot residual divided by its noise gain also held the channel
        estimator's own error, which the division enlarged, so ``snr_db`` read
@@ -334,10 +338,10 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        the signal as the pilots' received power less that noise, neither
        depending on the coefficient sets. The chest's noise-gain path and the
        pilot residual are gone, and the coefficient format is unchanged.
-     - ``model_snr_accuracy`` (20 of 21 scenarios, the 21st in R27),
+     - ``model_snr_accuracy`` (20 of 21 scenarios, the 21st in R33),
        ``top_snr`` (0 to 30 dB on AWGN, two-path Rayleigh and a 100 Hz
-       channel against the true SNR), ``fft``, ``eq_ant1/2/4``, and the true
-       SNR in every top-level test.
+       channel against the true SNR), ``fft``, ``eq_ant1``, ``eq_ant2``,
+       ``eq_ant4``, and the true SNR in every top-level test.
    * - R33
      - Doppler and sampling-offset leakage into the empty bins counts as
        noise. At 300 Hz and 40 ppm it stands about 30 dB below the signal, so
@@ -363,8 +367,9 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        where the target is met (from 10 dB on every format at 1024 points).
        More noise terms at low SNR would need a second measurement, which
        was not added, and the miss is a known issue.
-     - The spread formula against ``top_snr`` and ``eq_ant*`` (four standard
-       deviations against the channel).
+     - The spread formula against ``top_snr``, ``eq_ant1``, ``eq_ant2`` and
+       ``eq_ant4`` (four standard deviations against the channel). No test
+       measures the spread itself.
    * - R35
      - ``noise`` in units of 256 saturates at 65535 below about 6 dB SNR at
        the FFT output level.
@@ -438,8 +443,10 @@ and the test or run that covers it. A row whose test does not exist yet says so.
        synthesized 96-lane decoder with the cell models, started from
        unknown state, run by hand. Its data checks all pass, and no control
        register goes unknown. The testbench's schedule checks read internal
-       signals that a netlist lacks, so that run is not scripted. The whole
-       block's gate-level run is ``make gls``.
+       signals that a netlist lacks, so that run is not scripted. The scripted
+       run is ``make gls``, whose 96-lane netlist went unknown in this way
+       before the fix and passes on the current RTL (Verification, section
+       Gate-level run).
    * - R42
      - A stage that holds a whole product together with its operand select,
        a rounding add or a sum, at the full period. At the slow corner a
@@ -476,6 +483,7 @@ and the test or run that covers it. A row whose test does not exist yet says so.
      - The bin above DC is ``k - Nu/2 + 1``, as the air interface defines.
      - ``pilot_slope`` fails on the old bin in both simulators, on cpe,
        slope and the estimates on both sides of DC, and passes after the fix.
-       ``pilot_*`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
+       ``pilot_clean``, ``pilot_clean_bp``, ``pilot_drift``, ``pilot_kill``
+       and ``pilot_slope`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
        ``top_evm``, ``top_snr``, ``top_qam256_rayleigh``, ``top_qam64`` and
        ``top_nant4`` in the simulator, run after the fix.
