@@ -591,9 +591,9 @@ While ``rst_ni`` is low no ready is high and ``m_axis_tvalid_o``,
 ``s_axil_bvalid_o``, ``s_axil_rvalid_o`` and ``irq_o`` are low.
 ``s_axis_ant_tready_o`` is high from the second clock edge after reset ends.
 
-Reset ends at a clock edge, and every output comes from a flop, so a ready
-that is low in reset can rise only at the next edge. We therefore read "the
-first cycle after reset" as follows: a request presented in that cycle must be
+Reset ends at a clock edge, and every AXI4-Lite ready comes from a flop, so
+a ready that is low in reset can rise only at the next edge. We therefore
+read "the first cycle after reset" as follows: a request presented in that cycle must be
 accepted at the first or second clock edge after reset ends, and the
 testbench checks exactly that for its first read and write.
 
@@ -646,8 +646,9 @@ Plus arguments
    * - ``+ready_percent=<p>``
      - Share of cycles with ``m_axis_tready`` high
    * - ``+watchdog=<c>``
-     - Cycle limit. By default 19 cycles per sample of the files plus
-       300,000.
+     - Cycle limit. By default 19 cycles for every sample of the files and
+       4,000 more, plus 300,000 and 20,000 per ``+random_missed``
+       descriptor.
 
 Control cases
 ~~~~~~~~~~~~~
@@ -936,10 +937,20 @@ still applies to that burst. At the end
      - Seed 7, 3 bursts of at most 6 data symbols, the second ended by
        ``TIMEOUT`` 1,465
      - CI, both simulators
+   * - ``rand_late_window``
+     - Seed 6, 2 bursts of at most 6 data symbols without aborts. The second
+       preamble starts 104 samples before its window's end, and the first
+       mark comes 200 samples in, after a slot started for a missing mark.
+     - CI in the simulator, and in Verilator in the long tier
+       (``rand_late_window_verilator``)
    * - ``rand_long_<build>``
      - Four seeds each, 8 bursts (7 at ``DESC_DEPTH`` 4) of at most 16 data
        symbols, 15 % aborted, and 15 % of the others picked for ``TIMEOUT``
      - Long tier in both simulators, ``make regress``
+   * - ``rand_kill_ant4``
+     - The second of the 8 bursts that seed 501 draws on the four-antenna
+       build, alone (``--keep 1``), 15 % aborted, no ``TIMEOUT``
+     - Long tier in both simulators
 
 Tiers and simulators of the other tests:
 
@@ -950,7 +961,8 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``, ``model_snr_scenario``
+       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table`` and
+       ``regs_header``
    * - CI, both simulators
      - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
        ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
@@ -983,7 +995,8 @@ Tiers and simulators of the other tests:
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
        ``build_llr5`` and ``build_llr7``, the ``top_ctl_*_long`` lines on
-       seeds 2 to 5 (1 to 5 for credit), and ``rand_long_*``
+       seeds 2 to 5 (1 to 5 for credit), ``rand_long_*`` and
+       ``rand_kill_ant4``
 
 Shared multiplier
 -----------------
@@ -1005,8 +1018,8 @@ block. It forms the plain product of each enabled edge's operands, carries it
 through two registers and asserts ``product_match`` against ``p_o`` once two
 enabled edges have passed. A product whose operands were unknown is not
 compared, because free-running instances see unknown operands before their
-unit leaves reset. The same property is proved by SymbiYosys at two small
-widths (``formal/mul``, see the Formal page).
+unit leaves reset. SymbiYosys checks the same property to a depth of 6
+cycles at two small widths (``formal/mul``, see Formal proofs).
 
 Decoder frame error rate
 ------------------------
@@ -1156,13 +1169,17 @@ the whole RTL) with the figure and its reason. To see the uncovered lines,
 ``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
 sources with a count on every line.
 
-The figures below merge every Verilator run of the CI tier, the 24
-top-level runs of the default build and every unit testbench, 114 runs in
-all. They were run as four filtered passes of ``dv/run.py --coverage`` and
-merged by the functions of ``make coverage``, with the exclusions above. The
-simulator's runs, which count only for the cover points, were not all
-repeated, and no whole ``make test`` has been run since the top level got its
-coverage.
+The figures below merge every Verilator run of the CI tier as it stood
+then, the 24 top-level runs of the default build and every unit testbench,
+114 runs in all. They were run as four filtered passes of ``dv/run.py
+--coverage`` and merged by the functions of ``make coverage``, with the
+exclusions above. The simulator's runs, which count only for the cover points,
+were not all repeated. The figures predate the shared multiplier, the pilot
+unit's bin fix and the tests added since, among them ``top_snr``,
+``top_late``, ``top_drop``, ``dec_lift_cross``, ``mul``, ``pilot_slope`` and
+the rotator's. The later whole ``.ci/run`` passes give the figures of the
+whole RTL on the Status page, and their figures per unit are not recorded
+here.
 
 .. list-table::
    :header-rows: 1
@@ -1347,9 +1364,11 @@ unit testbenches.
 
 The last part of that ``make test`` was a single compiler job of the 384-lane
 decoder's coverage build, which now builds without coverage. Since that run
-the CI tier needs 31 Verilator builds instead of 33 (the control cases share
-``tb_top``'s model, and ``top_ctl_full4`` runs in the simulator only), the
-builds share the compiler cache, and the top-level build carries coverage.
+the control cases share ``tb_top``'s model and ``top_ctl_full4`` runs in the
+simulator only, which took the CI tier from 33 Verilator builds to 31. The
+builds also share the compiler cache, and the top-level build carries
+coverage. The tests of the multiplier and the rotator have added three builds
+since, so the CI tier needs 34 today.
 These parts were measured with ``dv/run.py`` on a machine that other jobs
 kept at a load of 25 to 50 on its 8 cores, so the CPU times below can read
 high and no wall time is given. The simulator's runs (56 CPU minutes in the
@@ -1376,9 +1395,9 @@ run above) and the generators were not measured again.
      - not measured alone (111 CPU minutes for all 33 builds)
      - 35.7 CPU minutes
 
-No whole ``.ci/run`` has been timed since, so the half-hour aim is still not
-shown to be met, and the nine long-tier Verilator runs stay in the long
-tier.
+The two later whole ``.ci/run`` passes on the Status page ran on a loaded
+machine, so the half-hour aim is still not shown to be met, and the ten
+``_verilator`` lines stay in the long tier.
 
 Corner cases of the requirements
 --------------------------------
@@ -1417,8 +1436,9 @@ The model decides these points, which the specification leaves open:
   autocorrelation plateau starts one prefix length before the useful part, so
   a preamble just past the window still qualifies at coarse detection.
 * With ``DETECT`` at its reset value (T = 0.5) the metric at the plateau needs
-  about 5 dB per carrier. The 0 dB detection of the specification needs a
-  lower threshold, and the low-SNR scenario uses T = 0.125.
+  about 4 dB per carrier (Interface specification, section Burst timing and
+  detection). The 0 dB detection of the specification needs a lower
+  threshold, and the low-SNR scenario uses T = 0.125.
 * The firmware notation ``qam=4`` is the constellation order (QPSK), and
   ``time=causal4`` is lookahead 0 with four pilots.
 * The specification lets one coefficient set serve both FFT sizes. The
