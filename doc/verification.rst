@@ -1171,13 +1171,13 @@ sources with a count on every line.
 
 The figures below merge every Verilator run of the CI tier as it stood
 then, the 24 top-level runs of the default build and every unit testbench,
-114 runs in all. They were run as four filtered passes of ``dv/run.py
---coverage`` and merged by the functions of ``make coverage``, with the
-exclusions above. The simulator's runs, which count only for the cover points,
-were not all repeated. The figures predate the shared multiplier, the pilot
-unit's bin fix and the tests added since, among them ``top_snr``,
-``top_late``, ``top_drop``, ``dec_lift_cross``, ``mul``, ``pilot_slope`` and
-the rotator's. The later whole ``.ci/run`` passes give the figures of the
+114 runs in all. They were run as four filtered passes of
+``dv/run.py --coverage`` and merged by the functions of ``make coverage``,
+with the exclusions above. The simulator's runs, which count only for the
+cover points, were not all repeated. The figures predate the shared
+multiplier, the pilot unit's bin fix and the tests added since, among them
+``top_snr``, ``top_late``, ``top_drop``, ``dec_lift_cross``, ``mul`` and
+``pilot_slope``. The later whole ``.ci/run`` passes give the figures of the
 whole RTL on the Status page, and their figures per unit are not recorded
 here.
 
