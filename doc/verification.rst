@@ -919,6 +919,10 @@ still applies to that burst. At the end
 ``CNT_TIMEOUT`` must equal the bursts ended this way, and
 ``IRQ_STATUS.TIMEOUT`` must be set exactly when there was one.
 
+The symbol limit of a line (``--max-sym``) bounds the symbols that a burst's
+codewords fill. ``nsym`` is that count, or 4 if larger, plus 0 to 2 symbols
+of random bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -926,26 +930,28 @@ still applies to that burst. At the end
      - Bursts
      - Runs
    * - ``rand_<build>``
-     - One seed each, 2 bursts of at most 6 data symbols, a quarter aborted
+     - One seed each, 2 bursts, codewords in at most 6 symbols, a quarter
+       aborted
      - CI. ``rand_default`` in both simulators, the others in the simulator
        only.
    * - ``rand_short_caps``
-     - Seed 21, 3 bursts of at most 6 data symbols at caps 1 to 3, a
+     - Seed 21, 3 bursts, codewords in at most 6 symbols, caps 1 to 3, a
        quarter aborted
      - CI, both simulators
    * - ``rand_timeout``
-     - Seed 7, 3 bursts of at most 6 data symbols, the second ended by
-       ``TIMEOUT`` 1,465
+     - Seed 7, 3 bursts, codewords in at most 6 symbols, the second ended
+       by ``TIMEOUT`` 1,465
      - CI, both simulators
    * - ``rand_late_window``
-     - Seed 6, 2 bursts of at most 6 data symbols without aborts. The second
+     - Seed 6, 2 bursts, codewords in at most 6 symbols, no aborts. The second
        preamble starts 104 samples before its window's end, and the first
        mark comes 200 samples in, after a slot started for a missing mark.
      - CI in the simulator, and in Verilator in the long tier
        (``rand_late_window_verilator``)
    * - ``rand_long_<build>``
-     - Four seeds each, 8 bursts (7 at ``DESC_DEPTH`` 4) of at most 16 data
-       symbols, 15 % aborted, and 15 % of the others picked for ``TIMEOUT``
+     - Four seeds each, 8 bursts (7 at ``DESC_DEPTH`` 4), codewords in at
+       most 16 symbols, 15 % aborted, and 15 % of the others picked for
+       ``TIMEOUT``
      - Long tier in both simulators, ``make regress``
    * - ``rand_kill_ant4``
      - The second of the 8 bursts that seed 501 draws on the four-antenna
