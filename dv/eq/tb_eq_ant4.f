@@ -1,4 +1,5 @@
 -F ../../rtl/common/common.f
+-F ../../rtl/common/common_chk.f
 -F ../../rtl/eq/eq.f
 -F ../../rtl/eq/eq_chk.f
 ssn_eq_tb.sv
