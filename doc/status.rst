@@ -5,8 +5,9 @@ Every unit is built at its final microarchitecture and passes its own tests in
 both simulators. The top level connects all eleven units, and bursts at every
 format go from the sample ports to the payload stream with the payload, CRC
 flags and completion fields that the reference model expects. What is
-measured, and what is not done yet, is listed below. Every figure names the
-make target that measured it.
+measured, and what is not done yet, is listed below. Every figure in the table
+names the make target that measured it. A few figures in the known issues come
+from runs by hand and name no target.
 
 Measured
 --------
@@ -18,64 +19,67 @@ Measured
      - Target
      - Measured
      - Measured by
-   * - LLRs of symbol n after the last sample of symbol n+3
-     - 3,000 cycles
+   * - LLRs of data symbol n leave the demapper after the last sample of data
+       symbol n+3 of the same burst
+     - within 3,000 cycles (specification)
      - 2,756 cycles at most on two antennas at every format, 2,876 on four
        antennas, 1,642 on one
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``)
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
-     - 12,000 cycles
-     - 6,368 to 6,462 cycles
+     - 12,000 cycles (specification)
+     - 6,368 to 6,462 cycles on commit ``d5dd336``
      - ``make test`` (``dec_worst_z384``, seed 1 in both simulators)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
-     - 12,000 cycles
-     - 6,306 to 6,312 cycles
+     - 12,000 cycles (budget, the specification's figure at Z=384)
+     - 6,306 to 6,312 cycles on commit ``d5dd336``
      - ``make test`` (``dec_worst_z48``)
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
-     - within 0.5 dB
-     - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3
+     - within 0.5 dB (specification)
+     - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3,
+       on commit ``5535c55``
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
        at FER 1e-2, 2,000 frames per point, Z=96, ``kb`` = 10
-     - within 0.2 dB
+     - within 0.2 dB (specification)
      - QPSK rate 1/5 at -3.01 dB floating point: 0.19 dB at ``LLR_W`` 5
        (-2.82 dB), 0.10 dB at 6 (-2.91 dB), 0.05 dB at 7 (-2.95 dB). 256-QAM
        rate 2/3 at 19.37 dB: 0.07 dB at 5 (19.44 dB), 0.04 dB at 6
        (19.41 dB), -0.01 dB at 7 (19.35 dB). The figures are the bit-exact
        model's on every frame, and the RTL gave the model's decisions,
-       iteration counts and flags on the first 200 frames of every point
+       iteration counts and flags on the first 200 frames of every point, on
+       commit ``76070e4``
      - ``make fer``
    * - Decoder iteration at 42 layers
-     - under 400 cycles
-     - 353 cycles at ``LLR_W`` 5, 6 and 7
+     - under 400 cycles (budget)
+     - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``4a0bee9``
      - ``make test`` (``ldpc_*``)
    * - Preamble decision after its last sample
-     - 4,000 cycles
+     - 4,000 cycles (budget)
      - up to 3,316 cycles (one antenna), 3,457 (two), 3,370 (four)
      - ``make test`` (``sync_*``)
    * - Sample port to FFT input
-     - about 40 cycles
+     - about 40 cycles (budget)
      - 27 to 28 cycles
      - ``make test`` (``ingress_2ant``)
    * - Symbol in the ring after its last windowed sample, N=1024, two antennas
-     - 2·N + 100
+     - 2·N + 100 (budget)
      - 2,085 cycles
      - ``make test`` (``fft``)
    * - Pilot estimates and phase terms after the symbol's last bin
-     - 150 cycles
+     - 150 cycles (budget)
      - 144 cycles
      - ``make test`` (``pilot_*``)
    * - Channel estimator pass, 840 carriers
-     - 450 cycles
+     - 450 cycles (budget)
      - 449 cycles
      - ``make test`` (``chest_head``)
    * - ``snr_db`` against the true SNR at 0, 10, 20 and 30 dB on AWGN,
        two-path Rayleigh at 50 Hz and two-path Rayleigh at 100 Hz, twelve
        four-symbol bursts on two antennas
-     - within ±1 dB
+     - within ±1 dB (specification)
      - -0.67 to +0.38 dB, within 0.05 dB of the floating-point receiver
        (completion records unchanged by the shared multiplier and the pilot
        unit's bin fix, compared field by field)
@@ -86,7 +90,7 @@ Measured
      - 20 within 0.83 dB, ``doppler_sfo`` (300 Hz, 40 ppm, 25 dB) 1.41 dB low
      - ``make test`` (``model_snr_accuracy``)
    * - Back-to-back bursts one symbol apart at 256-QAM, Z=384
-     - no sample dropped
+     - no sample dropped (specification)
      - no overrun, both bursts exact
      - ``make test`` (``top_b2b_max``)
    * - Line and branch coverage of every unit
@@ -96,7 +100,8 @@ Measured
        and top level, the decoder's rotator included. ``rtl/top`` has no
        statement or branch. Every cover point of the test plan hit in 76
        top-level runs.
-     - ``make coverage`` after ``make test`` in one ``.ci/run``
+     - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
+       ``2a3066d``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -105,7 +110,7 @@ Measured
        completion record exact, no assertion fired
      - ``make gls``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
-     - 0 ps or more
+     - 0 ps or more (specification)
      - -172 ps for the whole design. Alone, every unit's own estimate meets
        the clock (4.3 ps to 76.9 ps between registers), and the timing of the
        whole unit misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
@@ -138,9 +143,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   own estimate meets the clock between its registers and at its ports, by
   4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole
   unit misses in two of them: ``ssn_chest`` by 101 ps and ``ssn_eq`` by
-  85 ps, each on the first stage of an ``ssn_mul``. No unit reaches the aim
-  of about 100 ps between registers, because at medium effort synthesis
-  spends the spare time of every path on area.
+  85 ps, each on the first stage of an ``ssn_mul``. We aim for about 100 ps
+  between registers as our own margin, beyond the requirement of 0 ps. No
+  unit reaches it, because at medium effort synthesis spends the spare time
+  of every path on area.
 * ``make pnr`` has not been run on the tree with the shared multiplier. The
   layout figures on the Synthesis page are from the trees before it, nine
   units on the RTL before their boundary slices and ``ssn_ldpc`` and
@@ -171,12 +177,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
   samples early. The new fine timing needs 96 correlator lanes per antenna, so
-  ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas.
+  ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas when it
+  was added (commit ``4a0bee9``). On commit ``99a248d`` it has 99,056 cells in
+  the whole design and 98,230 alone.
 * The deinterleaver's assembly and pending-chunk arrays (2,304 flops each) and
   the decoder's two-entry output queue (1,368) stay in flops, for the reasons
-  on the Synthesis page. The FFT's margins are now on arithmetic paths, +1.7 ps
-  on a twiddle multiply when the unit is synthesized alone, which is thin for
-  layout.
+  on the Synthesis page. The FFT's margins are now on arithmetic paths, 16.4 ps
+  between registers when the unit is synthesized alone and 0.1 ps in the
+  whole-design run (commit ``99a248d``), which is thin for layout.
 * The 5-bit decoder build meets the frame error rate target at QPSK rate 1/5
   by 0.01 dB (0.19 dB against 0.2 dB). That margin is below the statistical
   spread of a crossing interpolated from 38 and 17 frame errors, which is
@@ -185,7 +193,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   arithmetic is the same at both widths.
 * ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
   frames over the three widths) and takes the frame error rates from the
-  bit-exact model, which the RTL matched on every one of those frames.
+  bit-exact model. On commit ``76070e4`` the RTL matched the model on every
+  one of those frames. The decoder RTL has changed since, and ``make fer``
+  has not been run on the current RTL.
 * On a 64-QAM burst at 30 dB (``top_qam64``, seed 1) a codeword whose hard
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
@@ -198,41 +208,47 @@ Each line is one open item and its reason. Tests that fail today are listed in
   stalls leaves the first stage's value unconstrained, and wider widths did
   not finish (8 x 8 at depth 4 after two minutes). Every instance in every
   simulation is checked by ``ssn_mul_chk`` instead.
-* In Verilator, the pilot testbench prints ``cpe`` and ``slope`` in its error
-  messages as very large numbers, probably from the ``%0d`` formatting of
-  those outputs. The checks give the same result in both simulators, so only
-  the printed value of a failure is wrong.
 * The column pool ownership proof is bounded at 16 cycles. Its k-induction did
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in one ``.ci/run`` on commit ``2a3066d``). The
-  proofs of mutants 27 (an extra loop pass that writes past the end of a
-  12-tap array) and 32 (an extra pass of the demapper's component loop) take
-  ``ssn_mul`` as a black box, so its operands and products meet at its pins
-  on both sides, and the proof of 27 also leaves out the frequency filter
-  behind the mutated array, being the same source on both sides. Mutants 4,
-  21, 22, 24, 29 and 31 left the table when their lines were rewritten or
-  removed, and 32, 33, 35, 36 and 37 were drawn in their place (34 was drawn
-  and left at once, because slang refuses its out-of-range generate loop).
-* The long random seeds (``make regress``) ran in full in the simulator only:
-  35 of 36 passed, and the one failure was a testbench rule on bursts aborted
-  before their preamble decision, since corrected and passing. The Verilator
-  half (``python3 dv/run.py --tier long --filter '^rand_long_' --sim
-  verilator``) has run 16 of its 36 seeds, and all 16 passed: every seed of
-  ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
-  ``rand_long_lanes96``. The ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and
-  ``depth32`` lines have not run in Verilator, because their builds did not
-  fit in the time on a loaded machine. A run of those five lines on the tree
-  with the shared multiplier was stopped before its builds finished, to leave
-  the machine to CI.
-* Ten top-level tests that need a Verilator build of their own or a long
-  Verilator run (``top_nant1``, ``top_nant4``, ``top_nant4_ant3``,
-  ``build_lanes96_llr5``, ``top_corners``, four ``top_ctl_`` tests and
-  ``rand_late_window``) run in the simulator only in CI and in Verilator in
-  the long tier. Their ``_verilator`` lines passed once each
-  (``python3 dv/run.py --tier long``), except ``top_ctl_full4_verilator``,
-  which has not run in Verilator since it left CI.
+  reasons (``make mutants`` in the ``.ci/run`` on commit ``6fd6781``, the
+  final RTL). The proofs of mutants 27 (an extra loop pass that writes past
+  the end of a 12-tap array) and 32 (an extra pass of the demapper's
+  component loop) take ``ssn_mul`` as a black box, so its operands and
+  products meet at its pins on both sides, and the proof of 27 also leaves
+  out the frequency filter behind the mutated array, being the same source on
+  both sides. Mutants 4, 21, 22, 24, 29 and 31 left the table when their
+  lines were rewritten or removed, and 32, 33, 35, 36 and 37 were drawn in
+  their place (34 was drawn and left at once, because slang refuses its
+  out-of-range generate loop).
+* The long random seeds (``make regress``) ran in full in the simulator only,
+  on the tree of commit ``70005be``: 35 of 36 passed, and the one failure was
+  a testbench rule on bursts aborted before their preamble decision, which
+  commit ``a33c95b`` corrected. The Verilator half (``python3 dv/run.py
+  --tier long --filter '^rand_long_' --sim verilator``) has run 16 of its 36
+  seeds, and all 16 passed: every seed of ``rand_long_default``,
+  ``rand_long_ant1``, ``rand_long_ant4`` and ``rand_long_lanes96``, on the
+  tree of commit ``7854adc``. The ``lanes192``,
+  ``llr5``, ``llr7``, ``depth4`` and ``depth32`` lines have not run in
+  Verilator, because their builds did not fit in the time on a loaded
+  machine. A run of those five lines on the tree with the shared multiplier
+  was stopped before its builds finished, to leave the machine to CI. None of
+  the long random seeds has run on the current RTL.
+* Twenty top-level tests of the CI tier run in the simulator only. Ten of
+  them need a Verilator build of their own or a long Verilator run
+  (``top_nant1``, ``top_nant4``, ``top_nant4_ant3``, ``build_lanes96_llr5``,
+  ``top_corners``, ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``,
+  ``top_ctl_drop``, ``top_ctl_full4`` and ``rand_late_window``) and run in
+  Verilator in the long tier as ``_verilator`` lines. The other ten are
+  ``top_ctl_credit4``, ``top_ctl_credit32`` and the eight random lines of the
+  other builds (``rand_lanes96`` to ``rand_depth32``), whose Verilator runs
+  are the long tier's ``top_ctl_credit4_long``, ``top_ctl_credit32_long``
+  and ``rand_long_`` lines. The ``_verilator`` lines passed once each
+  (``python3 dv/run.py --tier long``) on the tree of commit ``3820ad5``,
+  before the shared multiplier, except ``top_ctl_full4_verilator``, which
+  has not run in Verilator since it left CI. They have not run on the
+  current RTL.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
