@@ -289,7 +289,9 @@ unit ends within a few tens of ps of zero whatever the RTL structure leaves.
 A variant that also split A, so that the first stage held four partial
 products of about 9 x 9 bits, reached about 770 ps in a speed build, but at
 575 MHz it came out 10 ps worse, because the same area recovery applied. It
-was not kept.
+was not kept. The operand swap, the wrapper and the split of A were one-off
+runs by hand with the synthesis script, not a make target. The wrapper and
+the split are recorded in commit ``789daa2`` and the swap in ``d93a23e``.
 
 Note that layout goes unit by unit, so a unit's own estimate is the closer
 model of what layout will see, and the whole-die wires of the whole-design
@@ -306,8 +308,9 @@ What synthesis changed
 ----------------------
 
 The first full runs missed the clock on these paths of the units we own. Each
-was fixed by pipelining or by restructuring the logic, and the unit's own
-tests pass in both simulators after the change.
+row gives the pipelining or restructuring we made, and the unit's own tests
+pass in both simulators after the change. Two port paths, of ``ssn_deint``
+and ``ssn_ldpc``, are still not closed, as their rows say.
 
 .. list-table::
    :header-rows: 1
@@ -581,7 +584,8 @@ tests pass in both simulators after the change.
        taps, carrier 2p loaded into its own window register in the shift
        stage, and the last level of the adder tree split in two. The
        pipeline grows from 14 to 16 stages and an 840-carrier pass from 446
-       to 448 cycles. Alone 15.9 ps after.
+       to 448 cycles as the unit counts it (449 as its testbench counts, see
+       the channel estimator's page). Alone 15.9 ps after.
    * - ``ssn_sync``
      - ``peak_e_o`` to ``noise_sum_q`` and the autocorrelation, detection
        and fine-timing products
@@ -595,8 +599,7 @@ tests pass in both simulators after the change.
      - 5.6 ps (alone)
      - All on ``ssn_mul``. The grid point and bin are worked out on entry,
        which takes a stage out of the arrival path, so the SYM beat leaves
-       144 cycles after the FFT's, against 145. Alone 24.3 ps after, on a
-       vectoring CORDIC iteration.
+       144 cycles after the FFT's, against 145. Alone 12.8 ps after.
    * - ``ssn_demap``
      - The symbol, weight, sigma and delta products
      - 17.1 ps (alone)
@@ -631,18 +634,22 @@ synthesis gave the unit on that side. The whole-design row times these paths
 in full.
 
 At medium effort, synthesis builds adders as small as the clock seems to
-allow, which is why several of these paths end in ripple-carry chains. We
-synthesized ``ssn_chest`` alone at high effort as a check, and it still missed
-by 101 ps (against 185 ps at medium effort, with ``ssn_chest_ant`` kept as a
-module in both runs), so effort alone does not close the chest.
+allow, which is why several of these paths end in ripple-carry chains. On
+the tree of commit ``4d7a143``, before the chest's products moved to
+``ssn_mul``, we synthesized ``ssn_chest`` alone at high effort as a check,
+and it still missed by 101 ps (against 185 ps at medium effort, with
+``ssn_chest_ant`` kept as a module in both runs). Effort alone did not close
+the chest there, and no high-effort run is recorded on the current RTL.
 
 Storage
 -------
 
-The team's guide keeps storage above 1,000 bits out of flops. The feeder FIFO
-and the decoder's job queue are held in ``ssn_fifo_ram``, a FIFO on a
-``ssn_ram_1r1w`` with an output stage of two flops, so they go to macros
-wherever the wrapper maps them. The arrays that stay in flops are these.
+We keep large storage out of flops where the access pattern allows it. The
+RAM wrappers map arrays above 4,096 bits to macros and build smaller ones
+from flops. The feeder FIFO and the decoder's job queue are held in
+``ssn_fifo_ram``, a FIFO on a ``ssn_ram_1r1w`` with an output stage of two
+flops, so they go to macros wherever the wrapper maps them. The arrays above
+1,000 bits that stay in flops are these.
 
 .. list-table::
    :header-rows: 1
