@@ -338,7 +338,7 @@ that covers it. A row whose test does not exist yet says so.
        the signal as the pilots' received power less that noise, neither
        depending on the coefficient sets. The chest's noise-gain path and the
        pilot residual are gone, and the coefficient format is unchanged.
-     - ``model_snr_accuracy`` (20 of 21 scenarios, the 21st in R33),
+     - ``model_snr_accuracy`` (22 of 23 scenarios, ``doppler_sfo`` in R33),
        ``top_snr`` (0 to 30 dB on AWGN, two-path Rayleigh and a 100 Hz
        channel against the true SNR), ``fft``, ``eq_ant1``, ``eq_ant2``,
        ``eq_ant4``, and the true SNR in every top-level test.

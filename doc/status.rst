@@ -84,10 +84,11 @@ Measured
        (completion records unchanged by the shared multiplier and the pilot
        unit's bin fix, compared field by field)
      - ``make test`` (``top_snr``)
-   * - Floating-point SNR report against the true SNR over the 21 model
+   * - Floating-point SNR report against the true SNR over the 23 model
        scenarios
-     - within ±1 dB
-     - 20 within 0.83 dB, ``doppler_sfo`` (300 Hz, 40 ppm, 25 dB) 1.41 dB low
+     - within ±1 dB (specification)
+     - missed in one: 22 within 0.83 dB, ``doppler_sfo`` (300 Hz, 40 ppm,
+       25 dB) 1.41 dB low
      - ``make test`` (``model_snr_accuracy``)
    * - Back-to-back bursts one symbol apart at 256-QAM, Z=384
      - no sample dropped (specification)
@@ -159,7 +160,7 @@ Each line is one open item and its reason. Tests that fail today are listed in
   sampling offset that leakage stands about 30 dB below the signal, so
   ``snr_db`` reads 1.4 dB below the true SNR at 25 dB (``doppler_sfo``) and
   about 3 dB below it at 30 dB. ``model_snr_accuracy`` fails on that one of
-  its 21 scenarios. No fix was found within a preamble measurement.
+  its 23 scenarios. No fix was found within a preamble measurement.
 * ``snr_db`` is a per-burst estimate whose standard deviation at 0 dB is
   0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on one
   antenna at 512 points (Measurements section of the interface
