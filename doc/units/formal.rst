@@ -23,9 +23,13 @@ unit and assumes its rule instead, the checker asserts that rule. Each task
 has cover points that show the interesting cases are reached within its depth,
 so that a pass cannot come from assumptions that exclude everything.
 
-The ten tasks above passed in one ``make formal`` run of 7 minutes 40 seconds
-wall clock and 3 minutes 20 seconds of CPU time, on a machine shared with other
-jobs (load average above 40 on 8 cores).
+``make formal`` runs 17 tasks: a check and a cover task for each of the
+queues, the bank binding, the kill handshake, the ring slots and the column
+pool, four sizes and a cover task for the RAM FIFO, and the multiplier's two
+widths. All 17 passed in one ``make formal`` run of 3 minutes 24 seconds wall
+clock and 3 minutes 10 seconds of CPU time, on the RTL and proofs of commit
+``6fd6781``, on a machine shared with other jobs (load average 20 to 27 on 8
+cores).
 
 Results
 -------
