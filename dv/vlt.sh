@@ -19,7 +19,9 @@ if [[ $mode == build ]]; then
 
   # One object per generated file. With -j 4 Verilator would otherwise join them into four
   # large units, and the slowest of those held a top-level build for over a quarter hour.
-  exec verilator --binary --timing --assert -O1 -j 4 --output-groups 0 \
+  # The model's fast code compiles at -O1, which took half the compile time of -Os on the
+  # top-level model and ran its tests no slower.
+  exec verilator --binary --timing --assert -O1 -j 4 --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     --x-assign unique --x-initial unique \
     "${cache[@]}" "$@" -F "$flist" --top-module "$top" --Mdir "$obj" -o "V$top"
