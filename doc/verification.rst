@@ -932,8 +932,8 @@ of random bits.
    * - ``rand_<build>``
      - One seed each, 2 bursts, codewords in at most 6 symbols, a quarter
        aborted
-     - CI. ``rand_default`` in both simulators, the others in the simulator
-       only.
+     - CI in the simulator. ``rand_default`` runs in Verilator in the long
+       tier (``rand_default_verilator``).
    * - ``rand_short_caps``
      - Seed 21, 3 bursts, codewords in at most 6 symbols, caps 1 to 3, a
        quarter aborted
@@ -941,7 +941,8 @@ of random bits.
    * - ``rand_timeout``
      - Seed 7, 3 bursts, codewords in at most 6 symbols, the second ended
        by ``TIMEOUT`` 1,465
-     - CI, both simulators
+     - CI in the simulator, and in Verilator in the long tier
+       (``rand_timeout_verilator``)
    * - ``rand_late_window``
      - Seed 6, 2 bursts, codewords in at most 6 symbols, no aborts. The second
        preamble starts 104 samples before its window's end, and the first
@@ -970,14 +971,8 @@ Tiers and simulators of the other tests:
        ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table`` and
        ``regs_header``
    * - CI, both simulators
-     - ``top_qpsk``, ``top_back_to_back``, ``top_b2b_max``,
-       ``top_qam64``, the three ``top_rayleigh`` tests, ``top_evm``,
-       ``top_qam256_rayleigh``, ``top_formats``, ``top_snr``, ``top_missed``,
-       ``top_reset``, ``top_late``, ``top_drop``, ``dec_groups``,
-       ``dec_lift_cross``, ``dec_worst_z384``, ``dec_worst_z48``,
-       ``dec_nonconv_switch``, ``rand_default``, ``rand_short_caps``,
-       ``rand_timeout``, ``top_ctl_abort``, ``top_ctl_abort_head``,
-       ``top_ctl_reset``, ``top_ctl_full``
+     - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
+       ``top_ctl_full``
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
@@ -986,7 +981,14 @@ Tiers and simulators of the other tests:
        ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4`` and
        ``rand_late_window`` run in the simulator in CI and in Verilator in the
        long tier (the same lines with ``_verilator`` added to their names), to
-       keep CI within half an hour
+       keep CI within half an hour. ``top_qpsk``, ``top_back_to_back``,
+       ``top_b2b_max``, ``top_qam64``, the three ``top_rayleigh`` tests,
+       ``top_evm``, ``top_qam256_rayleigh``, ``top_formats``, ``top_snr``,
+       ``top_missed``, ``top_reset``, ``top_late``, ``dec_groups``,
+       ``dec_lift_cross``, ``dec_worst_z384``, ``dec_worst_z48``,
+       ``dec_nonconv_switch``, ``rand_default``, ``rand_timeout``,
+       ``top_ctl_abort_head`` and ``top_ctl_reset`` go the same way, because
+       their Verilator runs add no coverage (see `Verilator runs in CI`_)
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
@@ -1119,8 +1121,10 @@ took 19 CPU minutes against 2 without, so the top-level builds
 Its own testbench ``tb_ldpc_rotate`` builds it alone with coverage and
 measures its lines. The 96-lane build took 2.2 CPU minutes and the 384-lane
 build 8.3, most of it in one compiler job, on a machine at a load of about
-30. Both are needed, because only the 384-lane build reaches Z = 192 and
-Z = 384. Together they count 9 of 9 lines and 8 of 8 branches of the rotator.
+30. Only the 384-lane build reaches Z = 192 and Z = 384, and it alone counts
+every line and branch of the rotator that the 96-lane build counts, so CI
+measures the rotator with ``ldpc_rotate_l384`` (9 of 9 lines and 8 of 8
+branches).
 
 ``make coverage`` then reads ``results.json`` of that pass and fails when the
 pass did not finish, ran only part of the suite, was built without coverage,
@@ -1239,6 +1243,73 @@ here.
 The rotator's own test came after these figures. Its 9 lines and 8 branches,
 all of them counted, are not in the ``ldpc`` row.
 
+Verilator runs in CI
+~~~~~~~~~~~~~~~~~~~~
+
+Most Verilator runs of the CI tier hit no line or branch that the other CI
+runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and
+a copy of its line named ``<test>_verilator`` runs it in Verilator in the long
+tier. We picked them from one whole ``make test`` with coverage on commit
+``6fd6781``, whose RTL and test lines are today's. Each covered run's points
+were read as ``make coverage`` reads them, and tests were moved one at a time,
+the one that saves the most CPU first, as long as the Verilator runs left in
+CI still reach every point that the whole set reaches and hit every point
+that it hits. A test saves its Verilator runs, and its build too when no CI
+test is left on that build. Two rules held throughout. Every unit testbench
+(file list) keeps at least one run in Verilator in CI, and so does every test
+that ``make mutants`` runs. ``ldpc_l384`` is built without coverage, so its
+Verilator half adds only a second simulator and moved as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Moved to the long tier in Verilator
+     - Runs
+     - Builds
+     - CPU minutes saved
+   * - 23 top-level tests of the default build (listed under `Top-level
+       tests`_)
+     - 24
+     - none, ``tb_top`` stays
+     - 35.8
+   * - ``ldpc_llr5``, ``ldpc_filler_llr5``, ``ldpc_llr7``,
+       ``ldpc_rotate_l96``, ``ldpc_l384``
+     - 6
+     - 4
+     - 21.7
+   * - ``ctl_depth32``, ``demap_llr5``, ``demap_llr7``, ``ingress_4ant``,
+       ``out_l96``, ``sync_4ant``, ``sync_mp_1ant``, ``sync_mp_2ant``,
+       ``sync_mp_4ant``
+     - 17
+     - 6
+     - 3.9
+   * - Total
+     - 47 of 128
+     - 10 of 34
+     - 61.4 of the pass's 203
+
+The CPU times are those of that pass, which ran on a busy machine. Builds
+share a compiler cache, so part of a moved build's time (the runtime library,
+compiled once per set of options) falls on another build instead. Seven more
+unit tests add no coverage either (``chest_abort``, ``chest_head``,
+``chest_kill``, ``ldpc_filler``, ``pilot_clean_bp``, ``pilot_drift`` and
+``pilot_slope``), but each would save under 2 CPU seconds, so they stay in
+both simulators.
+
+We checked the result on the same pass with the functions of ``make
+coverage``. The 81 Verilator runs left in CI give the figures of all 128 for
+every unit and for the whole RTL, 98.7 % of lines (980 of 993) and 97.4 % of
+branches (1,948 of 2,000), and the 52 top-level runs left in both simulators
+hit every bin of every cover point, as the 76 did. At the top level the
+Verilator runs of ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
+``top_ctl_full`` stay, and no cheaper set of up to five top-level tests hits
+the points that the unit runs left in CI miss.
+
+The choice holds for the RTL and seeds it was made on. After a change to the
+RTL a point can be hit only by a moved test, and the CI figures then read
+lower than the design's. The choice should then be made again from a pass
+that runs the ``_verilator`` lines with coverage as well.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1318,6 +1389,9 @@ there:
   ``tb_top`` with ``+case=``, and CI builds one top-level model in Verilator.
   A top-level parameter set that only one CI test would use runs in the
   simulator alone in CI and in Verilator in the long tier.
+* A test whose Verilator runs add no line or branch point runs in the
+  simulator alone in CI and in Verilator in the long tier (see `Verilator
+  runs in CI`_).
 * Every Verilator build compiles through ccache, with the cache in
   ``$(BUILD)/ccache``, shared by ``make test``, ``make mutants`` and the
   other targets. Each model compiles the same runtime library, about 30 CPU
@@ -1373,8 +1447,9 @@ decoder's coverage build, which now builds without coverage. Since that run
 the control cases share ``tb_top``'s model and ``top_ctl_full4`` runs in the
 simulator only, which took the CI tier from 33 Verilator builds to 31. The
 builds also share the compiler cache, and the top-level build carries
-coverage. The tests of the multiplier and the rotator have added three builds
-since, so the CI tier needs 34 today.
+coverage. The tests of the multiplier and the rotator added three builds, to
+34, and moving the Verilator runs that add no coverage to the long tier (see
+`Verilator runs in CI`_) took the CI tier to 24 builds and 81 Verilator runs.
 These parts were measured with ``dv/run.py`` on a machine that other jobs
 kept at a load of 25 to 50 on its 8 cores, so the CPU times below can read
 high and no wall time is given. The simulator's runs (56 CPU minutes in the
@@ -1402,7 +1477,7 @@ run above) and the generators were not measured again.
      - 35.7 CPU minutes
 
 The two later whole ``.ci/run`` passes on the Status page ran on a loaded
-machine, so the half-hour aim is still not shown to be met, and the ten
+machine, so the half-hour aim is still not shown to be met, and the 47
 ``_verilator`` lines stay in the long tier.
 
 Corner cases of the requirements
