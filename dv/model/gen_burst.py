@@ -21,6 +21,9 @@ N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=
 
 LEAD = 200
 RMS = 2048
+# The block's DC average has a time constant of 4096 samples, so a stream with an offset
+# holds its first mark back by four of them
+DC_SETTLE = 4 * 4096
 BACKOFF = rx.BACKOFF
 EVM_SCALE = 1 << 20
 
@@ -223,6 +226,7 @@ def main():
     parser.add_argument("--slot-len", type=int, default=128, help="slot length of scenario list")
     parser.add_argument("--snr", type=float, default=None, help="SNR per carrier in dB for every burst")
     parser.add_argument("--cfo", type=float, default=None, help="CFO in subcarriers for every burst")
+    parser.add_argument("--doppler", type=float, default=None, help="Doppler frequency in Hz of every burst")
     parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
     parser.add_argument("--nant", type=int, default=2, choices=(1, 2, 4),
                         help="antenna ports of the build; descriptors without their own mask take all of them")
@@ -233,6 +237,11 @@ def main():
     parser.add_argument("--undecodable", action="append", type=int, default=[], metavar="SEQ",
                         help="check only the framing of a burst's packets, for example at low SNR")
     parser.add_argument("--llr-w", type=int, default=6, help="LLR width of the build, for the model receiver")
+    parser.add_argument("--lookahead", default="0",
+                        help="lookahead L of each coefficient set in order of first use, comma separated; "
+                             "the last value serves the sets after it")
+    parser.add_argument("--dc", type=float, default=0.0,
+                        help="DC offset on the ports from the first sample, in LSB, another phase per antenna")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -244,6 +253,8 @@ def main():
         bursts = [(d, off, replace(ch, snr_db=opts.snr)) for d, off, ch in bursts]
     if opts.cfo is not None:
         bursts = [(d, off, replace(ch, cfo=opts.cfo / d.nfft)) for d, off, ch in bursts]
+    if opts.doppler is not None:
+        bursts = [(d, off, replace(ch, doppler_hz=opts.doppler)) for d, off, ch in bursts]
     for item in opts.burst_snr:
         seq, snr = item.split(":")
         d, off, ch = bursts[int(seq)]
@@ -256,11 +267,14 @@ def main():
     bursts = [(d if d.ant != 0b11 or nant == 2 else replace(d, ant=every), off, ch) for d, off, ch in bursts]
     first_slot = min(d.slot for d, _, _ in bursts)
     nfft = bursts[0][0].nfft
+    lead = LEAD + (DC_SETTLE if opts.dc else 0)
+    lookaheads = [int(v) for v in opts.lookahead.split(",")]
+    assert all(0 <= v <= 3 for v in lookaheads), "lookahead is 0 to 3"
 
     # tx stream, one channel per burst
     spans = []
     for d, off, ch in bursts:
-        window = LEAD + (d.slot - first_slot) * slot_len
+        window = lead + (d.slot - first_slot) * slot_len
         start = None if off is None else window + off
         spans.append((window, start))
     length = max(w + d.win + (d.nsym + 1) * (d.nfft + d.cp_len) for (d, _, _), (w, _) in zip(bursts, spans))
@@ -301,12 +315,17 @@ def main():
 
     gain = tx.gain_for_rms(opts.rms, nfft)
     i_part, q_part = tx.quantize(rx_streams, gain)
-    words = tx.sample_words(i_part, q_part)
     received = (i_part + 1j * q_part.astype(float))
+    if opts.dc:
+        # The ports carry the offset, and the model's receiver sees the stream without it, as
+        # the block does once its average has settled
+        phase = np.exp(2j * np.pi * (np.arange(nant) / nant + 0.1))
+        i_part, q_part = tx.quantize(rx_streams + (opts.dc / gain * phase)[:, None], gain)
+    words = tx.sample_words(i_part, q_part)
     for a in range(nant):
         np.savetxt(os.path.join(opts.out, f"ant{a}.hex"), words[a], fmt="%08x")
 
-    marks = list(range(LEAD, length, slot_len))
+    marks = list(range(lead, length, slot_len))
     with open(os.path.join(opts.out, "marks.txt"), "w") as f:
         for n, m in enumerate(marks):
             f.write(f"{m} {first_slot + n}\n")
@@ -321,7 +340,7 @@ def main():
         if d.coef in sets:
             continue
         delays, power = wiener.delay_window(d.cp_len, BACKOFF)
-        lookahead = 0
+        lookahead = lookaheads[min(len(sets), len(lookaheads) - 1)]
         t_taps, f_taps = wiener.coefficients(delays, power, ch.doppler_hz, ch.snr_db, d.nfft,
                                              d.cp_len, lookahead, BACKOFF)
         coef_words = wiener.to_words(t_taps, f_taps)
@@ -465,7 +484,8 @@ def main():
     with open(os.path.join(opts.out, "iters.txt"), "w") as f:
         f.write("\n".join(iters_lines) + "\n")
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
-               "slot_len": slot_len, "first_slot": first_slot, "first_mark": LEAD, "rms": opts.rms,
+               "slot_len": slot_len, "first_slot": first_slot, "first_mark": lead, "rms": opts.rms,
+               "dc": opts.dc,
                "backoff": BACKOFF, "detect": detect,
                "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
                              for k, s in sets.items()},
