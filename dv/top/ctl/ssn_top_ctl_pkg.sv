@@ -222,6 +222,8 @@ package ssn_top_ctl_pkg;
   // Sample driver that tells whether its next edge carries a beat
   class ctl_sample_driver extends sample_driver;
     int acc = 0;
+    // Sample sets on which this port carries no beat, for skew events
+    bit skip_at[longint];
 
     function new(virtual ssn_top_tb_if vif, int ant, top_plan plan);
       super.new(vif, ant, plan);
@@ -237,7 +239,7 @@ package ssn_top_ctl_pkg;
         acc += SAMPLE_STEP;
         if (acc >= SAMPLE_WRAP) begin
           acc -= SAMPLE_WRAP;
-          vif.ant_tvalid[ant] <= 1'b1;
+          vif.ant_tvalid[ant] <= !skip_at.exists(index);
           vif.ant_tdata[ant] <= index < words.size() ? words[index] : 32'd0;
           vif.ant_tuser[ant] <= mark_at.exists(index);
           index++;
@@ -1212,6 +1214,266 @@ package ssn_top_ctl_pkg;
       finish();
     endtask
 
+    // Register reads and faults of the slot timer and the sample ports
+
+    // A read between two sample sets, with the sets seen on the ports by its accepting cycle
+    task read_between_samples(bit [12:0] addr, output bit [31:0] value, output longint seen);
+      bit [1:0] resp;
+      axil.lock.get();
+      @(negedge vif.clk);
+      while (!cdrivers[0].beat_next()) @(negedge vif.clk);
+      repeat (8) @(negedge vif.clk);
+      axil.no_delay = 1;
+      axil.read_raw(addr, value, resp);
+      axil.no_delay = 0;
+      axil.lock.put();
+      check(resp == RESP_OKAY, $sformatf("read 0x%03h answered %0d", addr, resp));
+      seen = 0;
+      foreach (port_sample_cycle[i]) if (port_sample_cycle[i] <= read_cycle) seen++;
+    endtask
+
+    // TIME after the slot that started on sample start
+    task check_time(int slot, longint start, string what);
+      bit [31:0] value;
+      longint seen;
+      read_between_samples(REG_TIME, value, seen);
+      check(value[31:16] == 16'(slot) && longint'(value[15:0]) == seen - 1 - start, $sformatf(
+            "TIME slot %0d sample %0d %s, expected slot %0d sample %0d (%0d sample sets seen)",
+            value[31:16], value[15:0], what, 16'(slot), seen - 1 - start, seen));
+    endtask
+
+    // CNT_SLOT, ERROR.SLOT and IRQ_STATUS.INPUT after a slot fault, then cleared
+    task check_slot_fault(int count, string what);
+      check_counter(REG_CNT_SLOT, count, {"CNT_SLOT ", what});
+      axil.read_check(REG_ERROR, 32'(1) << ERR_SLOT, 32'(1) << ERR_SLOT, {"ERROR.SLOT ", what});
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT, 32'(1) << IRQ_INPUT,
+                      {"IRQ_STATUS.INPUT ", what});
+      axil.write_ok(REG_ERROR, 32'(1) << ERR_SLOT);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+      axil.read_check(REG_ERROR, 32'd0, 32'(1) << ERR_SLOT, {"ERROR.SLOT cleared ", what});
+    endtask
+
+    // A refused access sets ERROR.ACCESS and IRQ_STATUS.ERROR, which a write of 0 leaves
+    // and a write of 1 clears
+    task check_access_error(string what);
+      axil.read_check(REG_ERROR, 32'(1) << ERR_ACCESS, 32'h1FF, {"ERROR after ", what});
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR, 32'(1) << IRQ_ERROR,
+                      {"IRQ_STATUS.ERROR after ", what});
+      axil.write_ok(REG_ERROR, 32'd0);
+      axil.write_ok(REG_IRQ_STATUS, 32'd0);
+      axil.read_check(REG_ERROR, 32'(1) << ERR_ACCESS, 32'h1FF, {"ERROR after a write of 0, ", what});
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR, 32'(1) << IRQ_ERROR,
+                      {"IRQ_STATUS.ERROR after a write of 0, ", what});
+      axil.write_ok(REG_ERROR, 32'(1) << ERR_ACCESS);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      axil.read_check(REG_ERROR, 32'd0, 32'h1FF, {"ERROR cleared after ", what});
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'(1) << IRQ_ERROR, {"IRQ_STATUS.ERROR cleared after ", what});
+    endtask
+
+    task access_checks();
+      bit [12:0] unmapped[] = '{13'h024, 13'h02C, 13'h048, 13'h06C, 13'h078, 13'h08C, 13'h09C,
+                                13'h0CC, 13'h0FC, 13'h800, 13'h1F40, 13'h1FFC, 13'h002, 13'h0A1};
+      bit [12:0] read_only[] = '{REG_ID, REG_BUILD, REG_TIME, REG_SAMPLE_COUNT, REG_QUEUE, REG_CPL0,
+                                 REG_CPL0 + 13'h014, REG_ABORT_RESULT, REG_COEF_STATUS,
+                                 REG_CNT_REFUSED, REG_CNT_COMPLETED};
+      bit [12:0] write_only[] = '{REG_DESC_POST, REG_CPL_POP, REG_ABORT, REG_COEF_COMMIT,
+                                  REG_COEF_WINDOW, REG_COEF_WINDOW + 13'h0F3C};
+      bit [31:0] value;
+      bit [1:0] resp;
+      bit [1:0] write_resp;
+
+      // Partial strobes
+      axil.write(REG_SLOT_LEN, 32'h0000_1234, resp, 4'b0011);
+      check(resp == RESP_SLVERR, $sformatf("write with strobes 0011 answered %0d", resp));
+      axil.read_check(REG_SLOT_LEN, 32'(plan.slot_len), '1, "after a write with strobes 0011");
+      check_access_error("a write with strobes 0011");
+      axil.write(REG_TIMEOUT, 32'hFFFF_FFFF, resp, 4'b1110);
+      check(resp == RESP_SLVERR, $sformatf("write with strobes 1110 answered %0d", resp));
+      axil.read_check(REG_TIMEOUT, 32'(timeout_cycles), '1, "after a write with strobes 1110");
+      check_access_error("a write with strobes 1110");
+      axil.write(REG_BACKOFF, 32'd3, resp, 4'b0000);
+      check(resp == RESP_SLVERR, $sformatf("write without strobes answered %0d", resp));
+      axil.read_check(REG_BACKOFF, 32'(plan.backoff), '1, "after a write without strobes");
+      check_access_error("a write without strobes");
+
+      // Read-only registers
+      foreach (read_only[i]) begin
+        axil.write_expect(read_only[i], $urandom, RESP_SLVERR,
+                          $sformatf("to read-only 0x%03h", read_only[i]));
+        check_access_error($sformatf("a write to read-only 0x%03h", read_only[i]));
+      end
+      axil.read_check(REG_ID, SSN_ID, '1, "after writes to read-only registers");
+      axil.read_check(REG_QUEUE, 32'd0, '1, "after writes to read-only registers");
+      axil.read_check(REG_CNT_COMPLETED, 32'd0, '1, "after writes to read-only registers");
+
+      // Addresses outside the map, misaligned ones included
+      foreach (unmapped[i]) begin
+        axil.read(unmapped[i], value, resp);
+        check(resp == RESP_SLVERR, $sformatf("read of unmapped 0x%03h answered %0d", unmapped[i],
+                                             resp));
+        check_access_error($sformatf("a read of unmapped 0x%03h", unmapped[i]));
+      end
+      foreach (unmapped[i]) begin
+        axil.write_expect(unmapped[i], 32'hFFFF_FFFF, RESP_SLVERR,
+                          $sformatf("to unmapped 0x%03h", unmapped[i]));
+        check_access_error($sformatf("a write to unmapped 0x%03h", unmapped[i]));
+      end
+      axil.write_expect(REG_BACKOFF + 13'd1, 32'd5, RESP_SLVERR, "to BACKOFF plus one");
+      check_access_error("a write to BACKOFF plus one");
+      axil.read_check(REG_BACKOFF, 32'(plan.backoff), '1, "after a misaligned write");
+
+      // Write-only registers read as 0
+      foreach (write_only[i])
+        axil.read_check(write_only[i], 32'd0, '1, $sformatf("read of write-only 0x%03h",
+                                                            write_only[i]));
+      axil.read_check(REG_ERROR, 32'd0, 32'h1FF, "after reads of write-only registers");
+
+      // Bits outside the fields
+      axil.write_ok(REG_BACKOFF, '1);
+      axil.read_check(REG_BACKOFF, 32'h0000_07FF, '1, "BACKOFF after all ones");
+      axil.write_ok(REG_BACKOFF, 32'(plan.backoff));
+      axil.write_ok(REG_SLOT_LEN, '1);
+      axil.read_check(REG_SLOT_LEN, 32'h0000_FFFF, '1, "SLOT_LEN after all ones");
+      axil.write_ok(REG_SLOT_LEN, 32'(plan.slot_len));
+      axil.write_ok(REG_COEF_BANK, '1);
+      axil.read_check(REG_COEF_BANK, 32'd1, '1, "COEF_BANK after all ones");
+      axil.write_ok(REG_COEF_BANK, 32'd0);
+      axil.write_ok(REG_IRQ_ENABLE, '1);
+      axil.read_check(REG_IRQ_ENABLE, 32'h0000_003F, '1, "IRQ_ENABLE after all ones");
+      check_irq_pin(0, "with every source enabled and none pending");
+      axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+      for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), '1);
+      axil.read_check(REG_DESC0, 32'hFFFF_FFFF, '1, "DESC0 after all ones");
+      axil.read_check(REG_DESC0 + 13'h004, 32'h0FFF_7FFF, '1, "DESC1 after all ones");
+      axil.read_check(REG_DESC0 + 13'h008, 32'h001F_7FFF, '1, "DESC2 after all ones");
+      axil.read_check(REG_DESC0 + 13'h00C, 32'h0000_0FFF, '1, "DESC3 after all ones");
+
+      // A read and a write offered in one cycle: the read sees the state before the write
+      axil.lock.get();
+      axil.no_delay = 1;
+      fork
+        axil.read_raw(REG_BACKOFF, value, resp);
+        axil.write_raw(REG_BACKOFF, 32'd20, write_resp, 4'hF);
+      join
+      axil.no_delay = 0;
+      axil.lock.put();
+      check(axil.last_ar_cycle == axil.last_aw_cycle, $sformatf(
+            "read accepted in cycle %0d, write in cycle %0d", axil.last_ar_cycle, axil.last_aw_cycle));
+      check(resp == RESP_OKAY && write_resp == RESP_OKAY, "read and write in one cycle refused");
+      check(value == 32'(plan.backoff), $sformatf(
+            "read in the cycle of a write gave BACKOFF %0d, expected the old %0d", value, plan.backoff));
+      axil.read_check(REG_BACKOFF, 32'd20, '1, "after the write");
+      axil.write_ok(REG_BACKOFF, 32'(plan.backoff));
+    endtask
+
+    // Access errors and field masks, then in the gap between two bursts a missing mark, an
+    // extra mark, SLOT_NEXT, TIME, a skew event and a window without a preamble
+    task case_regs();
+      exp_burst b[$];
+      exp_burst missed;
+      ctl_expect x;
+      bit [31:0] value;
+      longint seen;
+      int slot_faults;
+      int first;
+      int second;
+      longint gone;
+      longint extra;
+      longint early;
+      longint skew_at;
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 2) $fatal(1, "case regs needs 2 bursts");
+
+      access_checks();
+
+      // The first mark after burst 0 goes missing, and three slots later one comes 50 samples
+      // into a slot. The regular mark after it is then early too.
+      first = 0;
+      while (first < plan.mark_index.size() && plan.mark_index[first] <= b[0].last_sample + 32)
+        first++;
+      second = first + 3;
+      if (first == 0 || second + 5 >= plan.mark_index.size() ||
+          plan.mark_index[second + 4] + 256 + 2000 > b[1].window_start)
+        $fatal(1, "case regs needs about 40 slots between its bursts");
+      gone = plan.mark_index[first];
+      extra = plan.mark_index[second] + 50;
+      early = plan.mark_index[second + 1];
+      skew_at = early + 60;
+      foreach (cdrivers[a]) begin
+        cdrivers[a].mark_at.delete(gone);
+        cdrivers[a].mark_at[extra] = 1'b1;
+      end
+      if (nant > 1) cdrivers[nant - 1].skip_at[skew_at] = 1'b1;
+
+      missed = copy_burst(b[1], plan.mark_slot[second + 4]);
+      x = csb.expect_status(missed, ST_MISSED, FLAG_MISSED);
+      post(b[0]);
+      post(missed);
+      post(b[1]);
+      start_traffic();
+
+      // Marks every SLOT_LEN samples report nothing
+      wait_index(plan.mark_index[first - 1] + 2);
+      axil.read_ok(REG_CNT_SLOT, value);
+      slot_faults = int'(value);
+      axil.write_ok(REG_ERROR, 32'(1) << ERR_SLOT);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+      check_time(plan.mark_slot[first - 1], plan.mark_index[first - 1], "in a regular slot");
+      axil.read_check(REG_ERROR, 32'd0, 32'(1) << ERR_SLOT, "ERROR.SLOT under regular marks");
+
+      // The block starts the slot of the missing mark on the same sample
+      wait_index(gone + 4);
+      check_slot_fault(slot_faults + 1, "after a missing mark");
+      check_time(plan.mark_slot[first], gone, "in the slot started for a missing mark");
+
+      // An early mark is obeyed and takes the previous slot number plus one
+      wait_index(extra + 4);
+      check_slot_fault(slot_faults + 2, "after a mark 50 samples into a slot");
+      check_time(plan.mark_slot[second] + 1, extra, "after a mark 50 samples into a slot");
+      axil.write_ok(REG_SLOT_NEXT, 32'(plan.mark_slot[second + 1]));
+
+      // The next regular mark is early as well and takes SLOT_NEXT
+      wait_index(early + 4);
+      check_slot_fault(slot_faults + 3, "after the regular mark that follows");
+      check_time(plan.mark_slot[second + 1], early, "after a mark that takes SLOT_NEXT");
+      wait_index(plan.mark_index[second + 2] + 4);
+      check_counter(REG_CNT_SLOT, slot_faults + 3, "CNT_SLOT once the marks are regular again");
+      check_time(plan.mark_slot[second + 2], plan.mark_index[second + 2], "once the marks are regular again");
+
+      // One port without a beat: one skew event, and the set counts once
+      if (nant > 1) begin
+        wait_index(skew_at + 4);
+        read_between_samples(REG_SAMPLE_COUNT, value, seen);
+        check(longint'(value) == seen, $sformatf(
+              "SAMPLE_COUNT %0d after a skew event, %0d sample sets on port 0", value, seen));
+        check_counter(REG_CNT_SKEW, 1, "CNT_SKEW");
+        axil.read_check(REG_ERROR, 32'(1) << ERR_SKEW, 32'h0FF, "after a skew event");
+        axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT, 32'(1) << IRQ_INPUT,
+                        "IRQ_STATUS.INPUT after a skew event");
+
+        // irq_o under the INPUT mask, once burst 0's record has been taken by the monitor
+        while (!b[0].done) @(posedge vif.clk);
+        smon.busy.get();
+        axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_INPUT);
+        check_irq_pin(1, "with INPUT pending and enabled");
+        axil.write_ok(REG_ERROR, 32'(1) << ERR_SKEW);
+        axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+        check_irq_pin(0, "with INPUT cleared");
+        axil.write_ok(REG_IRQ_ENABLE, 32'(1) << IRQ_CPL);
+        smon.busy.put();
+      end
+
+      // The window without a preamble
+      while (!missed.done) @(posedge vif.clk);
+      smon.busy.get();
+      check_counter(REG_CNT_MISSED, 1, "CNT_MISSED");
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_MISSED, 32'(1) << IRQ_MISSED,
+                      "IRQ_STATUS.MISSED");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_MISSED);
+      smon.busy.put();
+      finish();
+    endtask
+
     task run();
       start_up();
       case (case_name)
@@ -1223,6 +1485,7 @@ package ssn_top_ctl_pkg;
         "full": case_full();
         "drop": case_drop();
         "reset": case_reset();
+        "regs": case_regs();
         default: $fatal(1, "unknown case %s", case_name);
       endcase
     endtask
