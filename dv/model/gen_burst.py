@@ -226,6 +226,8 @@ def main():
     parser.add_argument("--slot-len", type=int, default=128, help="slot length of scenario list")
     parser.add_argument("--snr", type=float, default=None, help="SNR per carrier in dB for every burst")
     parser.add_argument("--cfo", type=float, default=None, help="CFO in subcarriers for every burst")
+    parser.add_argument("--backoff", type=int, default=BACKOFF,
+                        help="BACKOFF register; values above a burst's prefix act as the prefix")
     parser.add_argument("--doppler", type=float, default=None, help="Doppler frequency in Hz of every burst")
     parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
     parser.add_argument("--nant", type=int, default=2, choices=(1, 2, 4),
@@ -339,10 +341,11 @@ def main():
     for d, _, ch in bursts:
         if d.coef in sets:
             continue
-        delays, power = wiener.delay_window(d.cp_len, BACKOFF)
+        back = min(opts.backoff, d.cp_len)
+        delays, power = wiener.delay_window(d.cp_len, back)
         lookahead = lookaheads[min(len(sets), len(lookaheads) - 1)]
         t_taps, f_taps = wiener.coefficients(delays, power, ch.doppler_hz, ch.snr_db, d.nfft,
-                                             d.cp_len, lookahead, BACKOFF)
+                                             d.cp_len, lookahead, back)
         coef_words = wiener.to_words(t_taps, f_taps)
         np.savetxt(os.path.join(opts.out, f"coef_{d.coef}.hex"), coef_words, fmt="%08x")
         sets[d.coef] = {"bank": len(sets) % 2, "lookahead": lookahead,
@@ -383,7 +386,7 @@ def main():
         # Leakage of the preamble's even bins into its empty odd bins (Doppler, sampling
         # offset), measured on the noise-free waveform. The specification's SNR bound
         # holds where it stays 12 dB below the noise.
-        t0 = start + d.cp_len - min(BACKOFF, d.cp_len)
+        t0 = start + d.cp_len - min(opts.backoff, d.cp_len)
         clean = np.fft.fft(info["clean"][:, t0:t0 + d.nfft], axis=1) / np.sqrt(d.nfft)
         empty = rx.preamble_empty(d.nfft)
         leak = float(np.mean(np.abs(clean[:, tx.carrier_bins(d.nfft)[empty] % d.nfft]) ** 2))
@@ -397,7 +400,7 @@ def main():
         if not opts.no_check:
             t_taps, f_taps = wiener.from_words(sets[d.coef]["words"])
             out = rx.receive(received[ants], d, t_taps, f_taps, sets[d.coef]["lookahead"],
-                             window_start=window, backoff=BACKOFF,
+                             window_start=window, backoff=opts.backoff,
                              threshold=detect & 0xFFFF, min_power=detect >> 16, llr_w=opts.llr_w)
             if out["detected"]:
                 model = {"start": int(out["start"]), "cfo": regs.cfo_field(out["cfo"]),
@@ -486,7 +489,7 @@ def main():
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
                "slot_len": slot_len, "first_slot": first_slot, "first_mark": lead, "rms": opts.rms,
                "dc": opts.dc,
-               "backoff": BACKOFF, "detect": detect,
+               "backoff": opts.backoff, "detect": detect,
                "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
                              for k, s in sets.items()},
                "bursts": summary_bursts}
