@@ -1421,10 +1421,20 @@ package ssn_top_ctl_pkg;
       check_time(plan.mark_slot[first - 1], plan.mark_index[first - 1], "in a regular slot");
       axil.read_check(REG_ERROR, 32'd0, 32'(1) << ERR_SLOT, "ERROR.SLOT under regular marks");
 
-      // The block starts the slot of the missing mark on the same sample
+      // The block starts the slot of the missing mark on the same sample with the previous
+      // number plus one, and keeps SLOT_NEXT for the mark after it. We jump by 2 only, so
+      // the numbering does not pass the waiting window, which would make that burst LATE.
+      axil.write_ok(REG_SLOT_NEXT, 32'(plan.mark_slot[first + 1] + 2));
       wait_index(gone + 4);
       check_slot_fault(slot_faults + 1, "after a missing mark");
       check_time(plan.mark_slot[first], gone, "in the slot started for a missing mark");
+      wait_index(plan.mark_index[first + 1] + 4);
+      check_time(plan.mark_slot[first + 1] + 2, plan.mark_index[first + 1],
+                 "after the mark that follows a missing one");
+      axil.write_ok(REG_SLOT_NEXT, 32'(plan.mark_slot[first + 2]));
+      wait_index(plan.mark_index[first + 2] + 4);
+      check_time(plan.mark_slot[first + 2], plan.mark_index[first + 2], "after SLOT_NEXT set back");
+      check_counter(REG_CNT_SLOT, slot_faults + 1, "CNT_SLOT after two regular marks");
 
       // An early mark is obeyed and takes the previous slot number plus one
       wait_index(extra + 4);
