@@ -236,7 +236,7 @@ The SNR is per used carrier and antenna, with unit mean channel power. The
 ports run at an RMS level of 2048. The QPSK descriptor is the requirements'
 example (``slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96
 kb=10 ncw=1 e=9240 iters=10 coef=2``), and the coefficient sets have lookahead
-0 (causal, four pilots). "Two paths" are Rayleigh paths 0 and 31 samples
+0 (causal, four pilots) unless ``--lookahead`` says otherwise. "Two paths" are Rayleigh paths 0 and 31 samples
 apart, the second 3 dB down unless stated, with 50 Hz Doppler and 10 ppm
 sampling offset, at 30 dB.
 
@@ -366,6 +366,23 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
        burst's mask.
    * - ``--llr-w``
      - LLR width of the build, for the model's receiver
+   * - ``--rms``
+     - Complex RMS of the port samples, 2048 by default
+   * - ``--doppler``
+     - Doppler frequency in Hz of every burst, used by its channel and its
+       coefficient set
+   * - ``--lookahead``
+     - Lookahead L of the coefficient sets in order of first use, for
+       example ``2,1``. The last value serves the sets after it. 0 by
+       default.
+   * - ``--backoff``
+     - ``BACKOFF`` register value. The sets are computed for the back-off the
+       block uses, which is at most the prefix length.
+   * - ``--dc``
+     - A constant offset of this magnitude in LSB on every port from the first
+       sample, at another phase on each antenna. The first mark moves back by
+       16,384 samples, four time constants of the block's DC average, and the
+       model's receiver sees the stream without the offset.
    * - ``--no-check``
      - Skips the floating-point receiver
 
@@ -542,7 +559,8 @@ outstanding or waiting, ``CPL0.VALID`` is 0, ``ERROR`` bits 0 to 7 are clear,
 every burst not dropped by a reset has completed, and the EVM monitor has
 compared every burst that ``evm.txt`` asks for. ``ERROR.SLOT`` is not
 checked, because the first mark after reset comes before ``SLOT_LEN`` samples
-in every scenario. In a test without a reset ``CNT_LATE`` and ``CNT_DROP``
+in every scenario. ``top_ctl_regs`` checks the slot faults where they are
+known exactly. In a test without a reset ``CNT_LATE`` and ``CNT_DROP``
 must equal the expected ``LATE`` and ``DROP`` records, and
 ``IRQ_STATUS.DROP`` must be set exactly when there was one.
 
@@ -737,6 +755,27 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - ``DROP`` record with every packet of the held burst, ``CNT_OVERRUN``
        at least 1, ``CNT_DROP`` and ``IRQ_STATUS.DROP``, the bursts around it
        exact
+   * - ``top_dc_offset``
+     - ``qpsk`` with ``--dc 1280 --cfo 0.3``
+     - Payload, SNR and CFO. Left in, the offset pulls the CFO estimate about
+       0.08 subcarrier off, 16 times the tolerance.
+   * - ``top_level_low``, ``top_level_high``
+     - ``qpsk`` at RMS 100 and 8000, where the FFT scales no stage and six
+       stages
+     - Payload, SNR and CFO
+   * - ``top_lookahead3``
+     - ``evm`` with a set of lookahead 3 at 300 Hz Doppler
+     - EVM within 0.5 dB. Reading the same set causally costs about 1.4 dB
+       in the model, so the check tells the two apart. The last three symbols
+       take the extrapolation vectors.
+   * - ``top_lookahead_banks``
+     - ``formats`` with lookahead 2 in bank 0 and 1 in bank 1
+     - Both bursts exact, ``COEF_STATUS`` with each lookahead
+   * - ``top_backoff``
+     - ``formats`` with ``BACKOFF`` 100, inside the 128-sample prefix of the
+       512-point burst and above the 64-sample prefix of the 1024-point one
+     - Both bursts exact. In the model either burst fails to decode with the
+       back-off 8 or, for the second, with 100 not limited to the prefix.
 
 In ``top_missed`` the block's own slot timer starts slots every 2,000 samples
 after the single mark, so the random windows lie in noise at 2,200, 6,200
@@ -793,6 +832,13 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
        one burst as random bits (in ``llr7`` that same codeword)
+   * - ``build_llr5_orders``, ``build_llr7_orders``
+     - ``LLR_W`` = 5 or 7
+     - ``list`` at 30 dB: one 512-point burst at Z=96 of each QAM order,
+       data checked
+   * - ``build_lanes192_refused``
+     - ``LANES`` = 192
+     - ``qpsk`` and three posts at Z=384 (``+refused_z=3``)
 
 Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
 512-point QPSK bursts at Z=96, prefix 1/16.
@@ -857,6 +903,22 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
        cycle that carries a sample
      - Register reset values, ``SAMPLE_COUNT`` against the samples seen since
        release, the burst after each reset exact
+   * - ``top_ctl_regs``
+     - Writes with partial strobes, to read-only registers and outside the
+       map, reads outside the map and of write-only registers, all ones into
+       registers with fields, and a read and a write of ``BACKOFF`` in one
+       cycle. Two bursts 12 symbols apart, and in the gap a missing mark
+       with ``SLOT_NEXT`` written before it, an extra mark 50 samples into a
+       slot, a sample set without a beat on the last port, and a window
+       without a preamble. Seeds 1 and 2.
+     - ``SLVERR``, ``ERROR.ACCESS`` and ``IRQ_STATUS.ERROR``, which a write
+       of 0 leaves and a write of 1 clears, the register unchanged, field
+       masks, the read before the write. ``CNT_SLOT``, ``ERROR.SLOT``,
+       ``IRQ_STATUS.INPUT`` and ``TIME`` after each mark, the slot of the
+       missing mark with the previous number plus one and ``SLOT_NEXT`` on
+       the mark after it. ``CNT_SKEW``, ``ERROR.SKEW``, ``SAMPLE_COUNT``
+       counting the set once, ``irq_o`` under the ``INPUT`` mask,
+       ``CNT_MISSED`` and ``IRQ_STATUS.MISSED``. Both bursts exact.
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
 ``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
@@ -965,10 +1027,13 @@ Tiers and simulators of the other tests:
        non-default ``rand_`` lines, because each needs a Verilator build of
        its own. ``top_nant1``, ``top_nant4``, ``top_nant4_ant3``,
        ``build_lanes96_llr5``, ``top_corners``, ``top_ctl_coef_timeout``,
-       ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4`` and
-       ``rand_late_window`` run in the simulator in CI and in Verilator in the
-       long tier (the same lines with ``_verilator`` added to their names), to
-       keep CI within half an hour
+       ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4``,
+       ``rand_late_window``, ``top_dc_offset``, ``top_level_low``,
+       ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
+       ``top_backoff``, ``top_ctl_regs``, ``build_lanes192_refused``,
+       ``build_llr5_orders`` and ``build_llr7_orders`` run in the simulator
+       in CI and in Verilator in the long tier (the same lines with
+       ``_verilator`` added to their names), to keep CI within half an hour
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
@@ -1239,8 +1304,8 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
      - QAM order 4, 16, 64, 256, crossed with FFT size 512 and 1024
      - 1024 points: ``top_qpsk``, ``dec_groups``, ``top_qam64``,
        ``top_b2b_max``. 512 points: ``top_late`` (QPSK), ``top_formats``
-       (16-QAM), ``top_drop`` (256-QAM). 64-QAM at 512 points only in the
-       random tests.
+       (16-QAM), ``top_drop`` (256-QAM), ``build_llr5_orders`` and
+       ``build_llr7_orders`` (64-QAM)
    * - Lifting size
      - Z 48, 96, 192, 384 crossed with ``kb`` 6, 8, 9, 10
      - ``dec_groups``, ``dec_nonconv_switch``, ``dec_lift_cross`` (Z=192
