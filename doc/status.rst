@@ -233,10 +233,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the long tier. Their ``_verilator`` lines passed once each
   (``python3 dv/run.py --tier long``), except ``top_ctl_full4_verilator``,
   which has not run in Verilator since it left CI.
-* Ten later top-level tests close gaps between the requirements' unit list and
-  the top-level tests: ``top_dc_offset``, ``top_level_low``,
+* Eleven later top-level tests close gaps between the requirements' unit list
+  and the top-level tests: ``top_dc_offset``, ``top_level_low``,
   ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
-  ``top_backoff``, ``top_ctl_regs``, ``build_lanes192_refused``,
+  ``top_backoff``, ``top_detect``, ``top_ctl_regs``, ``build_lanes192_refused``,
   ``build_llr5_orders`` and ``build_llr7_orders``. They passed in the
   simulator (``python3 dv/run.py --sim sim``), where CI runs them. Their
   ``_verilator`` lines in the long tier have not run, and neither has the

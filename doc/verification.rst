@@ -378,6 +378,12 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
    * - ``--backoff``
      - ``BACKOFF`` register value. The sets are computed for the back-off the
        block uses, which is at most the prefix length.
+   * - ``--detect``
+     - ``DETECT`` register value in place of the scenario's
+   * - ``--expect-missed SEQ``
+     - A burst sent below the ``DETECT`` limits. The model's detector must
+       miss it, and the block must complete it ``MISSED`` with no packet.
+       ``plan.txt`` gives it no timing, because the block never sees it.
    * - ``--dc``
      - A constant offset of this magnitude in LSB on every port from the first
        sample, at another phase on each antenna. The first mark moves back by
@@ -771,6 +777,14 @@ End to end, default build unless stated (``dv/top/tests.txt``,
    * - ``top_lookahead_banks``
      - ``formats`` with lookahead 2 in bank 0 and 1 in bank 1
      - Both bursts exact, ``COEF_STATUS`` with each lookahead
+   * - ``top_detect``
+     - ``list`` at RMS 1000 with ``DETECT`` at ``THRESHOLD`` 0xE000 and
+       ``MIN_POWER`` 11,000: a 1024-point burst at 25 dB, one at 6 dB and a
+       512-point burst at 25 dB
+     - The first burst exact, the other two ``MISSED``. In the model the
+       6 dB burst peaks at a metric of 0.60, below the threshold of 0.875 but
+       above the reset value, and the 512-point burst at ``R/65536`` = 8,200,
+       below the power limit.
    * - ``top_backoff``
      - ``formats`` with ``BACKOFF`` 100, inside the 128-sample prefix of the
        512-point burst and above the 64-sample prefix of the 1024-point one
@@ -1030,7 +1044,7 @@ Tiers and simulators of the other tests:
        ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4``,
        ``rand_late_window``, ``top_dc_offset``, ``top_level_low``,
        ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
-       ``top_backoff``, ``top_ctl_regs``, ``build_lanes192_refused``,
+       ``top_backoff``, ``top_detect``, ``top_ctl_regs``, ``build_lanes192_refused``,
        ``build_llr5_orders`` and ``build_llr7_orders`` run in the simulator
        in CI and in Verilator in the long tier (the same lines with
        ``_verilator`` added to their names), to keep CI within half an hour

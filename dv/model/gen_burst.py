@@ -228,6 +228,10 @@ def main():
     parser.add_argument("--cfo", type=float, default=None, help="CFO in subcarriers for every burst")
     parser.add_argument("--backoff", type=int, default=BACKOFF,
                         help="BACKOFF register; values above a burst's prefix act as the prefix")
+    parser.add_argument("--detect", type=lambda text: int(text, 0), default=None,
+                        help="DETECT register value in place of the scenario's")
+    parser.add_argument("--expect-missed", action="append", type=int, default=[], metavar="SEQ",
+                        help="a burst sent below the DETECT limits, which must complete MISSED")
     parser.add_argument("--doppler", type=float, default=None, help="Doppler frequency in Hz of every burst")
     parser.add_argument("--no-check", action="store_true", help="skip the floating-point receiver")
     parser.add_argument("--nant", type=int, default=2, choices=(1, 2, 4),
@@ -248,6 +252,8 @@ def main():
 
     rng = np.random.default_rng(opts.seed)
     bursts, slot_len, detect = plan(opts.scenario, rng)
+    if opts.detect is not None:
+        detect = opts.detect
     if opts.scenario == "list":
         slot_len = opts.slot_len
         bursts = listed(opts.desc, opts.guard, slot_len, 25.0, 1000, rng)
@@ -361,6 +367,20 @@ def main():
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
             iters_lines.append(f"{seq} 0")
             entry["status"] = "MISSED"
+            summary_bursts.append(entry)
+            continue
+        if seq in opts.expect_missed:
+            # On the air but below the DETECT limits. The plan gets no timing for it, because
+            # the block never learns its samples, and the model's detector must miss it too.
+            if not opts.no_check:
+                ants = [a for a in range(nant) if d.ant >> a & 1]
+                found = rx.detect(received[ants], d, window, threshold=detect & 0xFFFF,
+                                  min_power=detect >> 16)
+                if found is not None:
+                    raise SystemExit(f"burst {seq}: the model's detector found it at {found.start}")
+            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
+            iters_lines.append(f"{seq} 0")
+            entry.update({"status": "MISSED", "preamble_start": None, "sent_start": start})
             summary_bursts.append(entry)
             continue
         if ch.extra.get("late"):
