@@ -763,8 +763,9 @@ End to end, default build unless stated (``dv/top/tests.txt``,
        exact
    * - ``top_dc_offset``
      - ``qpsk`` with ``--dc 1280 --cfo 0.3``
-     - Payload, SNR and CFO. Left in, the offset pulls the CFO estimate about
-       0.08 subcarrier off, 16 times the tolerance.
+     - Payload, SNR and CFO. On the same waveform with the offset left in,
+       the model's CFO estimate is about 0.08 subcarrier off, 16 times the
+       tolerance.
    * - ``top_level_low``, ``top_level_high``
      - ``qpsk`` at RMS 100 and 8000, where the FFT scales no stage and six
        stages
