@@ -241,7 +241,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   simulator (``python3 dv/run.py --sim sim``), where CI runs them. Their
   ``_verilator`` lines in the long tier have not run, and neither has the
   whole CI tier with them in it. The testbench with ``top_ctl_regs``'s case
-  passes a Verilator lint.
+  passes a Verilator lint. The long-tier ``top_b2b_max_lookahead3`` passed in
+  the simulator with a worst LLR latency of 2,737 cycles and a completion
+  latency of 4,042 cycles, against 2,736 and 2,746 for ``top_b2b_max``.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the

@@ -775,6 +775,11 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - EVM within 0.5 dB. Reading the same set causally costs about 1.4 dB
        in the model, so the check tells the two apart. The last three symbols
        take the extrapolation vectors.
+   * - ``top_b2b_max_lookahead3``
+     - ``b2b_max`` with a set of lookahead 3
+     - Both bursts exact, both latency figures, no sample lost. Every LLR
+       latency runs from the last sample of the symbol whose pilots the
+       estimate waits for.
    * - ``top_lookahead_banks``
      - ``formats`` with lookahead 2 in bank 0 and 1 in bank 1
      - Both bursts exact, ``COEF_STATUS`` with each lookahead
@@ -1052,7 +1057,8 @@ Tiers and simulators of the other tests:
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
-       ``top_cp``, ``top_nant4_qam64``, more seeds (``top_rayleigh_long``,
+       ``top_cp``, ``top_nant4_qam64``, ``top_b2b_max_lookahead3`` (about 3
+       CPU-minutes in the simulator), more seeds (``top_rayleigh_long``,
        ``top_evm_long``, ``top_qam256_rayleigh_long``, ``top_corners_long``,
        ``top_formats_long``, ``top_nant1_long``, ``top_late_long``,
        ``top_drop_long``), the decoder's
