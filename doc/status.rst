@@ -250,6 +250,17 @@ Each line is one open item and its reason. Tests that fail today are listed in
   before the shared multiplier, except ``top_ctl_full4_verilator``, which
   has not run in Verilator since it left CI. They have not run on the
   current RTL.
+* Eleven later top-level tests close gaps between the requirements' unit list
+  and the top-level tests: ``top_dc_offset``, ``top_level_low``,
+  ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
+  ``top_backoff``, ``top_detect``, ``top_ctl_regs``, ``build_lanes192_refused``,
+  ``build_llr5_orders`` and ``build_llr7_orders``. They passed in the
+  simulator (``python3 dv/run.py --sim sim``), where CI runs them. Their
+  ``_verilator`` lines in the long tier have not run, and neither has the
+  whole CI tier with them in it. The testbench with ``top_ctl_regs``'s case
+  passes a Verilator lint. The long-tier ``top_b2b_max_lookahead3`` passed in
+  the simulator with a worst LLR latency of 2,737 cycles and a completion
+  latency of 4,042 cycles, against 2,736 and 2,746 for ``top_b2b_max``.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
