@@ -116,6 +116,13 @@ Measured
        the clock (4.3 ps to 76.9 ps between registers), and the timing of the
        whole unit misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
      - ``make synth``, ``make synth-units``
+   * - Layout of every unit at the 96-lane build: setup at WC, hold at BC,
+       router DRC, unrouted nets, routed netlist equal to the RTL
+     - 0 ps or more, 0 ps or more, none, none, proved (specification)
+     - met by all eleven units in one run on commit ``86172f5``: setup slack
+       13.1 ps (``ssn_deint``) to 241.0 ps, hold 0.9 ps (``ssn_pilot``) to
+       12.4 ps, every proof complete
+     - ``make pnr``
 
 The synthesis table per unit, the constraints and the paths that synthesis
 forced to change are on the Synthesis page.
@@ -148,11 +155,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   between registers as our own margin, beyond the requirement of 0 ps. No
   unit reaches it, because at medium effort synthesis spends the spare time
   of every path on area.
-* ``make pnr`` has not been run on the tree with the shared multiplier. The
-  layout figures on the Synthesis page are from the trees before it, nine
-  units on the RTL before their boundary slices and ``ssn_ldpc`` and
-  ``ssn_chest`` after them, so ``make pnr`` has not passed as one run on
-  this tree.
 * The equivalence check after layout lets each constant x of the RTL take any
   value in the netlist, because every unit's RTL holds at least one.
 * The noise report is taken on the preamble's empty odd bins, which also
@@ -185,7 +187,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the decoder's two-entry output queue (1,368) stay in flops, for the reasons
   on the Synthesis page. The FFT's margins are now on arithmetic paths, 16.4 ps
   between registers when the unit is synthesized alone and 0.1 ps in the
-  whole-design run (commit ``99a248d``), which is thin for layout.
+  whole-design run (commit ``99a248d``). The routed unit meets the clock by
+  126.6 ps (``make pnr``).
 * The 5-bit decoder build meets the frame error rate target at QPSK rate 1/5
   by 0.01 dB (0.19 dB against 0.2 dB). That margin is below the statistical
   spread of a crossing interpolated from 38 and 17 frame errors, which is

@@ -691,8 +691,8 @@ takes ``LANES``, ``ssn_demap`` takes ``LLR_W`` and the other units take
 ``NANT``). The netlist then goes through the stock OpenROAD-flow-scripts flow
 on the asap7 platform with the RAM macros placed, and the routed netlist is
 proved equal to the unit's RTL. Every unit uses the same ``pnr/config.mk`` and
-``pnr/ssn_unit.sdc``. The units run one at a time, and ``PNR_UNITS`` picks a
-subset, for example ``make pnr PNR_UNITS="ssn_out ssn_demap"``. Each unit has
+``pnr/ssn_unit.sdc``. ``PNR_JOBS`` units run side by side (one by default),
+and ``PNR_UNITS`` picks a subset, for example ``make pnr PNR_UNITS="ssn_out ssn_demap"``. Each unit has
 its own folder, ``$(BUILD)/pnr/<unit>``, with the synthesis, the flow's
 results, logs and reports, and the equivalence run.
 
@@ -768,15 +768,16 @@ equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The figures below come from ``make pnr`` on the RTL of commit ``5535c55``,
-before the port and inner pipelining of the units was merged. They were taken
-in two calls, ``PNR_UNITS="ssn_out ssn_demap"`` and then the next units in
-order of size with ``PNR_EQ_WALL=600``, which was stopped after ``ssn_sync``.
-The last two rows were taken later, as said below the table. Cells are the standard cells
-of the final layout without fillers (tap and tie cells included), and the area
-is that of these cells and the macros. Slacks are in ps, from the extracted
-parasitics of the routed layout. Layout time is the sum of the flow's stage
-times on 3 cores of a shared machine, and memory is the largest of its stages.
+The figures below come from one call of ``make pnr`` over all eleven units,
+``make pnr PNR_JOBS=3 PNR_CORES=2``, on the RTL of commit ``86172f5``, the
+tree with every product on ``ssn_mul`` and the pilot unit's bin fix. The RTL
+has not changed since. Every unit met all five criteria, so the call passed.
+Cells are the standard cells of the final layout without fillers (tap and tie
+cells included), and the area is that of these cells and the macros. Slacks
+are in ps, from the extracted parasitics of the routed layout. Layout time is
+the sum of the flow's stage times on 2 cores of a machine that ran other jobs
+beside it, and memory is the largest of its stages. The equivalence column
+gives the wall time of the proof.
 
 .. list-table::
    :header-rows: 1
@@ -794,146 +795,141 @@ times on 3 cores of a shared machine, and memory is the largest of its stages.
      - Layout (min)
      - Memory (GB)
    * - ``ssn_out``
-     - 11,490
-     - 2,246
+     - 15,627
+     - 2,840
      - 9
-     - 54.0
+     - 189.9
      - 0
-     - 13.1
+     - 11.3
      - 0
      - 0
-     - proved (19 s)
-     - 1.6
-     - 0.42
+     - proved (38 s)
+     - 1.0
+     - 0.43
    * - ``ssn_demap``
-     - 42,527
-     - 5,253
+     - 49,104
+     - 6,297
      - 0
-     - 135.9
+     - 203.1
      - 0
-     - 9.2
+     - 10.3
      - 0
      - 0
-     - proved (233 s)
-     - 4.4
-     - 0.72
+     - proved (49 s)
+     - 2.5
+     - 0.78
    * - ``ssn_ingress``
-     - 23,781
-     - 8,777
+     - 29,820
+     - 9,492
      - 16
-     - 185.3
+     - 241.0
+     - 0
+     - 4.8
+     - 0
+     - 0
+     - proved (22 s)
+     - 1.2
+     - 0.60
+   * - ``ssn_ctl``
+     - 33,872
+     - 4,693
+     - 0
+     - 117.5
+     - 0
+     - 12.4
+     - 0
+     - 0
+     - proved (17 s)
+     - 1.5
+     - 0.62
+   * - ``ssn_pilot``
+     - 65,140
+     - 11,966
+     - 46
+     - 116.3
+     - 0
+     - 0.9
+     - 0
+     - 0
+     - proved (88 s)
+     - 3.8
+     - 1.01
+   * - ``ssn_eq``
+     - 94,607
+     - 12,972
+     - 0
+     - 155.3
+     - 0
+     - 4.3
+     - 0
+     - 0
+     - proved (121 s)
+     - 5.8
+     - 1.32
+   * - ``ssn_fft``
+     - 113,361
+     - 28,685
+     - 60
+     - 126.6
+     - 0
+     - 4.9
+     - 0
+     - 0
+     - proved (121 s)
+     - 18.6
+     - 1.66
+   * - ``ssn_deint``
+     - 82,652
+     - 14,500
+     - 63
+     - 13.1
      - 0
      - 5.2
      - 0
      - 0
-     - proved (41 s)
-     - 1.8
-     - 0.54
-   * - ``ssn_ctl``
-     - 32,813
-     - 4,560
+     - proved (49 s)
+     - 7.2
+     - 1.32
+   * - ``ssn_sync``
+     - 120,125
+     - 22,242
+     - 16
+     - 147.1
      - 0
-     - 158.1
-     - 0
-     - 13.5
-     - 0
-     - 0
-     - proved (55 s)
-     - 3.2
-     - 0.62
-   * - ``ssn_pilot``
-     - 59,739
-     - 11,197
-     - 46
-     - 97.0
-     - 0
-     - 4.2
+     - 7.4
      - 0
      - 0
-     - proved (294 s)
-     - 7.7
-     - 0.96
-   * - ``ssn_eq``
-     - 88,951
-     - 11,758
+     - proved (83 s)
+     - 7.8
+     - 1.72
+   * - ``ssn_ldpc``
+     - 162,063
+     - 38,790
+     - 191
+     - 236.3
      - 0
-     - 102.3
-     - 0
-     - 9.2
-     - 0
-     - 0
-     - proved (452 s)
-     - 12.2
-     - 1.28
-   * - ``ssn_fft``
-     - 100,592
-     - 27,322
-     - 60
-     - 156.5
-     - 0
-     - 6.3
+     - 2.7
      - 0
      - 0
-     - proved (177 s)
-     - 12.6
-     - 1.59
-   * - ``ssn_deint``
-     - 79,866
-     - 14,270
-     - 63
-     - 136.3
+     - proved (195 s)
+     - 22.2
+     - 2.80
+   * - ``ssn_chest``
+     - 336,281
+     - 63,557
+     - 192
+     - 68.3
      - 0
      - 6.1
      - 0
      - 0
-     - proved (166 s)
-     - 11.5
-     - 1.32
-   * - ``ssn_sync``
-     - 98,548
-     - 19,150
-     - 16
-     - 69.9
-     - 0
-     - 8.1
-     - 0
-     - 0
-     - proved (302 s)
-     - 13.5
-     - 1.57
-   * - ``ssn_ldpc``
-     - 162,091
-     - 38,705
-     - 191
-     - 267.9
-     - 0
-     - 6.7
-     - 0
-     - 0
-     - proved (111 s)
-     - 13.1
-     - 2.82
-   * - ``ssn_chest``
-     - 337,475
-     - 62,570
-     - 192
-     - 102.5
-     - 0
-     - 11.6
-     - 0
-     - 0
-     - proved (478 s)
-     - 39.5
-     - 4.79
+     - proved (378 s)
+     - 33.4
+     - 4.80
 
-The rows of ``ssn_ldpc`` and ``ssn_chest`` come from a later call,
-``make pnr PNR_UNITS="ssn_ldpc ssn_chest" PNR_CORES=4 PNR_EQ_WALL=1200``, on
-the tree with every unit's boundary slices and the preamble noise
-measurement. The nine units above them have not been laid out again on that
-tree.
-
-Every unit above meets all five criteria. The latest setup path of each is
-listed below, for the margin it leaves.
+The latest setup path of each unit is listed below, for the margin it leaves.
+The deinterleaver's is the thinnest, the 16-way pick's column into the issue
+register.
 
 .. list-table::
    :header-rows: 1
@@ -941,37 +937,48 @@ listed below, for the margin it leaves.
    * - Unit
      - Latest setup path at WC
      - Slack (ps)
-   * - ``ssn_out``
-     - ``ldpc_out_beat_i[297]`` to ``ldpc_out_ready_o``, port to port
-     - 54.0
-   * - ``ssn_sync``
-     - ``ctl_cfg_i[84]`` to ``u_detect.m5_thr_q[30]``
-     - 69.9
-   * - ``ssn_pilot``
-     - ``fft_pilot_beat_i[37]`` to ``pre1_ls_q[13]``
-     - 97.0
-   * - ``ssn_eq``
-     - ``g_lane[1].u_lane.cos_mag_s1`` to ``rot_ic_s2``, the phase rotation
-     - 102.3
    * - ``ssn_deint``
-     - ``u_rows.main_op_q`` to ``picked_q``, the 16-way pick
-     - 136.3
-   * - ``ssn_demap``
-     - ``sym_s1`` to ``g_s2``
-     - 135.9
-   * - ``ssn_fft``
-     - A twiddle multiply, ``u_cmul.a2_im_q`` to ``ir_hi_q``
-     - 156.5
+     - ``u_rows.issue_col_q`` to ``u_rows.issue_data_q``
+     - 13.1
+   * - ``ssn_chest``
+     - ``pilot_chest_valid_i`` to ``u_in.spare_q``, the input slice
+     - 68.3
+   * - ``ssn_pilot``
+     - ``out_pilot_q`` to ``u_out_turn.lo_q``, a turn product's first stage
+     - 116.3
    * - ``ssn_ctl``
-     - ``out_ctl_burst_i[80]`` to ``u_regs.counter_q``
-     - 158.1
+     - ``out_ctl_burst_i`` to ``u_regs.counter_q``
+     - 117.5
+   * - ``ssn_fft``
+     - ``ingress_fft_valid_i[0]`` to ``g_pipe[0].u_pipe.u_feed.main_q``
+     - 126.6
+   * - ``ssn_sync``
+     - ``u_fine.g_square[0].u_square_im.p_q`` to ``u_fine.c_power_q``
+     - 147.1
+   * - ``ssn_eq``
+     - ``g_lane[0].u_lane.sin_s2`` to the rotation's partial product
+       (``u_rot_qs.hi_q``)
+     - 155.3
+   * - ``ssn_out``
+     - ``share_first_q`` to ``crc_q``
+     - 189.9
+   * - ``ssn_demap``
+     - ``xp_s3`` to the scale's partial product (``u_y.hi_q``)
+     - 203.1
+   * - ``ssn_ldpc``
+     - ``ldpc_out_ready_i`` to ``u_out.u_out.head_q``, port to register
+     - 236.3
    * - ``ssn_ingress``
      - The feeder's rotation, ``step_q`` to ``prod_y_q``
-     - 185.3
+     - 241.0
+
+Note that layout takes the 96-lane build unit by unit, each on a die of its
+own, so these figures say nothing of the whole-design miss that synthesis
+reports for the 384-lane build (see Results above).
 
 The equivalence check lets registers be merged or recoded, and compares the
-macros at their pins. In every unit so far the RTL holds at least one constant
+macros at their pins. In every unit the RTL holds at least one constant
 x, and the check then lets each x of the RTL take any value in the netlist. As
-a check of the check, a copy of the routed ``ssn_out`` netlist with one XOR
+a check of the check, on an earlier tree, a copy of the routed ``ssn_out`` netlist with one XOR
 cell changed to XNOR was not proved (no answer within 300 s, with the CRC
 registers named as differing), so it counts as a failure.
