@@ -1486,16 +1486,25 @@ there:
   seconds with coverage and most of a small unit build, so it is compiled
   once per set of compiler options. Without ccache on the path the builds
   compile everything, as before.
+* Verilator compiles every generated file as an object of its own, so a
+  build spreads over its four compiler jobs, and the models' fast code is
+  compiled at ``-O1``. With the files joined into four large units, as
+  Verilator does by default for ``-j 4``, one of them held the top-level
+  build for about 16 minutes. At ``-O1`` the top-level model with coverage
+  took 645 CPU seconds to build against 1,187 at ``-Os``, and ``top_qpsk``
+  ran in 29 CPU seconds against 34, both on a loaded machine.
 * ``make mutants`` runs the mutants with an equivalence proof first, then
   the longest. Within a mutant the shortest runs go first and the first
-  failure stops the rest, because it already kills the mutant.
+  failure stops the rest, because it already kills the mutant. In
+  ``.ci/run`` the mutants start beside the tests at a lower priority and use
+  the cores that the tests leave idle.
 
 ``python3 dv/run.py --estimate -j 8`` prints the wall time of the CI tier on
 8 idle cores from ``dv/durations.txt``, and ``--save-durations`` rewrites
 that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
-test's time limit. No full pass has written the file yet, so today every task
-counts that way and the Verilator builds start first.
+test's time limit. The committed file holds the CPU times of the full pass
+of the ``.ci/run`` on commit ``6fd6781``.
 
 One whole ``.ci/run`` on a clean clone of an 8-core machine, with only one
 equivalence job beside it in its first minutes, gave the times below. ``make test`` ran with coverage on the
