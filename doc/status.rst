@@ -230,40 +230,47 @@ Each line is one open item and its reason. Tests that fail today are listed in
   on the tree of commit ``70005be``: 35 of 36 passed, and the one failure was
   a testbench rule on bursts aborted before their preamble decision, which
   commit ``a33c95b`` corrected. The Verilator half (``python3 dv/run.py
-  --tier long --filter '^rand_long_' --sim verilator``) has run 16 of its 36
-  seeds, and all 16 passed: every seed of ``rand_long_default``,
-  ``rand_long_ant1``, ``rand_long_ant4`` and ``rand_long_lanes96``, on the
-  tree of commit ``7854adc``. The ``lanes192``,
-  ``llr5``, ``llr7``, ``depth4`` and ``depth32`` lines have not run in
-  Verilator, because their builds did not fit in the time on a loaded
-  machine. A run of those five lines on the tree with the shared multiplier
-  was stopped before its builds finished, to leave the machine to CI. None of
-  the long random seeds has run on the current RTL.
-* Twenty top-level tests of the CI tier run in the simulator only. Ten of
-  them need a Verilator build of their own or a long Verilator run
-  (``top_nant1``, ``top_nant4``, ``top_nant4_ant3``, ``build_lanes96_llr5``,
-  ``top_corners``, ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``,
-  ``top_ctl_drop``, ``top_ctl_full4`` and ``rand_late_window``) and run in
-  Verilator in the long tier as ``_verilator`` lines. The other ten are
-  ``top_ctl_credit4``, ``top_ctl_credit32`` and the eight random lines of the
-  other builds (``rand_lanes96`` to ``rand_depth32``), whose Verilator runs
-  are the long tier's ``top_ctl_credit4_long``, ``top_ctl_credit32_long``
-  and ``rand_long_`` lines. The ``_verilator`` lines passed once each
-  (``python3 dv/run.py --tier long``) on the tree of commit ``3820ad5``,
-  before the shared multiplier, except ``top_ctl_full4_verilator``, which
-  has not run in Verilator since it left CI. They have not run on the
-  current RTL.
+  --tier long --filter '^rand_long_' --sim verilator``) ran its
+  ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
+  ``rand_long_lanes96`` lines on the tree of commit ``7854adc`` (16 of 16
+  passed) and its ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and
+  ``depth32`` lines on the current RTL (commit ``7d1236c``), where 19 of 20
+  passed. The failure is seed 603 of ``rand_long_llr5``: the first burst's
+  second codeword (256-QAM, Z=96, 29 dB) converges in 2 iterations in the
+  block and in 3 in the model's decoder, which decodes the floating-point
+  receiver's LLRs and gave the same count at 1.5 dB smaller and larger LLRs,
+  so the testbench expected it exactly. Data and CRC are exact, and the
+  simulator gives the same count as Verilator on the current RTL. The model's
+  count cannot follow the block's LLRs exactly, and the test is listed as a
+  known failure. In the simulator only the four ``rand_long_llr5`` seeds have
+  run on the current RTL (601, 602 and 604 passed).
+* Many tests of the CI tier run in the simulator only, and in Verilator in
+  the long tier (``python3 dv/run.py --tier long``). Ten top-level tests need
+  a Verilator build of their own or a long Verilator run (``top_nant1``,
+  ``top_nant4``, ``top_nant4_ant3``, ``build_lanes96_llr5``, ``top_corners``,
+  ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``, ``top_ctl_drop``,
+  ``top_ctl_full4`` and ``rand_late_window``). Their ``_verilator`` lines
+  passed once each on the tree of commit ``3820ad5``, before the shared
+  multiplier, and ``top_ctl_full4_verilator`` passed on the current RTL
+  (commit ``7d1236c``). ``top_ctl_credit4``, ``top_ctl_credit32`` and the
+  eight random lines of the other builds run in Verilator as the long tier's
+  ``top_ctl_credit4_long``, ``top_ctl_credit32_long`` and ``rand_long_``
+  lines. 37 more tests (23 top-level and 14 unit tests) hit no line or branch
+  in Verilator that the other CI runs miss, on the pass they were picked
+  from (Verification, section Verilator runs in CI). Their Verilator runs
+  passed in that pass, the CI pass on commit ``6fd6781``, whose RTL is
+  today's, and have not run since they moved.
 * Eleven later top-level tests close gaps between the requirements' unit list
   and the top-level tests: ``top_dc_offset``, ``top_level_low``,
   ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
-  ``top_backoff``, ``top_detect``, ``top_ctl_regs``, ``build_lanes192_refused``,
-  ``build_llr5_orders`` and ``build_llr7_orders``. They passed in the
-  simulator (``python3 dv/run.py --sim sim``), where CI runs them. Their
-  ``_verilator`` lines in the long tier have not run, and neither has the
-  whole CI tier with them in it. The testbench with ``top_ctl_regs``'s case
-  passes a Verilator lint. The long-tier ``top_b2b_max_lookahead3`` passed in
-  the simulator with a worst LLR latency of 2,737 cycles and a completion
-  latency of 4,042 cycles, against 2,736 and 2,746 for ``top_b2b_max``.
+  ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
+  ``build_lanes192_refused``, ``build_llr5_orders`` and
+  ``build_llr7_orders``. CI runs them in the simulator. The ``_verilator``
+  lines of the first eight passed in Verilator on the current RTL; those of
+  the three ``build_`` tests have not run. The long-tier
+  ``top_b2b_max_lookahead3`` passed in the simulator with a worst LLR latency
+  of 2,737 cycles and a completion latency of 4,042 cycles, against 2,736 and
+  2,746 for ``top_b2b_max``.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
