@@ -28,18 +28,19 @@ Measured
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
-     - 6,368 to 6,462 cycles on commit ``d5dd336``
-     - ``make test`` (``dec_worst_z384``, seed 1 in both simulators)
+     - 6,368 cycles on commit ``7dfc09c`` (seed 1 in the simulator, as CI runs it;
+       6,462 in Verilator on commit ``d5dd336``)
+     - ``make test`` (``dec_worst_z384``)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
      - 12,000 cycles (budget, the specification's figure at Z=384)
-     - 6,306 to 6,312 cycles on commit ``d5dd336``
+     - 6,306 cycles on commit ``7dfc09c``
      - ``make test`` (``dec_worst_z48``)
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
      - within 0.5 dB (specification)
      - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3,
-       on commit ``5535c55``
+       on commit ``7dfc09c``
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
        at FER 1e-2, 2,000 frames per point, Z=96, ``kb`` = 10
@@ -54,7 +55,7 @@ Measured
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles (budget)
-     - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``4a0bee9``
+     - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``7dfc09c``
      - ``make test`` (``ldpc_*``)
    * - Preamble decision after its last sample
      - 4,000 cycles (budget)
@@ -97,12 +98,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.7 % and 97.4 %, from 125 Verilator runs, unit
+       to 100 %, whole RTL 98.7 % and 97.4 %, from 81 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
-       statement or branch. Every cover point of the test plan hit in 76
+       statement or branch. Every cover point of the test plan hit in 64
        top-level runs.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``2a3066d``
+       ``7dfc09c``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -123,6 +124,14 @@ Measured
        13.1 ps (``ssn_deint``) to 241.0 ps, hold 0.9 ps (``ssn_pilot``) to
        12.4 ps, every proof complete
      - ``make pnr``
+   * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
+       coverage on
+     - half an hour (specification's aim)
+     - 27.8 minutes on commit ``7dfc09c`` (lint 3.0, elaboration 0.2,
+       ``make test`` 22.9, coverage 0.2, the proofs and the mutants beside
+       the tests), with a Verilator regression at the lowest priority beside
+       it for its first 11 minutes
+     - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
 forced to change are on the Synthesis page.
@@ -275,13 +284,3 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* Two whole ``.ci/run`` on clean clones with an empty ``HOME`` passed on the
-  tree with the shared multiplier. The first (commit ``2a3066d``) took 41
-  minutes (lint 1.1, elaboration 0.1, ``make test`` 31.8, coverage 0.3, the
-  proofs beside the tests, mutants 7.4) on an 8-core machine that was also
-  running two whole-design syntheses, the units' syntheses and, at low
-  priority, layouts. The second (commit ``6fd6781``, the final RTL) took 39
-  minutes (``make test`` 31.9, mutants 5.8) beside a gate-level run and a
-  Verilator build. Neither shows whether CI fits in half an hour on an idle
-  machine. The CI tier needs 31 Verilator builds, which share a compiler
-  cache.

@@ -1506,9 +1506,11 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``.
 
-One whole ``.ci/run`` on a clean clone of an 8-core machine, with only one
-equivalence job beside it in its first minutes, gave the times below. ``make test`` ran with coverage on the
-unit testbenches.
+One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
+``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
+regression ran beside it at the lowest priority for its first 11 minutes, and
+nothing else. ``make test`` ran with coverage on the unit testbenches and the
+top-level testbench of the default build.
 
 .. list-table::
    :header-rows: 1
@@ -1517,65 +1519,36 @@ unit testbenches.
      - Wall (minutes)
      - Note
    * - ``make lint``
-     - 1.1
-     - nine builds in parallel
+     - 3.0
+     - nine builds in parallel, beside the proofs and the start of the
+       mutants
    * - ``make elab``
-     - 0.1
+     - 0.2
      -
    * - ``make test``
-     - 34.3
-     - 198 CPU minutes: 111 in Verilator builds, 56 in the simulator, 23 in
-       Verilator runs, 8 in generators and model tests
+     - 22.9
+     - 137 CPU minutes: 91 in the simulator, 31 in Verilator builds, 5 in
+       Verilator runs, 10 in generators and model tests. 252 runs, the two
+       listed failures among them
    * - ``make coverage``
-     - 0.1
-     -
+     - 0.2
+     - 81 Verilator runs, 64 top-level runs for the cover points
    * - ``make formal``
      - beside the tests
      - every task passed before the tests ended
    * - ``make mutants``
-     - 4.4
-     -
+     - beside the tests
+     - ended 1.6 minutes after coverage
    * - Whole run
-     - 40.0
-     - over the half-hour aim
+     - 27.8
+     - within the half-hour aim
 
-The last part of that ``make test`` was a single compiler job of the 384-lane
-decoder's coverage build, which now builds without coverage. Since that run
-the control cases share ``tb_top``'s model and ``top_ctl_full4`` runs in the
-simulator only, which took the CI tier from 33 Verilator builds to 31. The
-builds also share the compiler cache, and the top-level build carries
-coverage. The tests of the multiplier and the rotator added three builds, to
-34, and moving the Verilator runs that add no coverage to the long tier (see
-`Verilator runs in CI`_) took the CI tier to 24 builds and 81 Verilator runs.
-These parts were measured with ``dv/run.py`` on a machine that other jobs
-kept at a load of 25 to 50 on its 8 cores, so the CPU times below can read
-high and no wall time is given. The simulator's runs (56 CPU minutes in the
-run above) and the generators were not measured again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Before
-     - After
-   * - Eight unit builds with coverage (``ingress_*``, ``out_*``, ``sync_*``,
-       ``fifo_ram``), cache empty at the start
-     - 5.8 CPU minutes
-     - 3.4 CPU minutes
-   * - Top-level Verilator builds of the CI tier
-     - 3 without coverage, about 13 CPU minutes each
-     - 1 with coverage (``tb_top``, control cases included), 18.3 CPU
-       minutes
-   * - The 24 top-level Verilator runs of the default build
-     - 23 CPU minutes for every Verilator run, unit and top level
-     - 22.7 CPU minutes with coverage, top level alone
-   * - Every unit build with coverage (29 builds), one empty cache per pass
-     - not measured alone (111 CPU minutes for all 33 builds)
-     - 35.7 CPU minutes
-
-The two later whole ``.ci/run`` passes on the Status page ran on a loaded
-machine, so the half-hour aim is still not shown to be met, and the 47
-``_verilator`` lines stay in the long tier.
+An earlier whole run, before the changes above, took 40 minutes (``make
+test`` 34.3, mutants 4.4, 198 CPU minutes in ``make test``, 111 of them in
+Verilator builds), and two later ones on a loaded machine 39 and 41. The
+simulator now takes two thirds of ``make test``'s CPU time, so the next
+tests added to CI will need the long tier or cheaper simulator runs to keep
+the margin.
 
 Corner cases of the requirements
 --------------------------------
