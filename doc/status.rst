@@ -269,17 +269,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   from (Verification, section Verilator runs in CI). Their Verilator runs
   passed in that pass, the CI pass on commit ``6fd6781``, whose RTL is
   today's, and have not run since they moved.
-* Eleven later top-level tests close gaps between the requirements' unit list
-  and the top-level tests: ``top_dc_offset``, ``top_level_low``,
-  ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
-  ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
-  ``build_lanes192_refused``, ``build_llr5_orders`` and
-  ``build_llr7_orders``. CI runs them in the simulator. The ``_verilator``
-  lines of the first eight passed in Verilator on the current RTL; those of
-  the three ``build_`` tests have not run. The long-tier
-  ``top_b2b_max_lookahead3`` passed in the simulator with a worst LLR latency
-  of 2,737 cycles and a completion latency of 4,042 cycles, against 2,736 and
-  2,746 for ``top_b2b_max``.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
