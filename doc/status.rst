@@ -143,7 +143,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
 * The default build misses 575 MHz in synthesis by 172 ps for the whole
-  design (``make synth``, commit ``99a248d``), on the first stage of the
+  design (``make synth``, commit ``99a248d``, and the same again on
+  ``17a7f7b``, the current RTL), on the first stage of the
   equalizer's product of the numerator with the reciprocal inside
   ``ssn_mul``. Every product of two variable operands now goes through that
   two-stage multiplier. The timing of the whole repeats every path with the

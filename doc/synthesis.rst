@@ -50,7 +50,8 @@ The figures below are from one run of ``make synth`` at its default settings
 (medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
 on commit ``99a248d``, the tree with every product on ``ssn_mul`` and the
 pilot unit's bin fix. The machine was loaded by a test run and a gate-level
-run at the same time. Slacks are
+run at the same time. A later run on commit ``17a7f7b``, whose RTL is the same, gave the
+same table to the last digit. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
