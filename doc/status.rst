@@ -51,7 +51,7 @@ Measured
        (19.41 dB), -0.01 dB at 7 (19.35 dB). The figures are the bit-exact
        model's on every frame, and the RTL gave the model's decisions,
        iteration counts and flags on the first 200 frames of every point, on
-       commit ``76070e4``
+       commit ``17a7f7b``, the current RTL
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles (budget)
@@ -207,9 +207,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   arithmetic is the same at both widths.
 * ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
   frames over the three widths) and takes the frame error rates from the
-  bit-exact model. On commit ``76070e4`` the RTL matched the model on every
-  one of those frames. The decoder RTL has changed since, and ``make fer``
-  has not been run on the current RTL.
+  bit-exact model. On commit ``17a7f7b``, the current RTL, the RTL matched
+  the model on every one of those frames (``make fer``, 457 s of simulation).
 * On a 64-QAM burst at 30 dB (``top_qam64``, seed 1) a codeword whose hard
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
