@@ -235,10 +235,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   lines were rewritten or removed, and 32, 33, 35, 36 and 37 were drawn in
   their place (34 was drawn and left at once, because slang refuses its
   out-of-range generate loop).
-* The long random seeds (``make regress``) ran in full in the simulator only,
-  on the tree of commit ``70005be``: 35 of 36 passed, and the one failure was
-  a testbench rule on bursts aborted before their preamble decision, which
-  commit ``a33c95b`` corrected. The Verilator half (``python3 dv/run.py
+* The long random seeds (``make regress``) first ran in full in the
+  simulator on the tree of commit ``70005be``: 35 of 36 passed, and the one
+  failure was a testbench rule on bursts aborted before their preamble
+  decision, which commit ``a33c95b`` corrected. The Verilator half (``python3 dv/run.py
   --tier long --filter '^rand_long_' --sim verilator``) ran its
   ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
   ``rand_long_lanes96`` lines on the tree of commit ``7854adc`` (16 of 16
@@ -251,8 +251,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   so the testbench expected it exactly. Data and CRC are exact, and the
   simulator gives the same count as Verilator on the current RTL. The model's
   count cannot follow the block's LLRs exactly, and the test is listed as a
-  known failure. In the simulator only the four ``rand_long_llr5`` seeds have
-  run on the current RTL (601, 602 and 604 passed).
+  known failure. The simulator half ran in full on commit ``17a7f7b``, the
+  current RTL: 35 of 36 passed, and seed 603 fails there in the same way.
 * Many tests of the CI tier run in the simulator only, and in Verilator in
   the long tier (``python3 dv/run.py --tier long``). Ten top-level tests need
   a Verilator build of their own or a long Verilator run (``top_nant1``,
