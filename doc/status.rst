@@ -235,24 +235,18 @@ Each line is one open item and its reason. Tests that fail today are listed in
   lines were rewritten or removed, and 32, 33, 35, 36 and 37 were drawn in
   their place (34 was drawn and left at once, because slang refuses its
   out-of-range generate loop).
-* The long random seeds (``make regress``) first ran in full in the
-  simulator on the tree of commit ``70005be``: 35 of 36 passed, and the one
-  failure was a testbench rule on bursts aborted before their preamble
-  decision, which commit ``a33c95b`` corrected. The Verilator half (``python3 dv/run.py
-  --tier long --filter '^rand_long_' --sim verilator``) ran its
-  ``rand_long_default``, ``rand_long_ant1``, ``rand_long_ant4`` and
-  ``rand_long_lanes96`` lines on the tree of commit ``7854adc`` (16 of 16
-  passed) and its ``lanes192``, ``llr5``, ``llr7``, ``depth4`` and
-  ``depth32`` lines on the current RTL (commit ``7d1236c``), where 19 of 20
-  passed. The failure is seed 603 of ``rand_long_llr5``: the first burst's
-  second codeword (256-QAM, Z=96, 29 dB) converges in 2 iterations in the
-  block and in 3 in the model's decoder, which decodes the floating-point
-  receiver's LLRs and gave the same count at 1.5 dB smaller and larger LLRs,
-  so the testbench expected it exactly. Data and CRC are exact, and the
-  simulator gives the same count as Verilator on the current RTL. The model's
-  count cannot follow the block's LLRs exactly, and the test is listed as a
-  known failure. The simulator half ran in full on commit ``17a7f7b``, the
-  current RTL: 35 of 36 passed, and seed 603 fails there in the same way.
+* The long random seeds (``make regress``) ran in full in both simulators on
+  the current RTL: the simulator half on commit ``17a7f7b``, and the
+  Verilator half on commits ``7d1236c`` (the ``lanes192``, ``llr5``,
+  ``llr7``, ``depth4`` and ``depth32`` lines) and ``17a7f7b`` (the
+  ``default``, ``ant1``, ``ant4`` and ``lanes96`` lines). In each simulator
+  35 of 36 seeds passed. The failure is seed 603 of ``rand_long_llr5`` in
+  both: the first burst's second codeword (256-QAM, Z=96, 29 dB) converges
+  in 2 iterations in the block and in 3 in the model's decoder, which decodes
+  the floating-point receiver's LLRs and gave the same count at 1.5 dB
+  smaller and larger LLRs, so the testbench expected it exactly. Data and CRC
+  are exact. The model's count cannot follow the block's LLRs exactly, and
+  the test is listed as a known failure.
 * Many tests of the CI tier run in the simulator only, and in Verilator in
   the long tier (``python3 dv/run.py --tier long``). Ten top-level tests need
   a Verilator build of their own or a long Verilator run (``top_nant1``,
