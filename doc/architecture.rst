@@ -59,8 +59,9 @@ before the beat moves and never changes the beat while valid is high.
    * - sync and ctl, binding
      - ``sync_ctl_bind_valid``, ``sync_ctl_bind_set``, ``ctl_sync_bind_ok``,
        ``ctl_sync_bind_bank``
-     - Pulse in the cycle the window opens. The answer is combinational in
-       the same cycle and already counts the binding.
+     - Pulse in the cycle the window opens. The controller registers the
+       request and answers from a register ``BIND_LAT`` (2) cycles later, and
+       the answer already counts the binding.
    * - sync to ctl, schedule
      - ``sync_ctl_sched_valid``, ``sync_ctl_sched_seq``, ``sync_ctl_sched_last``
      - One pulse per burst, in order, with the sample count of its last sample,
