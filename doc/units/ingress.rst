@@ -213,9 +213,12 @@ after it was on the port (measured in the unit test): the sample path and the
 write, the read decision and the RAM, 22 rotator stages and the FIFO. The
 budget is 40.
 
-Synthesis for the slow ASAP7 corner (two antennas, RVT cells, history as RAM
-macros) gives about 15,000 cells, 4,400 of them flops, and meets 1,739 ps by
-the estimate of the synthesis tool.
+Synthesized alone at the slow ASAP7 corner (``make synth-units``, default
+build with two antennas, RTL of commit ``99a248d``), the unit has 18,551
+cells, 5,727 of them flops, with the history in 16 RAM macros. Its own
+estimate meets 1,739 ps by 12.9 ps between registers, on the gain multiply.
+In the whole-design run of ``make synth`` the unit's estimate misses by
+4.4 ps on the same multiply (Synthesis, section Results).
 
 Verification
 ------------
