@@ -372,16 +372,16 @@ inputs were registered and the lane terms and window check were staged, which
 add two or three cycles, and before the multipliers took two cycles, which
 added 3 to 11 cycles in the listed tests.
 
-Synthesis of the unit alone at the slow ASAP7 corner (RVT cells, buffers as
-RAM macros, two antennas) gives 98,200 cells, 20,600 um^2 and 19,150 flops.
-The largest part is the fine timing's 192 lanes (96 per antenna, two 18-bit
-sums each, about 6,900 flops). The synthesis estimate leaves 70 ps of the
+Synthesized alone at the slow ASAP7 corner (``make synth-units``, RVT cells,
+buffers as RAM macros, two antennas, RTL of commit ``99a248d``), the unit has
+98,230 cells, 20,612 um^2 and 19,153 flops. The largest part is the fine
+timing's 192 lanes (96 per antenna, two 18-bit sums each, about 6,900
+flops). The synthesis estimate leaves 70 ps of the
 1,739 ps period on the worst path between registers and 400 ps on the paths
 from the ports. The worst paths are the first stage of ``ssn_mul`` on the
 detection's 18 x 18 squares and on the autocorrelation's 16 x 16 products,
 each a partial product of one operand with half of the other, and the 33-bit
-sums behind the products. The estimate moves by tens of picoseconds from run
-to run.
+sums behind the products.
 
 Limits
 ------
