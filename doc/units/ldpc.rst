@@ -337,15 +337,15 @@ Timing
 
 Every stage of the table above holds one operation: the rotator's two halves,
 the subtraction, the magnitude and minimum search, and the addition with its
-saturation each have their own register. Synthesis for the slow corner (RVT
-cells, the register-file macros by their timing models) meets the 1,739 ps
-period at 96 lanes, by the synthesis estimate of wires and clock tree. At
-``LLR_W = 6`` that takes about 101,500 cells, 20,000 of them flops, and at
-``LLR_W = 7`` about 111,400 cells. A build for speed would leave about 500 ps
-of the period unused at either width. The longest path runs from the Q
-memory's read data through the APP update of stage WR1. Per-lane arithmetic
-is about half of the gates and the two rotators about a fifth. The 384-lane
-build has not been synthesized with the present widths.
+saturation each have their own register. Synthesized alone at the slow
+corner (``make synth-units``, 384 lanes, ``LLR_W = 6``, RTL of commit
+``99a248d``), the unit has 358,399 cells, 63,110 of them flops, and its own
+estimate meets the 1,739 ps period by 4.4 ps between registers. In the
+whole-design run of ``make synth`` its estimate misses by 15.6 ps at the
+check node's result register (Synthesis, section Results). The 96-lane build
+of ``make pnr`` (commit ``86172f5``) is routed with 236.3 ps of setup slack
+at the slow corner. The 5-bit and 7-bit builds have not been synthesized
+on the current RTL.
 
 Convergence
 -----------
@@ -460,7 +460,10 @@ once with ``kb`` = 10 (40 layers) and once with ``kb`` = 8 (42 layers). They
 start when the decoder is empty, and the pool and the output never stall.
 The testbench prints the cycles from the first pool column of the first group
 arriving to the burst's last hard decision leaving the decoder, and the
-decode cycles of each group. Both simulators give the figures below.
+decode cycles of each group. Both simulators gave the figures below on commit
+``e4ee86f``. The decoder has changed since (registered input beats, pool data
+and kill bits, the filler columns, the check sign of the first iteration),
+and the figures have not been recorded again.
 
 .. list-table::
    :header-rows: 1
