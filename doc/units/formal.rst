@@ -80,7 +80,7 @@ Results
 
 The multiplier's proof has no cover task. Its one check applies from the
 second enabled edge of any trace, and planted faults made both of its tasks
-fail (see ``formal/mul/README.rst``).
+fail (see the README of the multiplier proof).
 
 Handoffs
 --------
@@ -144,7 +144,9 @@ their checker assertions in simulation.
    * - Job queue and output queue
      - ``ssn_ldpc``
      - decoder core, payload packing
-     - RAM FIFO (the job queue is an ``ssn_fifo_ram``), complete
+     - RAM FIFO, complete at depths 2, 3, 5 and 6. Both queues are
+       ``ssn_fifo_ram``. The output queue's depth of 2 is among these, the
+       job queue's depth of 4 is not.
    * - Hard-decision buffers
      - ``ssn_ldpc``
      - decoder core, payload packing
@@ -152,7 +154,8 @@ their checker assertions in simulation.
    * - Feeder FIFO
      - ``ssn_ingress``
      - sample history, FFT pipeline
-     - RAM FIFO (``ssn_fifo_ram``), complete
+     - RAM FIFO (``ssn_fifo_ram``), complete at depths 2, 3, 5 and 6, not at
+       the feeder's depth of 32
    * - Codeword slots
      - ``ssn_out``
      - decoder output, AXI4-Stream port
