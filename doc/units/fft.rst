@@ -379,6 +379,10 @@ squares and one unit of rounding per term.
        with and without the feeder stopping, reset in mid-symbol followed by
        new bursts
 
+The generator picks the scenario from the seed as in the table. ``fft`` runs
+seeds 1, 2, 3, 4 and 6, ``fft_nant4`` seeds 1, 2 and 3, and ``fft_nant1``
+seeds 1 and 3. Seeds 5 and 7 are in no test line.
+
 The bound checker ``ssn_fft_chk`` checks the handshakes and payload
 stability on both streams, the beat order on both, and the slot ownership
 model: a slot is taken only when free, written only while being filled,
