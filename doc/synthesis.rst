@@ -4,7 +4,8 @@ Synthesis
 ``make synth`` synthesizes the default build (two antennas, 384 lanes,
 ``LLR_W`` 6, ``DESC_DEPTH`` 16) at the ASAP7 slow corner against one 575 MHz
 clock and prints a table of cells, area, flops, RAM macros and worst slack per
-unit. The tools behind it and their versions are listed in ``tools/README.rst``.
+unit. The tools behind it and their versions are listed on the Tools page in
+``tools/``.
 Reports and the netlist are written to ``$(BUILD)/synth``. The target fails
 when synthesis fails or when a report, or a unit's part of one, is missing. It
 does not fail on negative slack: the table says which units miss.
@@ -170,12 +171,12 @@ there.
 Two runs on commit ``2a3066d``, the tree before the pilot unit's bin fix,
 were the attempts at the clock with the shared multiplier. At the default
 settings the whole design missed by 167 ps on the same product. With a tenth
-of the period kept in each unit for the wires across the die
-(``SYNTH_FIGURES="hand_over 0 margin_die 0.1"``) it also missed by 167 ps,
-on the same product in the other lane, for 730 um² more. Before it the whole design missed by 92 to 145 ps over the runs
-of the unit boundary work (-117 ps in the last one), so the new structure has
-not closed the clock by this figure, and the miss stays listed on the Status
-page.
+of the period kept in each unit for the wires across the die (a
+``SYNTH_FIGURES`` setting described on the Tools page) it also missed by
+167 ps, on the same product in the other lane, for 730 um² more. Before it
+the whole design missed by 92 to 145 ps over the runs of the unit boundary
+work (-117 ps in the last one), so the new structure has not closed the
+clock by this figure, and the miss stays listed on the Status page.
 
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
@@ -556,7 +557,7 @@ and ``ssn_ldpc``, are still not closed, as their rows say.
 
    * - every unit
      - Stages that held a product together with an operand select, a
-       rounding add or a sum (review row R42)
+       rounding add or a sum (Design review, row R42)
      - -92 to -145 ps (whole design, over the runs before)
      - Every product of two variable operands goes through ``ssn_mul``, two
        stages from flop to flop, and the sums behind the products start from
@@ -762,9 +763,9 @@ buffers to the reset tree.
      - The fakeram and fakeregfile macros have no layout.
 
 Synthesis for layout runs at the slow corner with the platform's regular
-threshold cells and its barred cells, and places tie cells and port buffers
-that the router can move. Registers keep the polarity of their source, as the
-equivalence check compares by stored values.
+threshold cells, leaving out the cells that the platform bars, and places tie
+cells and port buffers that the router can move. Registers keep the polarity
+of their source, as the equivalence check compares by stored values.
 
 Results
 ~~~~~~~
