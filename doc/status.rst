@@ -29,7 +29,7 @@ Measured
        every one of 10 iterations run
      - 12,000 cycles (specification)
      - 6,368 cycles on commit ``7dfc09c`` (seed 1 in the simulator, as CI runs it;
-       6,462 in Verilator on commit ``d5dd336``)
+       6,462 in Verilator on commit ``d5dd336``, before the shared multiplier)
      - ``make test`` (``dec_worst_z384``)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
@@ -225,16 +225,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in the ``.ci/run`` on commit ``6fd6781``, the
-  final RTL). The proofs of mutants 27 (an extra loop pass that writes past
-  the end of a 12-tap array) and 32 (an extra pass of the demapper's
-  component loop) take ``ssn_mul`` as a black box, so its operands and
-  products meet at its pins on both sides, and the proof of 27 also leaves
-  out the frequency filter behind the mutated array, being the same source on
-  both sides. Mutants 4, 21, 22, 24, 29 and 31 left the table when their
-  lines were rewritten or removed, and 32, 33, 35, 36 and 37 were drawn in
-  their place (34 was drawn and left at once, because slang refuses its
-  out-of-range generate loop).
+  reasons (``make mutants`` in the ``.ci/run`` on commits ``6fd6781`` and
+  ``7dfc09c``, both with the current RTL). The proofs of mutants 27 (an extra
+  loop pass that writes past the end of a 12-tap array) and 32 (an extra pass
+  of the demapper's component loop) take ``ssn_mul`` as a black box, so its
+  operands and products meet at its pins on both sides, and the proof of 27
+  also leaves out the frequency filter behind the mutated array, being the
+  same source on both sides. Mutants 4, 21, 22, 24, 29 and 31 left the
+  table when their lines were rewritten or removed, and 32, 33, 35, 36 and 37
+  were drawn in their place (34 was drawn and left at once, because slang
+  refuses its out-of-range generate loop).
 * The long random seeds (``make regress``) ran in full in both simulators on
   the current RTL: the simulator half on commit ``17a7f7b``, and the
   Verilator half on commits ``7d1236c`` (the ``lanes192``, ``llr5``,
