@@ -650,8 +650,10 @@ We keep large storage out of flops where the access pattern allows it. The
 RAM wrappers map arrays above 4,096 bits to macros and build smaller ones
 from flops. The feeder FIFO and the decoder's job queue are held in
 ``ssn_fifo_ram``, a FIFO on a ``ssn_ram_1r1w`` with an output stage of two
-flops, so they go to macros wherever the wrapper maps them. The arrays above
-1,000 bits that stay in flops are these.
+flops, so they go to macros wherever the wrapper maps them. Apart from the
+two-entry register slices between units (the largest, at the output unit's
+input, holds 1,436 bits), the arrays above 1,000 bits that stay in flops
+outside the RAM wrappers are these.
 
 .. list-table::
    :header-rows: 1
