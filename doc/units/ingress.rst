@@ -215,7 +215,7 @@ budget is 40.
 
 Synthesized alone at the slow ASAP7 corner (``make synth-units``, default
 build with two antennas, RTL of commit ``99a248d``), the unit has 18,551
-cells, 5,727 of them flops, with the history in 16 RAM macros. Its own
+cells, 5,727 of them flops, and the history RAMs are macros. Its own
 estimate meets 1,739 ps by 12.9 ps between registers, on the gain multiply.
 In the whole-design run of ``make synth`` the unit's estimate misses by
 4.4 ps on the same multiply (Synthesis, section Results).
