@@ -158,16 +158,18 @@ exactly one owner at every moment.
 Timing structure
 ----------------
 
-At the slow corner a 16 x 16 product takes about 1.5 ns of the 1.739 ns
-period, so no stage can hold a product together with an operand select, a
-rounding add or a sum. Every product of two variable operands therefore goes
+At the slow corner, stages that held a product together with an operand
+select, a rounding add or a sum made the whole design miss the 1.739 ns
+period by 92 to 145 ps in synthesis (Design review, row R42), so no stage
+holds both now. Every product of two variable operands therefore goes
 through one shared multiplier, ``ssn_mul`` in ``rtl/common``. Its first stage
 holds the partial products of A with the upper and lower parts of B, its second
 their sum, and the product leaves from a flop two enabled cycles after its
 operands. No unit writes ``*`` except by a constant. A sum behind a product that
 has three or more operands, or is 24 bits or wider, starts from flops, so the
 operand selects, roundings and sums around a product each take a stage of their
-own.
+own. The whole design still misses the period in synthesis, by 172 ps
+(Synthesis, section Results).
 
 Every stream between units passes a register slice (``ssn_skid``) or a register
 on entry, and every unit output comes from a flop, so no path crosses from one
