@@ -173,5 +173,5 @@ own. The whole design still misses the period in synthesis, by 172 ps
 
 Every stream between units passes a register slice (``ssn_skid``) or a register
 on entry, and every unit output comes from a flop, so no path crosses from one
-unit into the next. The one output that does not is ``s_axis_ant_tready_o``,
-which is ``rst_ni`` itself and leaves the block.
+unit into the next. The sample ports' ready, ``s_axis_ant_tready_o``, is an
+exception. It is ``rst_ni`` itself and leaves the block.
