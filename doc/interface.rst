@@ -286,10 +286,13 @@ where ``d`` is the candidate position of the preamble's useful part. A position
 qualifies when ``|P(d)|^2 >= T·R(d)^2`` with ``T = DETECT.THRESHOLD / 65536``
 and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
 fractional CFO comes from the angle of ``P`` at the plateau and is estimated
-within half a subcarrier spacing. A burst whose preamble starts within the
-window with CFO up to ±0.45 subcarrier is detected from about 4 dB SNR per
-antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at 0x3000 or
-below.
+within half a subcarrier spacing. The CFO does not change ``|P|``, so a
+burst with CFO up to ±0.45 subcarrier is detected like one without. On the
+plateau the mean of ``|P|^2 / R^2`` is ``(ρ/(1 + ρ))^2``, with ``ρ`` the SNR of
+the samples, which for white noise lies 0.86 dB below the SNR per used
+carrier. That mean reaches the reset threshold at about 5 dB per antenna, and
+``THRESHOLD`` 0x3000 at about 0 dB. Both figures are computed from the mean,
+not measured.
 
 The first qualifying position opens a run, which follows the largest
 ``|P(d)|^2`` and ends 32 positions after ``|P(d)|^2`` was last at or above 3/4
@@ -326,7 +329,8 @@ The whole preamble symbol, prefix included, is periodic with period ``N/2``,
 and those samples lie inside it for every candidate, so ``M`` is the cyclic
 correlation of the reference with the preamble. Beyond one sample from its
 peak it stays 25.0 dB (``N`` = 512) and 25.7 dB (``N`` = 1024) below the
-peak. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
+peak, as computed from the reference without noise and not measured by a
+test. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
 (13 dB) and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
 as 0. The burst start is the chosen candidate minus ``CP``, the first sample
 of the preamble's prefix on the earliest path. A start outside the window
@@ -335,9 +339,13 @@ gives ``MISSED``.
 The 13 dB rule finds an earliest path down to 10 dB below the strongest
 (powers summed over the burst's antennas), with 3 dB left for noise and for
 the other paths' sidelobes. The chosen candidate is then within ±2 samples of
-that path's useful start. Because ``c0`` follows the end of the strongest
-path's plateau, the candidates reach an earliest path that leads the
-strongest by up to about 40 samples.
+that path's useful start. The bound does not hold for every burst at 0 dB on
+one antenna, where fine timing now and then places a burst tens of samples
+early (see the Status page). Because ``c0`` follows the end
+of the strongest path's plateau, the candidates reach an earliest path that
+leads the strongest by up to about 40 samples. That reach comes from a
+floating-point study of the coarse start and is not measured by a test, whose
+paths lie at most 31 samples apart.
 
 A path at delay ``D`` after the earliest one appears in the FFT window at a
 delay of ``BACKOFF + D - e``, with ``e`` the timing error (positive when
