@@ -359,16 +359,18 @@ The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that
 sample is accepted on the ports to the cycle in which the completion record is
 written. The block knows that sample from its own timing estimate, so
-``t_done`` can differ from the true figure by the timing error, which is within
-two samples (38 cycles) on an AWGN channel. For a burst that completes without data (``LATE``, ``MISSED``,
-``COEF_MISSING``, ``ABORTED`` in the queue) it counts from the cycle of that
-decision.
+``t_done`` can differ from the true figure by the timing error, within two
+samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
+that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
+``ABORTED`` in the queue) it counts from the cycle of that decision.
 
-Targets measured at the ports: ``t_done`` is at most 12,000 cycles at Z = 384,
-256-QAM and 10 iterations; the LLRs of data symbol ``n`` leave the demapper
-within 3,000 cycles of the last sample of data symbol ``n+3`` of the same
-burst. Back-to-back bursts with a one-symbol guard at the largest format lose
-no sample.
+Three timing targets apply, and their measured figures are on the Status
+page. At Z = 384, 256-QAM and 10 iterations the completion record must be
+written within 12,000 cycles of the cycle in which the burst's last sample is
+accepted on the ports. The LLRs of data symbol ``n`` must leave the demapper,
+inside the block, within 3,000 cycles of the port cycle of the last sample of
+data symbol ``n+3`` of the same burst. Back-to-back bursts with a one-symbol
+guard at the largest format must lose no sample.
 
 Completions
 -----------
