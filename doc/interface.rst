@@ -851,27 +851,33 @@ on. Both figures are independent of the coefficient sets. ``T`` is at most
 A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
 ``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
 noise) reports ``snr_db`` -32768 with the computed ``noise``. ``noise``
-saturates whenever ``Q/C`` exceeds 65535, which at the FFT output level
-happens below about 6 dB SNR. ``snr_db`` does not depend on it.
+saturates whenever ``Q/C`` exceeds 65535. The FFT's block scaling keeps the
+mean power of the used bins at or below 2^26 squared LSBs, so with white noise
+this can happen only below about 4.4 dB SNR, and at lower input levels only
+further down. That figure is computed from the scaling rule, not measured.
+``snr_db`` does not depend on ``noise``.
 
 The target for ``snr_db`` is ±1 dB of the true SNR from 0 to 30 dB. The error
 of the report has three parts:
 
-* A bias from the logarithm tables, within ±0.1 dB in ``L``. The noise
-  correction multiplies errors in ``L`` by ``(1 + ρ)/ρ`` (``ρ`` the linear
-  SNR), so this is ±0.2 dB at 0 dB.
+* A bias from the logarithm tables, within ±0.1 dB in ``L`` as computed
+  from the tables. The noise correction multiplies errors in ``L`` by
+  ``(1 + ρ)/ρ`` (``ρ`` the linear SNR), so this is ±0.2 dB at 0 dB.
 * Leakage. Doppler, a sampling-frequency offset and a residual CFO leak the
   preamble's even bins into its odd ones, and the leakage ``I`` counts as
-  noise, so the report reads ``10·log10(1 + I/N)`` low. ``I`` stands about
-  45 dB below the signal at 100 Hz Doppler or 10 ppm, 37 dB at 300 Hz and
-  33 dB at 40 ppm.
-* The spread of a per-burst estimate, with standard deviation
+  noise, so the report reads ``10·log10(1 + I/N)`` low. On the two-path
+  Rayleigh channel at 300 Hz Doppler with 40 ppm sampling offset and 25 dB
+  SNR the floating-point report reads 1.41 dB low (``make test``, the known
+  failure ``model_snr_accuracy``).
+* The spread of a per-burst estimate, with a standard deviation of about
+  the following, which the table evaluates. These values are computed from
+  the formula, not measured.
 
 .. math::
 
    \sigma \approx \frac{10}{\ln 10}\sqrt{\frac{1 + 2\rho}{\rho^2\,T} + \frac{(1 + 1/\rho)^2}{C}}
 
-.. list-table:: Standard deviation of ``snr_db``, four data symbols
+.. list-table:: Standard deviation of ``snr_db`` from the formula, four data symbols
    :header-rows: 1
 
    * - Antennas, FFT size
@@ -900,10 +906,11 @@ of the report has three parts:
      - 0.31 dB
      - 0.30 dB
 
-The target is therefore met in at least 99 % of bursts from 10 dB up at 1024
-points, as long as the leakage stays at least 12 dB below the noise (a bias
-of at most 0.27 dB). At 0 dB, on one antenna at 512 points and beyond that
-leakage it is not met for every burst (see the Status page).
+By these computed figures the target would be met in at least 99 % of
+bursts from 10 dB up at 1024 points, as long as the leakage stays at least
+12 dB below the noise (a bias of at most 0.27 dB). At 0 dB, on one antenna at
+512 points and beyond that leakage it is not met for every burst. No test
+measures that share. The measured figures are on the Status page.
 
 Reset
 -----
