@@ -51,7 +51,8 @@ Ports
    * - ``clk_i``
      - in
      - 1
-     - The only clock. 575 MHz in the reference flow.
+     - The only clock. The reference flow targets 575 MHz (timing results on
+       the Status page).
    * - ``rst_ni``
      - in
      - 1
