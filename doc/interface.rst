@@ -808,9 +808,9 @@ Measurements
 ``cfo`` is the estimated carrier frequency offset: the received signal is
 ``exp(+j·2π·cfo·2^-24·t)`` times the transmitted one, with ``t`` in samples.
 The target is ±0.005 subcarrier of the true offset at 10 dB SNR or more at
-1024 points, and it is not met on every burst. At 10 dB the estimate's
-standard deviation is about 0.0036 subcarrier on two antennas and 0.0051 on
-one, computed from the half-preamble estimator and not measured. On the
+1024 points, and it is not met on every burst. At 10 dB with white noise the
+estimate's standard deviation is about 0.0036 subcarrier on two antennas and
+0.0051 on one, computed from the half-preamble estimator and not measured. On the
 10 dB two-path Rayleigh burst of the SNR scenario the error is about 0.011
 subcarrier, in the block as in the floating-point receiver (``make test``,
 ``top_snr`` and the known failure ``model_snr_scenario``). At 512 points the
