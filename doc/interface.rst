@@ -289,11 +289,11 @@ and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
 fractional CFO comes from the angle of ``P`` at the plateau and is estimated
 within half a subcarrier spacing. The CFO does not change ``|P|``, so a
 burst with CFO up to ±0.45 subcarrier is detected like one without. On the
-plateau the mean of ``|P|^2 / R^2`` is ``(ρ/(1 + ρ))^2``, with ``ρ`` the SNR of
-the samples, which for white noise lies 0.86 dB below the SNR per used
-carrier. That mean reaches the reset threshold at about 5 dB per antenna, and
-``THRESHOLD`` 0x3000 at about 0 dB. Both figures are computed from the mean,
-not measured.
+plateau ``|P|/R`` tends to ``ρ/(1 + ρ)``, with ``ρ`` the SNR of the samples,
+which for white noise lies 0.86 dB below the SNR per used carrier. The
+squared ratio reaches the reset threshold at about 5 dB per antenna, and
+``THRESHOLD`` 0x3000 at about 0 dB. Both figures are computed from that
+limit, not measured.
 
 The first qualifying position opens a run, which follows the largest
 ``|P(d)|^2`` and ends 32 positions after ``|P(d)|^2`` was last at or above 3/4
