@@ -365,8 +365,7 @@ samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
 that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
 ``ABORTED`` in the queue) it counts from the cycle of that decision.
 
-Three timing targets apply, and their measured figures are on the Status
-page. At Z = 384, 256-QAM and 10 iterations the completion record must be
+Three targets apply, and their measured figures are on the Status page. At Z = 384, 256-QAM and 10 iterations the completion record must be
 written within 12,000 cycles of the cycle in which the burst's last sample is
 accepted on the ports. The LLRs of data symbol ``n`` must leave the demapper,
 inside the block, within 3,000 cycles of the port cycle of the last sample of
@@ -810,10 +809,10 @@ Measurements
 The target is ±0.005 subcarrier of the true offset at 10 dB SNR or more at
 1024 points, and it is not met on every burst. At 10 dB with white noise the
 estimate's standard deviation is about 0.0036 subcarrier on two antennas and
-0.0051 on one, computed from the half-preamble estimator and not measured. On the
-10 dB two-path Rayleigh burst of the SNR scenario the error is about 0.011
-subcarrier, in the block as in the floating-point receiver (``make test``,
-``top_snr`` and the known failure ``model_snr_scenario``). At 512 points the
+0.0051 on one, computed from the half-preamble estimator and not measured.
+On the 10 dB two-path Rayleigh burst of the SNR scenario the error is about
+0.011 subcarrier, in the block as in the floating-point receiver
+(``make test``, ``top_snr`` and the known failure ``model_snr_scenario``). At 512 points the
 half-preamble is half as long, and on one antenna at 10 dB the standard
 deviation is about 0.007 subcarrier, so an error beyond ±0.025 subcarrier is
 rare. These 512-point figures are computed, not measured.
