@@ -363,7 +363,8 @@ written. The block knows that sample from its own timing estimate, so
 ``t_done`` can differ from the true figure by the timing error, within two
 samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
 that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
-``ABORTED`` in the queue) it counts from the cycle of that decision.
+``ABORTED`` in the queue) it counts from that decision, as `Completions`_
+gives exactly.
 
 Three targets apply, and their measured figures are on the Status page. At Z = 384, 256-QAM and 10 iterations the completion record must be
 written within 12,000 cycles of the cycle in which the burst's last sample is
