@@ -51,7 +51,8 @@ Ports
    * - ``clk_i``
      - in
      - 1
-     - The only clock. 575 MHz in the reference flow.
+     - The only clock. The reference flow targets 575 MHz (timing results on
+       the Status page).
    * - ``rst_ni``
      - in
      - 1
@@ -286,10 +287,13 @@ where ``d`` is the candidate position of the preamble's useful part. A position
 qualifies when ``|P(d)|^2 >= T·R(d)^2`` with ``T = DETECT.THRESHOLD / 65536``
 and ``R(d) >= DETECT.MIN_POWER · 65536`` (``r`` in sample units). The
 fractional CFO comes from the angle of ``P`` at the plateau and is estimated
-within half a subcarrier spacing. A burst whose preamble starts within the
-window with CFO up to ±0.45 subcarrier is detected from about 4 dB SNR per
-antenna at the reset threshold, and from 0 dB with ``THRESHOLD`` at 0x3000 or
-below.
+within half a subcarrier spacing. The CFO does not change ``|P|``, so a
+burst with CFO up to ±0.45 subcarrier is detected like one without. On the
+plateau ``|P|/R`` tends to ``ρ/(1 + ρ)``, with ``ρ`` the SNR of the samples,
+which for white noise lies 0.86 dB below the SNR per used carrier. The
+squared ratio reaches the reset threshold at about 5 dB per antenna, and
+``THRESHOLD`` 0x3000 at about 0 dB. Both figures are computed from that
+limit, not measured.
 
 The first qualifying position opens a run, which follows the largest
 ``|P(d)|^2`` and ends 32 positions after ``|P(d)|^2`` was last at or above 3/4
@@ -326,7 +330,8 @@ The whole preamble symbol, prefix included, is periodic with period ``N/2``,
 and those samples lie inside it for every candidate, so ``M`` is the cyclic
 correlation of the reference with the preamble. Beyond one sample from its
 peak it stays 25.0 dB (``N`` = 512) and 25.7 dB (``N`` = 1024) below the
-peak. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
+peak, as computed from the reference without noise and not measured by a
+test. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
 (13 dB) and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
 as 0. The burst start is the chosen candidate minus ``CP``, the first sample
 of the preamble's prefix on the earliest path. A start outside the window
@@ -335,9 +340,13 @@ gives ``MISSED``.
 The 13 dB rule finds an earliest path down to 10 dB below the strongest
 (powers summed over the burst's antennas), with 3 dB left for noise and for
 the other paths' sidelobes. The chosen candidate is then within ±2 samples of
-that path's useful start. Because ``c0`` follows the end of the strongest
-path's plateau, the candidates reach an earliest path that leads the
-strongest by up to about 40 samples.
+that path's useful start. The bound does not hold for every burst at 0 dB on
+one antenna, where fine timing now and then places a burst tens of samples
+early (see the Status page). Because ``c0`` follows the end
+of the strongest path's plateau, the candidates reach an earliest path that
+leads the strongest by up to about 40 samples. That reach comes from a
+floating-point study of the coarse start and is not measured by a test, whose
+paths lie at most 31 samples apart.
 
 A path at delay ``D`` after the earliest one appears in the FFT window at a
 delay of ``BACKOFF + D - e``, with ``e`` the timing error (positive when
@@ -351,16 +360,18 @@ The burst's last sample is the last sample of its last data symbol. The
 completion's ``t_done`` field counts the cycles from the cycle in which that
 sample is accepted on the ports to the cycle in which the completion record is
 written. The block knows that sample from its own timing estimate, so
-``t_done`` can differ from the true figure by the timing error, which is within
-two samples (38 cycles) on an AWGN channel. For a burst that completes without data (``LATE``, ``MISSED``,
-``COEF_MISSING``, ``ABORTED`` in the queue) it counts from the cycle of that
-decision.
+``t_done`` can differ from the true figure by the timing error, within two
+samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
+that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
+``ABORTED`` in the queue) it counts from that decision, as `Completions`_
+gives exactly.
 
-Targets measured at the ports: ``t_done`` is at most 12,000 cycles at Z = 384,
-256-QAM and 10 iterations; the LLRs of data symbol ``n`` leave the demapper
-within 3,000 cycles of the last sample of data symbol ``n+3`` of the same
-burst. Back-to-back bursts with a one-symbol guard at the largest format lose
-no sample.
+Three targets apply, and their measured figures are on the Status page. At Z = 384, 256-QAM and 10 iterations the completion record must be
+written within 12,000 cycles of the cycle in which the burst's last sample is
+accepted on the ports. The LLRs of data symbol ``n`` must leave the demapper,
+inside the block, within 3,000 cycles of the port cycle of the last sample of
+data symbol ``n+3`` of the same burst. Back-to-back bursts with a one-symbol
+guard at the largest format must lose no sample.
 
 Completions
 -----------
@@ -795,10 +806,17 @@ Measurements
 ------------
 
 ``cfo`` is the estimated carrier frequency offset: the received signal is
-``exp(+j·2π·cfo·2^-24·t)`` times the transmitted one, with ``t`` in samples. It
-is within ±0.005 subcarrier of the true offset at 10 dB SNR or more at 1024
-points. At 512 points the half-preamble is half as long, and the error on one
-antenna is within ±0.025 subcarrier.
+``exp(+j·2π·cfo·2^-24·t)`` times the transmitted one, with ``t`` in samples.
+The target is ±0.005 subcarrier of the true offset at 10 dB SNR or more at
+1024 points, and it is not met on every burst. At 10 dB with white noise the
+estimate's standard deviation is about 0.0036 subcarrier on two antennas and
+0.0051 on one, computed from the half-preamble estimator and not measured.
+On the 10 dB two-path Rayleigh burst of the SNR scenario the error is about
+0.011 subcarrier, in the block as in the floating-point receiver
+(``make test``, ``top_snr`` and the known failure ``model_snr_scenario``). At 512 points the
+half-preamble is half as long, and on one antenna at 10 dB the standard
+deviation is about 0.007 subcarrier, so an error beyond ±0.025 subcarrier is
+rare. These 512-point figures are computed, not measured.
 
 ``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
 is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
@@ -834,27 +852,33 @@ on. Both figures are independent of the coefficient sets. ``T`` is at most
 A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
 ``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
 noise) reports ``snr_db`` -32768 with the computed ``noise``. ``noise``
-saturates whenever ``Q/C`` exceeds 65535, which at the FFT output level
-happens below about 6 dB SNR. ``snr_db`` does not depend on it.
+saturates whenever ``Q/C`` exceeds 65535. The FFT's block scaling keeps the
+mean power of the used bins at or below 2^26 squared LSBs, so with white noise
+this can happen only below about 4.4 dB SNR, and at lower input levels only
+further down. That figure is computed from the scaling rule, not measured.
+``snr_db`` does not depend on ``noise``.
 
 The target for ``snr_db`` is ±1 dB of the true SNR from 0 to 30 dB. The error
 of the report has three parts:
 
-* A bias from the logarithm tables, within ±0.1 dB in ``L``. The noise
-  correction multiplies errors in ``L`` by ``(1 + ρ)/ρ`` (``ρ`` the linear
-  SNR), so this is ±0.2 dB at 0 dB.
+* A bias from the logarithm tables, within ±0.1 dB in ``L`` as computed
+  from the tables. The noise correction multiplies errors in ``L`` by
+  ``(1 + ρ)/ρ`` (``ρ`` the linear SNR), so this is ±0.2 dB at 0 dB.
 * Leakage. Doppler, a sampling-frequency offset and a residual CFO leak the
   preamble's even bins into its odd ones, and the leakage ``I`` counts as
-  noise, so the report reads ``10·log10(1 + I/N)`` low. ``I`` stands about
-  45 dB below the signal at 100 Hz Doppler or 10 ppm, 37 dB at 300 Hz and
-  33 dB at 40 ppm.
-* The spread of a per-burst estimate, with standard deviation
+  noise, so the report reads ``10·log10(1 + I/N)`` low. On the two-path
+  Rayleigh channel at 300 Hz Doppler with 40 ppm sampling offset and 25 dB
+  SNR the floating-point report reads 1.41 dB low (``make test``, the known
+  failure ``model_snr_accuracy``).
+* The spread of a per-burst estimate, with a standard deviation of about
+  the following, which the table evaluates. These values are computed from
+  the formula, not measured.
 
 .. math::
 
    \sigma \approx \frac{10}{\ln 10}\sqrt{\frac{1 + 2\rho}{\rho^2\,T} + \frac{(1 + 1/\rho)^2}{C}}
 
-.. list-table:: Standard deviation of ``snr_db``, four data symbols
+.. list-table:: Standard deviation of ``snr_db`` from the formula, four data symbols
    :header-rows: 1
 
    * - Antennas, FFT size
@@ -883,10 +907,11 @@ of the report has three parts:
      - 0.31 dB
      - 0.30 dB
 
-The target is therefore met in at least 99 % of bursts from 10 dB up at 1024
-points, as long as the leakage stays at least 12 dB below the noise (a bias
-of at most 0.27 dB). At 0 dB, on one antenna at 512 points and beyond that
-leakage it is not met for every burst (see the Status page).
+By these computed figures the target would be met in at least 99 % of
+bursts from 10 dB up at 1024 points, as long as the leakage stays at least
+12 dB below the noise (a bias of at most 0.27 dB). At 0 dB, on one antenna at
+512 points and beyond that leakage it is not met for every burst. No test
+measures that share. The measured figures are on the Status page.
 
 Reset
 -----
@@ -900,7 +925,9 @@ coefficient banks' valid bits, restarts the sequence numbers, the sample count
 and the slot number at 0, and sets every register to its reset value. RAM
 contents are not cleared, and nothing depends on them afterwards. The block
 takes samples in the first cycle after reset ends. An AXI4-Lite request
-offered in that cycle is accepted in the next one, as any request is.
+offered in that cycle is accepted in the next one, as any request is. The
+tests check the request less precisely, as accepted at the first or second
+clock edge after reset ends.
 
 Air interface
 -------------
