@@ -60,14 +60,29 @@ def load_tests():
 
 
 def load_known():
+    """Known failures: a task pattern, then require=REGEX and forbid=REGEX fields on the log.
+
+    A failure counts as known only when its log holds every required line and no forbidden
+    one, so a crash or a new fault of a listed test still fails the run.
+    """
     path = ROOT / "dv" / "known_failures.txt"
     if not path.exists():
         return []
     known = []
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
-        if line:
-            known.append(re.compile(line.split()[0]))
+        if not line:
+            continue
+        pattern, *fields = line.split()
+        require, forbid = [], []
+        for field in fields:
+            key, _, value = field.partition("=")
+            if key not in ("require", "forbid") or not value:
+                raise SystemExit(f"{path}:{number}: unknown field '{field}'")
+            (require if key == "require" else forbid).append(re.compile(value, re.M))
+        if not require:
+            raise SystemExit(f"{path}:{number}: a known failure needs a require= signature")
+        known.append((re.compile(pattern), require, forbid))
     return known
 
 
@@ -361,18 +376,29 @@ class Suite:
             else:
                 self.say(f"FAILED {task.name}: {task.why}")
 
-    def is_known(self, key):
-        return any(pattern.search(key) for pattern in self.known)
+    def is_known(self, task):
+        text = None
+        for pattern, require, forbid in self.known:
+            if not pattern.search(task.name):
+                continue
+            if text is None:
+                if not task.log or not pathlib.Path(task.log).exists():
+                    return False
+                text = pathlib.Path(task.log).read_text(errors="replace")
+            if all(regex.search(text) for regex in require) and \
+                    not any(regex.search(text) for regex in forbid):
+                return True
+        return False
 
     def report(self, task):
         if task.result:
             self.say(f"PASS {task.name} ({task.why})")
             return
-        if self.runner.stopping and not self.is_known(task.name) and task.why.startswith("stopped"):
+        if self.runner.stopping and not self.is_known(task) and task.why.startswith("stopped"):
             self.say(f"STOPPED {task.name}")
             return
         self.say(f"FAIL {task.name}: {task.why} [{task.log}]")
-        if not self.is_known(task.name):
+        if not self.is_known(task):
             self.failed_blocking = True
             if self.stop_on_fail:
                 self.runner.stop()
@@ -467,7 +493,7 @@ class Suite:
             if task.kind == "run":
                 row.update(sim=task.sim, test=task.test["name"], seed=task.seed,
                            top=task.test.get("top"), why=task.why,
-                           known=not task.result and self.is_known(task.name),
+                           known=not task.result and self.is_known(task),
                            log=str(task.log) if task.log else None)
                 row["covered"] = task.sim == "verilator" and covered(task.test, self.coverage)
                 if row["covered"] and task.result is not None:
