@@ -176,10 +176,12 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * ``snr_db`` is a per-burst estimate whose standard deviation at 0 dB is
   0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on one
   antenna at 512 points (Measurements section of the interface
-  specification), so 2 % to 25 % of such bursts read more than 1 dB off. The
-  ±1 dB target is met in 99 % of bursts only from 10 dB up at 1024 points.
+  specification), so 2 % to 25 % of such bursts read more than 1 dB off. By
+  the same formula the ±1 dB target is met in 99 % of bursts only from 10 dB
+  up at 1024 points. These shares are computed, not measured.
 * ``noise`` keeps its unit of 256 squared FFT output units and saturates at
-  65535 below about 6 dB SNR. ``snr_db`` does not use it.
+  65535, which the FFT's scaling rule allows only below about 4.4 dB SNR
+  (computed, not measured). ``snr_db`` does not use it.
 * At 10 dB on a two-path Rayleigh burst of the SNR scenario the CFO misses
   the specification's ±0.005 subcarrier bound in the floating-point receiver
   (-179 against a tolerance of 110, in 2^-24 cycles per sample) and in the
