@@ -8,7 +8,7 @@ from R11 on, and faults that later top-level tests and synthesis showed in the
 design itself are entered from R17 on. The redesign of the noise report
 (R32) was reviewed in the same way, and its findings are R33 to R39. Each row
 gives the failing case, its severity, what was changed, and the test or run
-that covers it. A row whose test does not exist yet says so.
+that covers it. A row that no test covers says so and gives the reason.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +44,17 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - Codewords with Z below LANES are decoded side by side in groups of
        LANES/Z with a segmented rotator, fed from a pool of 104 column words.
-     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and ``deint_l384`` forms them. ``dec_worst_z48`` runs 96 of the smallest codewords (Z=48, kb=6, E=384, 256-QAM) with every iteration run and the LLR bound on every symbol, at cap 10, and ``dec_worst_small_cap16`` (long tier) at cap 16. ``build_lanes96_llr5`` sends five codewords at the smallest E at Z=96 (``kb`` 6, 256-QAM) as random bits on the 96-lane build, but no top-level test fills every symbol with codewords of that size.
+     - ``ldpc_l384`` decodes groups of up to four codewords at Z=96 and
+       ``deint_l384`` forms them. On the default build ``dec_worst_z48``
+       sends 96 of the smallest codewords (Z=48, ``kb`` 6, E=384, 256-QAM)
+       as random bits, 16 in every one of its six symbols, so that every
+       iteration runs, and holds every symbol to the LLR bound at cap 10.
+       ``dec_worst_small_cap16`` (long tier) does the same at cap 16. On the
+       96- and 192-lane builds, where the groups are smaller, there is no
+       test of this point. ``build_lanes96_llr5`` sends only five codewords
+       at the smallest E at Z=96 (``kb`` 6, 256-QAM), which fill part of one
+       symbol, and no stimulus of those builds fills a symbol with such
+       codewords.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with
@@ -122,10 +132,15 @@ that covers it. A row whose test does not exist yet says so.
    * - R14
      - With 17 codewords at Z=48 on the 384-lane build, groups of 8, 8 and 1
        put three full decodes after the last sample, completing at about
-       14,720 cycles against 12,075.
+       14,720 cycles against the budget of 12,000 (the specification's
+       figure at Z=384).
      - high
      - The short group goes first (1, 8, 8).
-     - ``deint_l384`` and ``deint_l96`` check that the short group comes first, and ``dec_worst_z48`` runs the 17 codewords with every iteration run (figures on the Status page).
+     - ``deint_l384`` and ``deint_l96`` compare every group's codeword count
+       in order with the model, which puts the short group first.
+       ``dec_worst_z48`` sends the 17 codewords (``kb`` 10, E=2,400) as random
+       bits, so that every iteration runs, and holds the burst to the
+       12,000-cycle completion bound (figures on the Status page).
    * - R15
      - Measuring phase against the previous pilot on each carrier forms four
        independent chains at low SNR, which drift apart, so the frequency
@@ -193,8 +208,9 @@ that covers it. A row whose test does not exist yet says so.
        products take two stages (the pass grows from 445 to 446 cycles), and
        the deinterleaver registers its merged word, its chunk ages and the
        freed columns. The paths that still fail are listed on the Status page.
-     - ``make synth`` and the unit tests of ``ssn_eq``, ``ssn_chest`` and
-       ``ssn_deint``.
+     - ``make synth`` and the unit tests of the three units (``eq_ant1``,
+       ``eq_ant2``, ``eq_ant4``, ``chest_main``, ``chest_head``,
+       ``chest_abort``, ``chest_kill``, ``deint_l96`` and ``deint_l384``).
    * - R22
      - When the first slot mark came later than ``SLOT_LEN`` samples, the slot
        that the block started for the missing mark took the ``SLOT_NEXT``
@@ -219,7 +235,9 @@ that covers it. A row whose test does not exist yet says so.
        the residual sum by it in the log domain. The coefficient format is
        unchanged.
      - Superseded by R32, which removed the noise gain with the pilot
-       residual.
+       residual. R32's tests cover the report that replaced it:
+       ``model_snr_accuracy`` and ``top_snr``, and ``top_formats``, whose
+       512-point burst at prefix 1/4 must report the true SNR within 1 dB.
    * - R24
      - Synthesis of the whole design missed 1,739 ps by 93 to 121 ps on the
        pilot's rotating CORDIC, the equalizer's phase rotation and sums and
@@ -231,8 +249,9 @@ that covers it. A row whose test does not exist yet says so.
        equalizer, a registered stamp in the walker, a registered pick index in
        the deinterleaver, and valid tags in place of the FFT's enable. The
        whole design still misses (Status page).
-     - ``make synth``, the unit tests of the changed units, ``top_b2b_max``
-       and every top-level test in both simulators.
+     - ``make synth``, the unit tests of the changed units (``pilot_*``,
+       ``eq_*``, ``ctl_*``, ``deint_*`` and ``fft*``), ``top_b2b_max`` and
+       every top-level test.
    * - R25
      - The Interface specification named ``ERROR.FULL`` as a refusal, but the
        block takes the head descriptor as soon as sync is free, so no port
@@ -260,7 +279,8 @@ that covers it. A row whose test does not exist yet says so.
        answer comes from a register ``BIND_LAT`` (2) cycles after the
        request. The Synthesis page lists each path.
      - ``make synth`` (port column of the table), the unit tests of the five
-       units in both simulators, the proof ``ctl_coef``, and ``top_qpsk``,
+       units in both simulators (``sync_*``, ``ingress_*``, ``fft*``,
+       ``pilot_*`` and ``ctl_*``), the proof ``ctl_coef``, and ``top_qpsk``,
        ``top_b2b_max``, ``top_nant4``, ``top_nant1`` and ``top_ctl_abort``.
    * - R27
      - On the one-antenna build, reads of per-antenna arrays in the
@@ -287,7 +307,7 @@ that covers it. A row whose test does not exist yet says so.
        check in sync (Synthesis page). The whole design still misses, on the
        equalizer's phase rotation in the last run (Status page).
      - ``make synth`` and the unit tests of the changed units in both
-       simulators.
+       simulators (``sync_*``, ``fft*`` and ``ingress_*``).
    * - R29
      - Synthesis of the whole design splits each path between two units at
        the port. Registers that drove the chest's, the equalizer's, the
@@ -302,7 +322,9 @@ that covers it. A row whose test does not exist yet says so.
        valid and data are flops, register the decoder's pool data and their
        kill selects on entry, and drive every output from a flop. Each slice
        adds one cycle.
-     - The unit tests of the six units in both simulators, ``top_qpsk``,
+     - The unit tests of the six units in both simulators (``chest_*``,
+       ``eq_*``, ``demap_*``, ``deint_*``, ``ldpc_*`` and ``out_*``),
+       ``top_qpsk``,
        ``top_b2b_max``, ``dec_worst_z384``, ``dec_worst_z48`` and
        ``top_nant4`` (LLR and completion bounds), and ``make synth``.
    * - R30
@@ -313,9 +335,10 @@ that covers it. A row whose test does not exist yet says so.
      - The walk reads a 16-entry window whose upper four entries are zero,
        and the chest checker asserts that the step stays below 12 while the
        walk runs.
-     - Superseded by R32, which removed the noise gain walk together with
-       its assertion. ``make elab``, ``chest_main``, ``chest_head``,
-       ``chest_abort`` and ``chest_kill`` run on the chest without it.
+     - Superseded by R32 (``model_snr_accuracy``, ``top_snr``), which
+       removed the noise gain walk together with its assertion. ``make
+       elab``, ``chest_main``, ``chest_head``, ``chest_abort`` and
+       ``chest_kill`` run on the chest without it.
    * - R31
      - The RAM wrappers built a row select from a register that is never
        reset even when the macros form a single row, and synthesis kept it,
@@ -355,8 +378,9 @@ that covers it. A row whose test does not exist yet says so.
        so it was not done. No fix was found for the Doppler part within a
        preamble measurement, and the miss is a known issue.
      - ``model_snr_accuracy`` fails on ``doppler_sfo`` (listed in the known
-       failures). Top-level tests beyond the margin compare with the
-       floating-point receiver instead of the true SNR.
+       failures). Top-level tests beyond the margin (the ``doppler_sfo``
+       burst of ``top_corners``, and ``top_doppler_sfo`` in the long tier)
+       compare with the floating-point receiver instead of the true SNR.
    * - R34
      - At 0 dB one burst's estimate spreads with a standard deviation of
        0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on
@@ -367,9 +391,14 @@ that covers it. A row whose test does not exist yet says so.
        where the target is met (from 10 dB on every format at 1024 points).
        More noise terms at low SNR would need a second measurement, which
        was not added, and the miss is a known issue.
-     - The spread formula against ``top_snr``, ``eq_ant1``, ``eq_ant2`` and
-       ``eq_ant4`` (four standard deviations against the channel). No test
-       measures the spread itself.
+     - No test. The spread is a statistic over many bursts per format and
+       SNR, and no test or model check runs that many. ``eq_ant1``,
+       ``eq_ant2`` and ``eq_ant4`` hold each burst's ``noise`` and
+       ``snr_db`` to four standard deviations of the formula against the
+       channel, and ``top_snr`` holds its three 0 dB bursts to ±1 dB, so a
+       spread far above the formula would show there. Because no test fails
+       on the miss, it is listed on the Status page and not among the known
+       failures.
    * - R35
      - ``noise`` in units of 256 saturates at 65535 below about 6 dB SNR at
        the FFT output level.
@@ -378,7 +407,8 @@ that covers it. A row whose test does not exist yet says so.
        existing completion record, and ``snr_db`` does not use the field. The
        specification now says where it saturates, and the Status page lists
        it.
-     - ``eq_ant2`` (a saturating burst checked exactly).
+     - ``eq_ant2`` (a burst whose ``noise`` saturates, checked within 1 % of
+       65535).
    * - R36
      - DC removal sits ahead of the derotator, so at a CFO of 0.45
        subcarrier a DC residual lands on the odd bins next to DC. A residual
@@ -386,9 +416,14 @@ that covers it. A row whose test does not exist yet says so.
      - medium
      - Bins -3, -1, 1 and 3 are left out of the sum, which removes about 94 %
        of that leakage.
-     - ``fft`` (the sum without those bins), ``top_corners`` (CFO of ±0.45
-       subcarrier against the true SNR). The model has no DC offset, so no
-       test drives one.
+     - Partly. ``fft`` checks the sum without those bins, and ``top_corners``
+       checks ``snr_db`` against the true SNR at a CFO of ±0.45 subcarrier,
+       with no DC offset. ``top_dc_offset`` drives a constant offset of 1,280
+       LSB at a CFO of 0.3 subcarrier and checks ``snr_db`` at 20 dB, but its
+       first window opens after the block's DC average has settled, so no
+       residual of the size in this row reaches the odd bins. No test leaves
+       a DC residual ahead of the derotator at 30 dB, because the model's
+       offset is constant and the DC average removes it.
    * - R37
      - The design did not say where the preamble frame is derotated.
        Unrotated at a CFO of 0.45 subcarrier it would read -7 dB at 30 dB.
@@ -411,7 +446,10 @@ that covers it. A row whose test does not exist yet says so.
      - low
      - None needed. ``nsym`` has 8 bits, so ``T`` is at most 71,400. The
        specification says so.
-     - By construction.
+     - No test. The bound follows from the field widths (280 terms per
+       symbol for at most 255 symbols in 17 bits), and no test sends a burst
+       of more than 24 symbols through the equalizer (``top_drop``,
+       ``top_ctl_drop``).
    * - R40
      - The loader started filler columns at the largest channel LLR
        (``+31`` at ``LLR_W`` 6), below the largest check message (62). A
@@ -444,9 +482,11 @@ that covers it. A row whose test does not exist yet says so.
        unknown state, run by hand. Its data checks all pass, and no control
        register goes unknown. The testbench's schedule checks read internal
        signals that a netlist lacks, so that run is not scripted. The scripted
-       run is ``make gls``, whose 96-lane netlist went unknown in this way
-       before the fix and passes on the current RTL (Verification, section
-       Gate-level run).
+       run is ``make gls`` (outside CI), whose 96-lane netlist of the whole
+       block went unknown in this way before the fix. It passed as one run on
+       the RTL that is current, with every control output known from reset
+       on (Verification, section Gate-level run). No scripted run covers the
+       decoder's own testbench at gate level.
    * - R42
      - A stage that holds a whole product together with its operand select,
        a rounding add or a sum, at the full period. At the slow corner a
