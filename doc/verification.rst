@@ -219,7 +219,8 @@ its empty ones, which ``gen_burst.py`` measures on the noise-free waveform,
 stays 12 dB below the noise. Beyond that leakage the floating-point
 receiver's own figure on the same waveform is expected, to ±1 dB.
 ``model_snr_accuracy`` checks the floating-point figure against the true SNR
-on every scenario between 0 and 30 dB, and ``top_snr`` checks the block's
+on every burst between 0 and 30 dB of the 23 scenarios that
+``model_scenarios`` generates, and ``top_snr`` checks the block's
 figure against it at 0, 10, 20 and 30 dB on AWGN and two kinds of two-path
 Rayleigh channel.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
@@ -422,14 +423,16 @@ These run in CI, as scripts (``sims=python``).
        noise, noiseless decoding at both FFT sizes, register words, and the
        vector files.
    * - ``model_scenarios``
-     - Every scenario is generated on seeds 1 and 2. The model's receiver
+     - Every scenario but ``snr`` and ``list`` (23 in all) is generated on
+       seeds 1 and 2. The model's receiver
        finds every burst at a start the timing rule allows, gets the CFO
        within tolerance, decodes every decodable burst and fails on the
        undecodable one.
    * - ``model_snr_accuracy``
-     - The model's SNR report within 1 dB of the true SNR on every burst of
-       every scenario between 0 and 30 dB. This fails today on
-       ``doppler_sfo`` (see `Known failures`_).
+     - The model's SNR report within 1 dB of the true SNR on every burst
+       between 0 and 30 dB of the same 23 scenarios, on seed 1. The ``snr``
+       scenario is not among them. This fails today on ``doppler_sfo`` (see
+       `Known failures`_).
    * - ``model_snr_scenario``
      - The checks of ``model_scenarios`` on the ``snr`` scenario alone. This
        fails today on the CFO of its 10 dB two-path burst (see `Known
@@ -648,6 +651,11 @@ Plus arguments
 
    * - Argument
      - Effect
+   * - ``+data=<dir>``
+     - Folder of the vector files and ``plan.txt``, the run folder by
+       default
+   * - ``+case=<name>``
+     - A control case in place of the usual sequence (see `Control cases`_)
    * - ``+reset_burst=<n>``
      - Reset in mid-burst, above
    * - ``+random_missed=<k>``
@@ -1115,7 +1123,7 @@ through two registers and asserts ``product_match`` against ``p_o`` once two
 enabled edges have passed. A product whose operands were unknown is not
 compared, because free-running instances see unknown operands before their
 unit leaves reset. SymbiYosys checks the same property to a depth of 6
-cycles at two small widths (``formal/mul``, see Formal proofs).
+cycles at two small widths (``formal/mul``, see the Formal proofs page).
 
 Decoder frame error rate
 ------------------------
@@ -1155,8 +1163,9 @@ The netlist starts from X, and the reset is asserted 0.1 ns into the run.
 
 A netlist keeps only the ports of ``ssn_top``, so ``dv/top/gls/tb_top_gls.f``
 binds the pin checks alone (``ssn_top_tb_pin_bind.sv``, which takes the antenna
-count from a port width) and defines ``SSN_NETLIST`` so that ``tb_top``
-instantiates the block without parameters. The scoreboard compares payload
+count from a port width). ``make gls`` defines ``SSN_NETLIST`` on the
+simulator's command line, so that ``tb_top`` instantiates the block without
+parameters. The scoreboard compares payload
 and completion records as in every top-level test. The latency and EVM
 monitors look inside the block and are not bound, so neither figure is
 checked at gate level. ``a_control_known`` and the other X checks of
