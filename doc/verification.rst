@@ -1180,27 +1180,50 @@ now leaves the latency monitor's checks out when ``SSN_NETLIST`` is defined
 and says so in its report, because a netlist has no internal monitors.
 
 ``make gls`` passed as one run on commit ``99a248d``, the tree with every
-product on ``ssn_mul``. The netlist (low effort, 877,292 cells) completed the
-burst with its payload and completion record equal to the model's, 1,318
-checks passed, every control output was known from reset on, and no assertion
-fired. The run took about 25 minutes on a loaded machine.
+product on ``ssn_mul``, whose RTL is today's. The netlist (low effort, 877,292
+cells) completed the burst with its payload and completion record equal to the
+model's, 1,318 checks passed, every control output was known from reset on,
+and no assertion fired. The run took about 25 minutes on a loaded machine.
 
 Known failures
 --------------
 
-Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
-CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
-whose report reads 1.4 dB below the true SNR at 300 Hz Doppler with 40 ppm
-sampling offset, and ``model_snr_scenario``, whose floating-point CFO misses
-its bound on one 10 dB two-path burst.
+Each line of ``dv/known_failures.txt`` is a pattern on a run's name
+(simulator, test and seed, as in ``sim:top_qpsk:1``) or on a coverage figure
+or cover bin (see `Coverage`_), with its reason on the comment line above. A
+listed run still runs in every pass, and its failure does not fail CI or
+``make regress``. Today three runs are listed, and no coverage figure or
+bin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Tier
+     - Reason
+   * - ``model_snr_accuracy``
+     - CI
+     - The floating-point report reads 1.4 dB below the true SNR at 300 Hz
+       Doppler with 40 ppm sampling offset (``doppler_sfo``).
+   * - ``model_snr_scenario``
+     - CI
+     - The floating-point CFO misses its bound on one 10 dB two-path burst.
+   * - ``rand_long_llr5``, seed 603, both simulators
+     - long
+     - One codeword converges in 2 iterations in the block and in 3 in the
+       model's decoder, which gets the floating-point receiver's LLRs, so the
+       expected ``iters_max`` is off by one. Data and CRC are exact.
 
 Coverage
 --------
 
 ``make test`` builds the Verilator model of every unit testbench, and the
 top-level model of the default build, with line and branch coverage, and keeps
-one ``coverage.dat`` per run. Every top-level test on the default parameters
-counts, the directed, random and control tests alike. Top-level models of
+one ``coverage.dat`` per run. Every Verilator run of a top-level test on the
+default parameters counts, the directed, random and control tests alike. In
+the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
+``top_ctl_full`` run there, and the rest run in the simulator alone (see
+`Verilator runs in CI`_). Top-level models of
 other parameter sets (a ``params=`` field in ``tests.txt``) are built without
 coverage to save their build time, and so is ``ldpc_l384`` (``coverage=0``).
 The points sit on the RTL only, because ``dv/coverage.vlt`` turns them off in
@@ -1344,18 +1367,25 @@ Verilator runs in CI
 ~~~~~~~~~~~~~~~~~~~~
 
 Most Verilator runs of the CI tier hit no line or branch that the other CI
-runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and
-a copy of its line named ``<test>_verilator`` runs it in Verilator in the long
+runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
+copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
-``6fd6781``, whose RTL and test lines are today's. Each covered run's points
-were read as ``make coverage`` reads them, and tests were moved one at a time,
-the one that saves the most CPU first, as long as the Verilator runs left in
-CI still reach every point that the whole set reaches and hit every point
-that it hits. A test saves its Verilator runs, and its build too when no CI
-test is left on that build. Two rules held throughout. Every unit testbench
-(file list) keeps at least one run in Verilator in CI, and so does every test
-that ``make mutants`` runs. ``ldpc_l384`` is built without coverage, so its
-Verilator half adds only a second simulator and moved as well.
+``6fd6781``, whose RTL is today's. That pass ran the 101 tests of the CI tier
+of its day. The eleven CI tests added since (``top_dc_offset``,
+``top_level_low``, ``top_level_high``, ``top_lookahead3``,
+``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
+``build_lanes192_refused``, ``build_llr5_orders`` and ``build_llr7_orders``)
+run in the simulator alone in CI and took no part in the choice. Each covered
+run's points were read as ``make coverage`` reads them, and tests were moved
+one at a time, the one that saves the most CPU first, as long as the Verilator
+runs left in CI still reach every point that the whole set reaches and hit
+every point that it hits. A test saves its Verilator runs, and its build too
+when no CI test is left on that build. Two rules held throughout. Every unit
+testbench (file list) keeps at least one run in Verilator in CI, and so does
+every test that ``make mutants`` runs. The frame error rate testbench is the
+exception, because ``fer_smoke`` ran in the simulator alone before the choice.
+``ldpc_l384`` is built without coverage, so its Verilator half adds only a
+second simulator and moved as well.
 
 .. list-table::
    :header-rows: 1
@@ -1442,7 +1472,9 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
      - ``dec_groups`` (wrapped), the random tests
    * - Cyclic prefix
      - 1/16, 1/8, 1/4 crossed with FFT size
-     - ``top_formats``, ``top_cp``, ``top_n512``, ``top_late``, ``top_qpsk``
+     - ``top_formats`` (512 points at 1/4, 1024 at 1/16), ``top_late`` (512
+       at 1/16), ``top_qpsk`` (1024 at 1/8) and the random tests, and in the
+       long tier ``top_cp`` and ``top_n512``
    * - Channel
      - AWGN, two-path Rayleigh, CFO, faded antenna, no burst, sampling offset
      - ``top_qpsk``, ``top_rayleigh``, ``top_corners``, ``top_missed``. The
