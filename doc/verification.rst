@@ -1498,10 +1498,39 @@ Continuous integration
 
 ``.ci/run`` installs what the checks need and runs ``make lint``, ``make
 elab``, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``
-with ``JOBS`` set to the machine's cores. The proofs run on one core each, so
-they start in the background beside lint, elaboration and the tests. Every
-step prints its wall time, and ``make test`` also prints the CPU minutes of
-its builds, generators and runs per simulator.
+with ``JOBS`` at its default, the machine's cores. The proofs run on one
+core each, so they start in the background beside lint, elaboration and the
+tests. Every step prints its wall time, and ``make test`` also prints the CPU
+minutes of its builds, generators and runs per simulator.
+
+The two tiers hold the tests below, as ``python3 dv/run.py --list --tier ci``
+and ``--tier long`` list them on this tree. A test runs once per seed in
+each simulator it names, and a script test once per seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Tests
+     - In both simulators
+     - Simulator alone
+     - Verilator alone
+     - Scripts
+     - Runs
+   * - CI
+     - 112
+     - 35
+     - 70
+     - 0
+     - 7
+     - 163 in the simulator, 81 in Verilator, 8 of scripts, 252 in all
+   * - Long
+     - 105
+     - 47
+     - 0
+     - 58 (the ``_verilator`` lines)
+     - 0
+     - 124 in the simulator, 192 in Verilator, 316 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
@@ -1545,7 +1574,10 @@ there:
 that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
-of the ``.ci/run`` on commit ``6fd6781``.
+of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators of the
+eleven CI tests added after it (24 of the 417 tasks of the CI tier) have no
+measured time yet, and the estimate on this tree, 25.0 minutes, counts each
+of them at a tenth of its limit.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
