@@ -50,11 +50,12 @@ that covers it. A row that no test covers says so and gives the reason.
        as random bits, 16 in every one of its six symbols, so that every
        iteration runs, and holds every symbol to the LLR bound at cap 10.
        ``dec_worst_small_cap16`` (long tier) does the same at cap 16. On the
-       96- and 192-lane builds, where the groups are smaller, there is no
-       test of this point. ``build_lanes96_llr5`` sends only five codewords
-       at the smallest E at Z=96 (``kb`` 6, 256-QAM), which fill part of one
-       symbol, and no stimulus of those builds fills a symbol with such
-       codewords.
+       96-lane build ``build_lanes96_small`` (long tier) fills every symbol
+       with the smallest codewords at Z=48 and at Z=96, and it fails: the
+       LLRs of data symbol 0 leave 3,160 cycles after the last sample of
+       symbol 3 in both bursts (listed in the known failures). The 192-lane
+       build has no test of this point, because no stimulus of that build
+       fills a symbol with such codewords.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with
