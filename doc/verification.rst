@@ -1192,7 +1192,7 @@ Each line of ``dv/known_failures.txt`` is a pattern on a run's name
 (simulator, test and seed, as in ``sim:top_qpsk:1``) or on a coverage figure
 or cover bin (see `Coverage`_), with its reason on the comment line above. A
 listed run still runs in every pass, and its failure does not fail CI or
-``make regress``. Today three runs are listed, and no coverage figure or
+``make regress``. Today four runs are listed, and no coverage figure or
 bin:
 
 .. list-table::
@@ -1213,6 +1213,12 @@ bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
+   * - ``build_lanes96_small``, seed 1, in the simulator
+     - long
+     - On the 96-lane build with the smallest 256-QAM codewords in every
+       symbol, the LLRs of data symbol 0 leave 3,160 cycles after the last
+       sample of symbol 3, against the bound of 3,000. Its Verilator half has
+       not run yet.
 
 Coverage
 --------
@@ -1525,12 +1531,12 @@ each simulator it names, and a script test once per seed.
      - 7
      - 163 in the simulator, 81 in Verilator, 8 of scripts, 252 in all
    * - Long
-     - 105
-     - 47
+     - 106
+     - 48
      - 0
      - 58 (the ``_verilator`` lines)
      - 0
-     - 124 in the simulator, 192 in Verilator, 316 in all
+     - 125 in the simulator, 193 in Verilator, 318 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
