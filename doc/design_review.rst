@@ -420,11 +420,12 @@ that covers it. A row that no test covers says so and gives the reason.
      - Partly. ``fft`` checks the sum without those bins, and ``top_corners``
        checks ``snr_db`` against the true SNR at a CFO of ±0.45 subcarrier,
        with no DC offset. ``top_dc_offset`` drives a constant offset of 1,280
-       LSB at a CFO of 0.3 subcarrier and checks ``snr_db`` at 20 dB, but its
-       first window opens after the block's DC average has settled, so no
-       residual of the size in this row reaches the odd bins. No test leaves
-       a DC residual ahead of the derotator at 30 dB, because the model's
-       offset is constant and the DC average removes it.
+       LSB at a CFO of 0.3 subcarrier and checks ``snr_db`` against the true
+       SNR, but its first window opens only after four time constants of the
+       block's DC average, and it runs at 20 dB, where the leakage of this row
+       would move the report by about 0.1 dB, well inside the 1 dB
+       tolerance. No test drives a DC residual at 30 dB, so no test would fail
+       without the fix.
    * - R37
      - The design did not say where the preamble frame is derotated.
        Unrotated at a CFO of 0.45 subcarrier it would read -7 dB at 30 dB.
