@@ -1213,12 +1213,11 @@ bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
-   * - ``build_lanes96_small``, seed 1, in the simulator
+   * - ``build_lanes96_small``, seed 1, both simulators
      - long
      - On the 96-lane build with the smallest 256-QAM codewords in every
        symbol, the LLRs of data symbol 0 leave 3,160 cycles after the last
-       sample of symbol 3, against the bound of 3,000. Its Verilator half has
-       not run yet.
+       sample of symbol 3, against the bound of 3,000.
 
 Coverage
 --------
