@@ -53,9 +53,9 @@ that covers it. A row that no test covers says so and gives the reason.
        96-lane build ``build_lanes96_small`` (long tier) fills every symbol
        with the smallest codewords at Z=48 and at Z=96, and it fails: the
        LLRs of data symbol 0 leave 3,160 cycles after the last sample of
-       symbol 3 in both bursts (listed in the known failures). The 192-lane
-       build has no test of this point, because no stimulus of that build
-       fills a symbol with such codewords.
+       symbol 3 in both bursts (listed in the known failures). On the 192-lane
+       build ``build_lanes192_small`` (long tier) runs the same bursts and
+       passes, with 2,737 cycles at most.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with

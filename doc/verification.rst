@@ -1530,12 +1530,12 @@ each simulator it names, and a script test once per seed.
      - 7
      - 163 in the simulator, 81 in Verilator, 8 of scripts, 252 in all
    * - Long
-     - 106
-     - 48
+     - 107
+     - 49
      - 0
      - 58 (the ``_verilator`` lines)
      - 0
-     - 125 in the simulator, 193 in Verilator, 318 in all
+     - 126 in the simulator, 194 in Verilator, 320 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
