@@ -219,7 +219,8 @@ its empty ones, which ``gen_burst.py`` measures on the noise-free waveform,
 stays 12 dB below the noise. Beyond that leakage the floating-point
 receiver's own figure on the same waveform is expected, to ±1 dB.
 ``model_snr_accuracy`` checks the floating-point figure against the true SNR
-on every scenario between 0 and 30 dB, and ``top_snr`` checks the block's
+on every burst between 0 and 30 dB of the 23 scenarios that
+``model_scenarios`` generates, and ``top_snr`` checks the block's
 figure against it at 0, 10, 20 and 30 dB on AWGN and two kinds of two-path
 Rayleigh channel.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
@@ -422,14 +423,16 @@ These run in CI, as scripts (``sims=python``).
        noise, noiseless decoding at both FFT sizes, register words, and the
        vector files.
    * - ``model_scenarios``
-     - Every scenario is generated on seeds 1 and 2. The model's receiver
+     - Every scenario but ``snr`` and ``list`` (23 in all) is generated on
+       seeds 1 and 2. The model's receiver
        finds every burst at a start the timing rule allows, gets the CFO
        within tolerance, decodes every decodable burst and fails on the
        undecodable one.
    * - ``model_snr_accuracy``
-     - The model's SNR report within 1 dB of the true SNR on every burst of
-       every scenario between 0 and 30 dB. This fails today on
-       ``doppler_sfo`` (see `Known failures`_).
+     - The model's SNR report within 1 dB of the true SNR on every burst
+       between 0 and 30 dB of the same 23 scenarios, on seed 1. The ``snr``
+       scenario is not among them. This fails today on ``doppler_sfo`` (see
+       `Known failures`_).
    * - ``model_snr_scenario``
      - The checks of ``model_scenarios`` on the ``snr`` scenario alone. This
        fails today on the CFO of its 10 dB two-path burst (see `Known
@@ -648,6 +651,11 @@ Plus arguments
 
    * - Argument
      - Effect
+   * - ``+data=<dir>``
+     - Folder of the vector files and ``plan.txt``, the run folder by
+       default
+   * - ``+case=<name>``
+     - A control case in place of the usual sequence (see `Control cases`_)
    * - ``+reset_burst=<n>``
      - Reset in mid-burst, above
    * - ``+random_missed=<k>``
@@ -1115,7 +1123,7 @@ through two registers and asserts ``product_match`` against ``p_o`` once two
 enabled edges have passed. A product whose operands were unknown is not
 compared, because free-running instances see unknown operands before their
 unit leaves reset. SymbiYosys checks the same property to a depth of 6
-cycles at two small widths (``formal/mul``, see Formal proofs).
+cycles at two small widths (``formal/mul``, see the Formal proofs page).
 
 Decoder frame error rate
 ------------------------
@@ -1155,8 +1163,9 @@ The netlist starts from X, and the reset is asserted 0.1 ns into the run.
 
 A netlist keeps only the ports of ``ssn_top``, so ``dv/top/gls/tb_top_gls.f``
 binds the pin checks alone (``ssn_top_tb_pin_bind.sv``, which takes the antenna
-count from a port width) and defines ``SSN_NETLIST`` so that ``tb_top``
-instantiates the block without parameters. The scoreboard compares payload
+count from a port width). ``make gls`` defines ``SSN_NETLIST`` on the
+simulator's command line, so that ``tb_top`` instantiates the block without
+parameters. The scoreboard compares payload
 and completion records as in every top-level test. The latency and EVM
 monitors look inside the block and are not bound, so neither figure is
 checked at gate level. ``a_control_known`` and the other X checks of
@@ -1171,27 +1180,55 @@ now leaves the latency monitor's checks out when ``SSN_NETLIST`` is defined
 and says so in its report, because a netlist has no internal monitors.
 
 ``make gls`` passed as one run on commit ``99a248d``, the tree with every
-product on ``ssn_mul``. The netlist (low effort, 877,292 cells) completed the
-burst with its payload and completion record equal to the model's, 1,318
-checks passed, every control output was known from reset on, and no assertion
-fired. The run took about 25 minutes on a loaded machine.
+product on ``ssn_mul``, whose RTL is today's. The netlist (low effort, 877,292
+cells) completed the burst with its payload and completion record equal to the
+model's, 1,318 checks passed, every control output was known from reset on,
+and no assertion fired. The run took about 25 minutes on a loaded machine.
 
 Known failures
 --------------
 
-Tests listed in ``dv/known_failures.txt`` run in every pass and do not fail
-CI. Each line there gives its reason. Today it lists ``model_snr_accuracy``,
-whose report reads 1.4 dB below the true SNR at 300 Hz Doppler with 40 ppm
-sampling offset, and ``model_snr_scenario``, whose floating-point CFO misses
-its bound on one 10 dB two-path burst.
+Each line of ``dv/known_failures.txt`` is a pattern on a run's name
+(simulator, test and seed, as in ``sim:top_qpsk:1``) or on a coverage figure
+or cover bin (see `Coverage`_), with its reason on the comment line above. A
+listed run still runs in every pass, and its failure does not fail CI or
+``make regress``. Today four runs are listed, and no coverage figure or
+bin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Tier
+     - Reason
+   * - ``model_snr_accuracy``
+     - CI
+     - The floating-point report reads 1.4 dB below the true SNR at 300 Hz
+       Doppler with 40 ppm sampling offset (``doppler_sfo``).
+   * - ``model_snr_scenario``
+     - CI
+     - The floating-point CFO misses its bound on one 10 dB two-path burst.
+   * - ``rand_long_llr5``, seed 603, both simulators
+     - long
+     - One codeword converges in 2 iterations in the block and in 3 in the
+       model's decoder, which gets the floating-point receiver's LLRs, so the
+       expected ``iters_max`` is off by one. Data and CRC are exact.
+   * - ``build_lanes96_small``, seed 1, both simulators
+     - long
+     - On the 96-lane build with the smallest 256-QAM codewords in every
+       symbol, the LLRs of data symbol 0 leave 3,160 cycles after the last
+       sample of symbol 3, against the bound of 3,000.
 
 Coverage
 --------
 
 ``make test`` builds the Verilator model of every unit testbench, and the
 top-level model of the default build, with line and branch coverage, and keeps
-one ``coverage.dat`` per run. Every top-level test on the default parameters
-counts, the directed, random and control tests alike. Top-level models of
+one ``coverage.dat`` per run. Every Verilator run of a top-level test on the
+default parameters counts, the directed, random and control tests alike. In
+the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
+``top_ctl_full`` run there, and the rest run in the simulator alone (see
+`Verilator runs in CI`_). Top-level models of
 other parameter sets (a ``params=`` field in ``tests.txt``) are built without
 coverage to save their build time, and so is ``ldpc_l384`` (``coverage=0``).
 The points sit on the RTL only, because ``dv/coverage.vlt`` turns them off in
@@ -1335,18 +1372,25 @@ Verilator runs in CI
 ~~~~~~~~~~~~~~~~~~~~
 
 Most Verilator runs of the CI tier hit no line or branch that the other CI
-runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and
-a copy of its line named ``<test>_verilator`` runs it in Verilator in the long
+runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
+copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
-``6fd6781``, whose RTL and test lines are today's. Each covered run's points
-were read as ``make coverage`` reads them, and tests were moved one at a time,
-the one that saves the most CPU first, as long as the Verilator runs left in
-CI still reach every point that the whole set reaches and hit every point
-that it hits. A test saves its Verilator runs, and its build too when no CI
-test is left on that build. Two rules held throughout. Every unit testbench
-(file list) keeps at least one run in Verilator in CI, and so does every test
-that ``make mutants`` runs. ``ldpc_l384`` is built without coverage, so its
-Verilator half adds only a second simulator and moved as well.
+``6fd6781``, whose RTL is today's. That pass ran the 101 tests of the CI tier
+of its day. The eleven CI tests added since (``top_dc_offset``,
+``top_level_low``, ``top_level_high``, ``top_lookahead3``,
+``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
+``build_lanes192_refused``, ``build_llr5_orders`` and ``build_llr7_orders``)
+run in the simulator alone in CI and took no part in the choice. Each covered
+run's points were read as ``make coverage`` reads them, and tests were moved
+one at a time, the one that saves the most CPU first, as long as the Verilator
+runs left in CI still reach every point that the whole set reaches and hit
+every point that it hits. A test saves its Verilator runs, and its build too
+when no CI test is left on that build. Two rules held throughout. Every unit
+testbench (file list) keeps at least one run in Verilator in CI, and so does
+every test that ``make mutants`` runs. The frame error rate testbench is the
+exception, because ``fer_smoke`` ran in the simulator alone before the choice.
+``ldpc_l384`` is built without coverage, so its Verilator half adds only a
+second simulator and moved as well.
 
 .. list-table::
    :header-rows: 1
@@ -1433,7 +1477,9 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
      - ``dec_groups`` (wrapped), the random tests
    * - Cyclic prefix
      - 1/16, 1/8, 1/4 crossed with FFT size
-     - ``top_formats``, ``top_cp``, ``top_n512``, ``top_late``, ``top_qpsk``
+     - ``top_formats`` (512 points at 1/4, 1024 at 1/16), ``top_late`` (512
+       at 1/16), ``top_qpsk`` (1024 at 1/8) and the random tests, and in the
+       long tier ``top_cp`` and ``top_n512``
    * - Channel
      - AWGN, two-path Rayleigh, CFO, faded antenna, no burst, sampling offset
      - ``top_qpsk``, ``top_rayleigh``, ``top_corners``, ``top_missed``. The
@@ -1457,10 +1503,39 @@ Continuous integration
 
 ``.ci/run`` installs what the checks need and runs ``make lint``, ``make
 elab``, ``make test``, ``make coverage``, ``make formal`` and ``make mutants``
-with ``JOBS`` set to the machine's cores. The proofs run on one core each, so
-they start in the background beside lint, elaboration and the tests. Every
-step prints its wall time, and ``make test`` also prints the CPU minutes of
-its builds, generators and runs per simulator.
+with ``JOBS`` at its default, the machine's cores. The proofs run on one
+core each, so they start in the background beside lint, elaboration and the
+tests. Every step prints its wall time, and ``make test`` also prints the CPU
+minutes of its builds, generators and runs per simulator.
+
+The two tiers hold the tests below, as ``python3 dv/run.py --list --tier ci``
+and ``--tier long`` list them on this tree. A test runs once per seed in
+each simulator it names, and a script test once per seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tier
+     - Tests
+     - In both simulators
+     - Simulator alone
+     - Verilator alone
+     - Scripts
+     - Runs
+   * - CI
+     - 112
+     - 35
+     - 70
+     - 0
+     - 7
+     - 163 in the simulator, 81 in Verilator, 8 of scripts, 252 in all
+   * - Long
+     - 107
+     - 49
+     - 0
+     - 58 (the ``_verilator`` lines)
+     - 0
+     - 126 in the simulator, 194 in Verilator, 320 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
@@ -1504,7 +1579,10 @@ there:
 that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
-of the ``.ci/run`` on commit ``6fd6781``.
+of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators of the
+eleven CI tests added after it (24 of the 417 tasks of the CI tier) have no
+measured time yet, and the estimate on this tree, 25.0 minutes, counts each
+of them at a tenth of its limit.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
