@@ -1191,8 +1191,11 @@ Known failures
 Each line of ``dv/known_failures.txt`` is a pattern on a run's name
 (simulator, test and seed, as in ``sim:top_qpsk:1``) or on a coverage figure
 or cover bin (see `Coverage`_), with its reason on the comment line above. A
-listed run still runs in every pass, and its failure does not fail CI or
-``make regress``. Today four runs are listed, and no coverage figure or
+run's line also gives the signature of its failure: ``require=`` expressions
+that must all match its log and ``forbid=`` expressions that must not. A
+listed run still runs in every pass, and a failure that shows its signature
+does not fail CI or ``make regress``. Any other failure of a listed run, a
+crash or a new error among them, fails as usual. Today four runs are listed, and no coverage figure or
 bin:
 
 .. list-table::

@@ -74,6 +74,8 @@ def load_known():
         if not line:
             continue
         pattern, *fields = line.split()
+        if pattern.lstrip("^").startswith("coverage:"):
+            continue
         require, forbid = [], []
         for field in fields:
             key, _, value = field.partition("=")
