@@ -18,17 +18,20 @@ bind ssn_top ssn_top_ctl_probe #(
 );
 
 bind ssn_ctl ssn_top_ctl_chain u_tb_ctl_chain (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .sync_ctl_bind_valid_i(sync_ctl_bind_valid_i),
-    .sync_ctl_bind_set_i  (sync_ctl_bind_set_i),
-    .ctl_sync_bind_ok_o   (ctl_sync_bind_ok_o),
-    .ctl_sync_bind_bank_o (ctl_sync_bind_bank_o),
-    .ctl_sync_valid_o     (ctl_sync_valid_o),
-    .ctl_sync_ready_i     (ctl_sync_ready_i),
-    .ctl_sync_burst_o     (ctl_sync_burst_o),
-    .out_ctl_valid_i      (out_ctl_valid_i),
-    .out_ctl_burst_i      (out_ctl_burst_i),
-    .ctl_kill_o           (ctl_kill_o),
-    .ingress_ctl_overrun_i(ingress_ctl_overrun_i)
+    .clk_i                    (clk_i),
+    .rst_ni                   (rst_ni),
+    .sync_ctl_bind_valid_i    (sync_ctl_bind_valid_i),
+    .sync_ctl_bind_set_i      (sync_ctl_bind_set_i),
+    .ctl_sync_bind_ok_o       (ctl_sync_bind_ok_o),
+    .ctl_sync_bind_bank_o     (ctl_sync_bind_bank_o),
+    .ctl_sync_valid_o         (ctl_sync_valid_o),
+    .ctl_sync_ready_i         (ctl_sync_ready_i),
+    .ctl_sync_burst_o         (ctl_sync_burst_o),
+    .out_ctl_valid_i          (out_ctl_valid_i),
+    .out_ctl_burst_i          (out_ctl_burst_i),
+    .ctl_kill_o               (ctl_kill_o),
+    .ingress_ctl_overrun_i    (ingress_ctl_overrun_i),
+    .ingress_ctl_skew_i       (ingress_ctl_skew_i),
+    .chest_ctl_release_valid_i(chest_ctl_release_valid_i),
+    .chest_ctl_release_bank_i (chest_ctl_release_bank_i)
 );

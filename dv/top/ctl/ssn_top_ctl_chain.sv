@@ -1,4 +1,5 @@
-// Event probe bound into ssn_ctl: window openings, takes, kills and trailers
+// Event probe bound into ssn_ctl: window openings, bank releases, takes, kills,
+// trailers, skew events and overruns
 module ssn_top_ctl_chain
   import ssn_pkg::*;
   import ssn_top_ctl_pkg::*;
@@ -15,7 +16,10 @@ module ssn_top_ctl_chain
     input logic             out_ctl_valid_i,
     input ssn_burst_t       out_ctl_burst_i,
     input logic [SEQ_N-1:0] ctl_kill_o,
-    input logic             ingress_ctl_overrun_i
+    input logic             ingress_ctl_overrun_i,
+    input logic             ingress_ctl_skew_i,
+    input logic             chest_ctl_release_valid_i,
+    input logic             chest_ctl_release_bank_i
 );
 
   longint cycle = 0;
@@ -39,6 +43,11 @@ module ssn_top_ctl_chain
       for (int s = 0; s < SEQ_N; s++)
         if (ctl_kill_o[s] && !kill_q[s]) kill_cycle[s] = cycle;
       if (ingress_ctl_overrun_i) overrun_pulses++;
+      if (ingress_ctl_skew_i) skew_cycle.push_back(cycle);
+      if (chest_ctl_release_valid_i) begin
+        release_cycle.push_back(cycle);
+        release_bank.push_back(int'(chest_ctl_release_bank_i));
+      end
     end
     kill_q = rst_ni ? ctl_kill_o : '0;
     answer_due_q = rst_ni ? {answer_due_q[BIND_LAT-2:0], sync_ctl_bind_valid_i} : '0;

@@ -21,6 +21,9 @@ package ssn_top_ctl_pkg;
   longint trailer_cycle[int];
   longint kill_cycle[int];
   int overrun_pulses = 0;
+  longint skew_cycle[$];
+  longint release_cycle[$];
+  int release_bank[$];
 
   localparam int FLAG_MISSED = 1;
   localparam int FLAG_LATE = 2;
@@ -257,6 +260,7 @@ package ssn_top_ctl_pkg;
     bit hold = 0;
     int hold_seq = -1;
     bit ready_once = 0;
+    bit open = 0;
     longint held_cycle = 0;
     int stall_per_mille = 1;
     int stall_max = 400;
@@ -307,6 +311,8 @@ package ssn_top_ctl_pkg;
 
         if (ready_once) begin
           ready_once = 1'b0;
+          vif.m_tready <= 1'b1;
+        end else if (open) begin
           vif.m_tready <= 1'b1;
         end else if (hold) begin
           vif.m_tready <= 1'b0;
@@ -1484,6 +1490,515 @@ package ssn_top_ctl_pkg;
       finish();
     endtask
 
+    // Requests that meet at the pins. The probes time each request and count the meetings.
+
+    longint release_to_record = -1;
+    int met[string];
+
+    function void meeting(string name, bit hit, bit required = 1);
+      if (!met.exists(name)) met[name] = 0;
+      if (hit) met[name]++;
+      $display("[%0t] %s: %s", $time, name, hit ? "met" : "missed");
+      if (required) check(hit, $sformatf("%s did not meet", name));
+    endfunction
+
+    // Port cycle of sample set index, known at the negedge before the edge that drives it
+    task wait_sample_edge(longint index, output longint port);
+      @(negedge vif.clk);
+      while (!(drivers[0].index == index && cdrivers[0].beat_next())) @(negedge vif.clk);
+      port = top_cycle + 2;
+    endtask
+
+    // Until the held packet of a burst is offered
+    task wait_offered(exp_burst eb);
+      while (!(vif.m_tvalid && int'(vif.m_tuser[7:0]) == eb.dut_seq)) @(posedge vif.clk);
+      wait_cycles(300);
+    endtask
+
+    // tready rises so that the first beat is taken in cycle first_beat
+    task release_at(longint first_beat);
+      @(negedge vif.clk);
+      while (top_cycle < first_beat - 2) @(negedge vif.clk);
+      check(top_cycle == first_beat - 2, $sformatf("release at cycle %0d came too late for %0d",
+                                                   top_cycle, first_beat));
+      cpmon.hold = 1'b0;
+      cpmon.open = 1'b1;
+    endtask
+
+    task hold_again(exp_burst eb);
+      while (!trailer_cycle.exists(eb.dut_seq)) @(posedge vif.clk);
+      cpmon.open = 1'b0;
+      cpmon.hold = 1'b1;
+    endtask
+
+    // Release a held burst so that its record is written ahead cycles after a write is
+    // accepted (3 for a post, whose decision comes in the third cycle)
+    task write_at_record(exp_burst eb, bit [12:0] addr, bit [31:0] data, int ahead, string name,
+                         output bit [1:0] resp);
+      longint first_beat;
+      longint record;
+      wait_offered(eb);
+      first_beat = top_cycle + 4 + ahead;
+      record = first_beat + release_to_record;
+      fork
+        release_at(first_beat);
+        timed_write(addr, data, record - ahead, resp);
+      join
+      hold_again(eb);
+      check(beat_cycle[eb.dut_seq] == first_beat, $sformatf(
+            "burst %0d: first beat in cycle %0d, released for %0d", eb.model_seq,
+            beat_cycle[eb.dut_seq], first_beat));
+      meeting(name, trailer_cycle[eb.dut_seq] == record && write_cycle == record - ahead);
+    endtask
+
+    // The window of eb binds its bank; a write is accepted in the cycle after the request,
+    // where the controller meets it
+    task write_at_bind(exp_burst eb, longint bind_latency, int index, bit [12:0] addr,
+                       bit [31:0] data, string name, output bit [1:0] resp);
+      longint port;
+      wait_sample_edge(eb.window_start, port);
+      timed_write(addr, data, port + bind_latency + 1, resp);
+      meeting(name, bind_cycle.size() > index && bind_cycle[index] + 1 == write_cycle);
+    endtask
+
+    // Commit into the bank that eb holds, aimed at the release of that bank. A miss
+    // still has a defined outcome, so every try is checked.
+    task commit_at_release(exp_burst eb, longint release_latency, int bank, int set, int look);
+      longint port;
+      longint released;
+      bit [1:0] resp;
+      int earlier = release_cycle.size();
+      axil.write_ok(REG_COEF_BANK, 32'(bank));
+      wait_sample_edge(eb.last_sample, port);
+      timed_write(REG_COEF_COMMIT, 32'(set) | (32'(look) << 8), port + release_latency, resp);
+      while (release_cycle.size() == earlier) @(posedge vif.clk);
+      released = release_cycle[earlier];
+      check(release_bank[earlier] == bank, $sformatf("burst %0d released bank %0d, expected %0d",
+                                                    eb.model_seq, release_bank[earlier], bank));
+      // The controller registers the release, so a write accepted in the next cycle meets it
+      meeting("commit meeting the last release of its bank", write_cycle == released + 1, 0);
+      if (write_cycle > released + 1) begin
+        check(resp == RESP_OKAY, $sformatf("commit %0d cycles after the release refused",
+                                           write_cycle - released));
+      end else begin
+        check(resp == RESP_SLVERR, $sformatf("commit %0d cycles after the release accepted",
+                                             write_cycle - released));
+        axil.read_check(REG_ERROR, 32'(1) << ERR_COEF_COMMIT, 32'h0FF, "after a refused commit");
+        axil.write_ok(REG_ERROR, 32'h1FF);
+        axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      end
+      axil.read_check(REG_COEF_STATUS, 32'(1 | (set << 2) | (look << 6)) << (8 * bank),
+                      32'hFF << (8 * bank), "after a commit at the release");
+    endtask
+
+    // W1C of one bit in the cycle in which the controller sees a skew event
+    task clear_at_skew(longint index, longint skew_latency, bit [12:0] addr, bit [31:0] bits,
+                       string name);
+      longint port;
+      bit [1:0] resp;
+      int earlier = skew_cycle.size();
+      cdrivers[nant - 1].skip_at[index] = 1'b1;
+      wait_sample_edge(index, port);
+      timed_write(addr, bits, port + skew_latency, resp);
+      check(resp == RESP_OKAY, $sformatf("%s answered %0d", name, resp));
+      while (skew_cycle.size() == earlier) @(posedge vif.clk);
+      meeting(name, skew_cycle[earlier] == write_cycle);
+      axil.read_check(addr, bits, bits, name);
+    endtask
+
+    // Post of a staged descriptor accepted in a given cycle, with the bookkeeping of post()
+    task timed_post(exp_burst eb, longint accept, output bit [1:0] resp);
+      bit [31:0] queue_word;
+      timed_write(REG_DESC_POST, 32'd0, accept, resp);
+      check(resp == RESP_OKAY, $sformatf("timed post of burst %0d refused", eb.model_seq));
+      if (resp != RESP_OKAY) return;
+      eb.dut_seq = next_seq;
+      eb.post_cycle = longint'(vif.cycle);
+      next_seq = (next_seq + 1) % 256;
+      axil.read_ok(REG_QUEUE, queue_word);
+      check(queue_word[31:24] == 8'(eb.dut_seq), $sformatf(
+            "QUEUE.LAST_SEQ %0d after a timed post, expected %0d", queue_word[31:24], eb.dut_seq));
+      sb.posted(eb);
+      all.push_back(eb);
+    endtask
+
+    task stage(exp_burst eb);
+      bit [31:0] w[4];
+      eb.desc.to_words(w);
+      for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
+    endtask
+
+    function exp_burst future(exp_burst from, int slot);
+      exp_burst eb = copy_burst(from, slot);
+      ctl_expect x = csb.expect_status(eb, ST_ABORTED, FLAG_ABORTED);
+      x.t_rule = T_SINCE;
+      return eb;
+    endfunction
+
+    task abort_at(exp_burst eb, longint accept, int result);
+      bit [1:0] resp;
+      bit [31:0] value;
+      csb.special[eb.model_seq].abort_cycle = accept;
+      timed_write(REG_ABORT, 32'(eb.dut_seq), accept, resp);
+      check(resp == RESP_OKAY, $sformatf("abort of seq %0d answered %0d", eb.dut_seq, resp));
+      axil.read_check(REG_ABORT_RESULT, (32'(eb.dut_seq) << 8) | 32'(result), 32'h0000_FF03,
+                      $sformatf("after the abort of seq %0d", eb.dut_seq));
+    endtask
+
+    task case_races();
+      exp_burst b[$];
+      exp_burst late;
+      exp_burst far[$];
+      bit [31:0] waiting[6];
+      bit [31:0] value;
+      bit [1:0] resp;
+      longint bind_latency;
+      longint release_latency;
+      longint skew_latency;
+      longint timeout_latency;
+      longint take_latency;
+      longint first_beat;
+      longint record;
+      longint index;
+      longint accept;
+      int set0;
+      int look0;
+      int bank;
+      int slot;
+      int fillers;
+      int pick;
+      longint take_offset[6];
+      int late_count = 1;
+
+      foreach (descs.items[i]) b.push_back(descs.items[i]);
+      if (b.size() != 10 || plan.coef_set.size() != 1 || nant < 2)
+        $fatal(1, "case races needs 10 bursts, one set and two antennas");
+      set0 = plan.coef_set[0];
+      look0 = plan.coef_look[0];
+      bank = plan.coef_bank[0];
+      cpmon.hold = 1'b1;
+      post(b[0]);
+      post(b[1]);
+      start_traffic();
+
+      // Burst 0 gives the latencies from the pins to the window's binding, to the
+      // release of its bank and from the first payload beat to the record
+      wait_index(b[0].window_start + 4);
+      check(bind_cycle.size() == 1, "burst 0: window not opened");
+      bind_latency = bind_cycle[0] - port_cycle(b[0].window_start);
+      wait_offered(b[0]);
+      check(release_cycle.size() == 1, "burst 0: bank not released before its payload");
+      release_latency = release_cycle[0] - port_cycle(b[0].last_sample);
+      first_beat = top_cycle + 4;
+      release_at(first_beat);
+      hold_again(b[0]);
+      check(beat_cycle[b[0].dut_seq] == first_beat, "burst 0: first beat not in its release cycle");
+      release_to_record = trailer_cycle[b[0].dut_seq] - first_beat;
+      $display("latencies: binding %0d, release %0d, first beat to record %0d", bind_latency,
+               release_latency, release_to_record);
+      post(b[2]);
+
+      // From here the case pops the records itself
+      while (!b[0].done) @(posedge vif.clk);
+      smon.busy.get();
+
+      // Skew events: the first gives the latency, the next two meet a W1C of their bits
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+      index = drivers[0].index + 40;
+      check(index + 200 < b[1].window_start, "no room for the skew events before burst 1");
+      cdrivers[nant - 1].skip_at[index] = 1'b1;
+      wait_index(index + 2);
+      while (skew_cycle.size() == 0) @(posedge vif.clk);
+      skew_latency = skew_cycle[0] - port_cycle(index);
+      $display("skew event at the controller %0d cycles after the ports", skew_latency);
+      axil.write_ok(REG_ERROR, 32'(1) << ERR_SKEW);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+      axil.read_check(REG_ERROR, 32'd0, 32'(1) << ERR_SKEW, "ERROR.SKEW cleared");
+      clear_at_skew(drivers[0].index + 30, skew_latency, REG_ERROR, 32'(1) << ERR_SKEW,
+                    "ERROR.SKEW cleared in the cycle of a skew event");
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_INPUT);
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'(1) << IRQ_INPUT, "IRQ_STATUS.INPUT cleared");
+      clear_at_skew(drivers[0].index + 30, skew_latency, REG_IRQ_STATUS, 32'(1) << IRQ_INPUT,
+                    "IRQ_STATUS.INPUT cleared in the cycle of a skew event");
+      check_counter(REG_CNT_SKEW, 3, "CNT_SKEW");
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.write_ok(REG_IRQ_STATUS, 32'h3F);
+
+      // Burst 1: a window write into the bank it binds, then a pop of the empty queue
+      axil.write_ok(REG_COEF_BANK, 32'(bank));
+      write_at_bind(b[1], bind_latency, 1, REG_COEF_WINDOW + 13'd40,
+                    ~plan.coef_words[set0][10], "window write meeting a binding of its bank",
+                    resp);
+      check(resp == RESP_SLVERR, "window write meeting the binding accepted");
+      repeat (BIND_LAT + 1) @(posedge vif.clk);
+      axil.read_check(REG_ERROR, 32'(1) << ERR_COEF_BOUND, 32'h0FF, "after the window write");
+      axil.read_check(REG_COEF_STATUS, 32'(3 | (set0 << 2) | (look0 << 6)) << (8 * bank),
+                      32'hFF << (8 * bank), "bank valid and bound after the window write");
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      commit_at_release(b[1], release_latency, bank, set0, look0);
+      axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "queue empty before the record of burst 1");
+      write_at_record(b[1], REG_CPL_POP, 32'd0, 0, "pop of the empty queue meeting a record", resp);
+      check(resp == RESP_SLVERR, "pop of the empty queue meeting a record accepted");
+      axil.read_check(REG_ERROR, 32'(1) << ERR_POP_EMPTY, 32'h0FF, "after the refused pop");
+      axil.read_check(REG_CPL0, 32'h8000_0000 | 32'(b[1].dut_seq), 32'h8000_00FF,
+                      "record written in the cycle of the refused pop");
+      smon.drain();
+      axil.write_ok(REG_ERROR, 32'h1FF);
+      axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
+      post(b[3]);
+
+      // Burst 2: the same set committed into the other bank as its window opens, so it
+      // binds there; then an abort in the cycle of its record
+      bank = 1 - bank;
+      load_bank(bank, plan.coef_words[set0]);
+      write_at_bind(b[2], bind_latency, 2, REG_COEF_COMMIT, 32'(set0) | (32'(look0) << 8),
+                    "commit meeting a window opening", resp);
+      check(resp == RESP_OKAY, "commit meeting a window opening refused");
+      repeat (BIND_LAT + 1) @(posedge vif.clk);
+      axil.read_check(REG_COEF_STATUS, 32'(3 | (set0 << 2) | (look0 << 6)) << (8 * bank), '1,
+                      "burst 2 binds the bank committed in its window's cycle");
+      commit_at_release(b[2], release_latency, bank, set0, look0);
+      write_at_record(b[2], REG_ABORT, 32'(b[2].dut_seq), 0, "abort meeting the record", resp);
+      check(resp == RESP_OKAY, "abort meeting the record refused");
+      axil.read_check(REG_ABORT_RESULT, (32'(b[2].dut_seq) << 8) | 32'd3, 32'h0000_FF03,
+                      "abort meeting the record");
+      check_counter(REG_CNT_ABORTED, 0, "CNT_ABORTED after an abort that met the record");
+      for (int i = 0; i < 6; i++) axil.read_ok(REG_CPL0 + 13'(4 * i), waiting[i]);
+      post(b[4]);
+
+      // Burst 3: a pop of the record of burst 2 in the cycle burst 3's is written
+      commit_at_release(b[3], release_latency, bank, set0, look0);
+      axil.read_check(REG_QUEUE, 32'h0001_0000, 32'h003F_0000, "one record waiting");
+      write_at_record(b[3], REG_CPL_POP, 32'd0, 0, "pop meeting a record", resp);
+      check(resp == RESP_OKAY, "pop of a waiting record refused while another was written");
+      sb.completion(waiting);
+      axil.read_check(REG_QUEUE, 32'h0001_0000, 32'h003F_0000, "one record after the pop");
+      smon.drain();
+      axil.read_check(REG_IRQ_STATUS, 32'd0, 32'(1) << IRQ_CPL, "CPL cleared before burst 4");
+      post(b[5]);
+
+      // Burst 4: a W1C of IRQ_STATUS.CPL in the cycle of its record
+      commit_at_release(b[4], release_latency, bank, set0, look0);
+      write_at_record(b[4], REG_IRQ_STATUS, 32'(1) << IRQ_CPL, 0,
+                      "IRQ_STATUS.CPL cleared in the cycle of a record", resp);
+      check(resp == RESP_OKAY, "W1C of IRQ_STATUS refused");
+      axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CPL, 32'(1) << IRQ_CPL,
+                      "IRQ_STATUS.CPL cleared in the cycle of a record");
+      check_irq_pin(1, "with CPL set by the record that met its clear");
+      smon.drain();
+
+      // Burst 5: a post decided in the cycle of its record. Burst 6 is posted after it,
+      // so that the late descriptor completes before the timeout below.
+      commit_at_release(b[5], release_latency, bank, set0, look0);
+      late = filler(b[5]);
+      stage(late);
+      wait_offered(b[5]);
+      first_beat = top_cycle + 8;
+      record = first_beat + release_to_record;
+      fork
+        release_at(first_beat);
+        timed_post(late, record - 3, resp);
+      join
+      hold_again(b[5]);
+      meeting("post decision meeting a record", trailer_cycle[b[5].dut_seq] == record &&
+              write_cycle + 3 == record);
+      post(b[6]);
+      while (!trailer_cycle.exists(late.dut_seq)) @(posedge vif.clk);
+      smon.drain();
+
+      // Burst 6 times out on a TIMEOUT written late, which gives the latency from that
+      // write to the timeout
+      commit_at_release(b[6], release_latency, bank, set0, look0);
+      expect_timeout(b[6], 1);
+      void'(csb.expect_status(b[6], ST_TIMEOUT, FLAG_TIMEOUT));
+      wait_offered(b[6]);
+      timed_write(REG_TIMEOUT, 32'd1, top_cycle + 4, resp);
+      accept = write_cycle;
+      while (!kill_cycle.exists(b[6].dut_seq) && top_cycle < accept + 200) @(posedge vif.clk);
+      axil.write_ok(REG_TIMEOUT, 32'd0);
+      if (!kill_cycle.exists(b[6].dut_seq)) $fatal(1, "burst 6 not killed by TIMEOUT 1");
+      timeout_latency = kill_cycle[b[6].dut_seq] - 1 - accept;
+      $display("timeout %0d cycles after the write of TIMEOUT", timeout_latency);
+      cpmon.hold = 1'b0;
+      cpmon.open = 1'b1;
+      hold_again(b[6]);
+      smon.drain();
+      post(b[7]);
+
+      // Burst 7: its record in the cycle its timeout fires
+      commit_at_release(b[7], release_latency, bank, set0, look0);
+      wait_offered(b[7]);
+      first_beat = top_cycle + 4 + timeout_latency;
+      record = first_beat + release_to_record;
+      fork
+        release_at(first_beat);
+        timed_write(REG_TIMEOUT, 32'd1, record - timeout_latency, resp);
+      join
+      accept = write_cycle;
+      hold_again(b[7]);
+      axil.write_ok(REG_TIMEOUT, 32'd0);
+      meeting("timeout meeting the record", trailer_cycle[b[7].dut_seq] == record &&
+              accept + timeout_latency == record);
+      check(!kill_cycle.exists(b[7].dut_seq), "burst 7 killed by a timeout that met its record");
+      cpmon.hold = 1'b0;
+      smon.drain();
+      check(met.exists("commit meeting the last release of its bank") &&
+                met["commit meeting the last release of its bank"] > 0,
+            "no commit met the release of its bank");
+
+      // Burst 8 is held until burst 9 has ended too. TIMEOUT then times out burst 8,
+      // burst 9 becomes the oldest in the next cycle and times out one cycle later, in
+      // the cycle of its abort.
+      cpmon.hold = 1'b1;
+      post(b[8]);
+      post(b[9]);
+      expect_timeout(b[8], 1);
+      void'(csb.expect_status(b[8], ST_TIMEOUT, FLAG_TIMEOUT));
+      expect_timeout(b[9], 1, 1);
+      void'(csb.expect_status(b[9], ST_ABORTED, FLAG_ABORTED | FLAG_TIMEOUT));
+      wait_offered(b[8]);
+      wait_index(b[9].last_sample + 200);
+      timed_write(REG_TIMEOUT, 32'd1, top_cycle + 4, resp);
+      accept = write_cycle;
+      timed_write(REG_ABORT, 32'(b[9].dut_seq), accept + timeout_latency + 2, resp);
+      record = write_cycle;
+      axil.write_ok(REG_TIMEOUT, 32'd0);
+      axil.read_check(REG_ABORT_RESULT, (32'(b[9].dut_seq) << 8) | 32'd2, 32'h0000_FF03,
+                      "abort meeting a timeout");
+      check(kill_cycle.exists(b[8].dut_seq) &&
+                kill_cycle[b[8].dut_seq] == accept + timeout_latency + 1,
+            "burst 8 did not time out as burst 6 did");
+      // Killed by its timeout alone, burst 9 would show the kill a cycle earlier, and
+      // aborted first it would carry no timeout flag
+      meeting("abort meeting a timeout of the same burst", kill_cycle.exists(b[9].dut_seq) &&
+              kill_cycle[b[9].dut_seq] == record + 1);
+      cpmon.hold = 1'b0;
+      cpmon.open = 1'b1;
+      while (!trailer_cycle.exists(b[9].dut_seq)) @(posedge vif.clk);
+      cpmon.open = 1'b0;
+      smon.drain();
+
+      // Descriptors with windows far ahead: an abort in the cycle of the take
+      axil.read_ok(REG_TIME, value);
+      slot = int'(value[31:16]) + 2000;
+      for (int i = 0; i < 3; i++) far.push_back(future(b[0], slot + i));
+      stage(far[0]);
+      timed_post(far[0], top_cycle + 4, resp);
+      accept = write_cycle;
+      stage(far[1]);
+      timed_post(far[1], top_cycle + 4, resp);
+      check(take_cycle.exists(far[0].dut_seq) && !take_cycle.exists(far[1].dut_seq),
+            "the first far descriptor is not alone in sync");
+      $display("take %0d cycles after the post", take_cycle[far[0].dut_seq] - accept);
+      abort_at(far[0], top_cycle + 4, 2);
+      check(kill_cycle.exists(far[0].dut_seq) && kill_cycle[far[0].dut_seq] == write_cycle + 1,
+            "kill bit not set in the cycle after the abort");
+      while (!take_cycle.exists(far[1].dut_seq)) @(posedge vif.clk);
+      take_latency = take_cycle[far[1].dut_seq] - csb.special[far[0].model_seq].abort_cycle;
+      $display("next head taken %0d cycles after the abort of the one in sync", take_latency);
+      stage(far[2]);
+      timed_post(far[2], top_cycle + 4, resp);
+      // The abort of the one in sync frees sync for the next head, and a second abort
+      // goes out as soon as the first is answered
+      accept = top_cycle + 4;
+      csb.special[far[1].model_seq].abort_cycle = accept;
+      csb.special[far[2].model_seq].abort_cycle = accept + take_latency;
+      timed_write(REG_ABORT, 32'(far[1].dut_seq), accept, resp);
+      timed_write(REG_ABORT, 32'(far[2].dut_seq), accept + take_latency, resp);
+      meeting("abort meeting the take", take_cycle.exists(far[2].dut_seq) &&
+              take_cycle[far[2].dut_seq] == write_cycle);
+      axil.read_check(REG_ABORT_RESULT, (32'(far[2].dut_seq) << 8) | 32'd1, 32'h0000_FF03,
+                      "abort meeting the take");
+
+      // Late descriptors queued behind a far one are taken one after another once it is
+      // aborted. The first round gives the cycles of those takes, the second puts the
+      // decision of a post on one of them.
+      for (int round = 0; round < 2; round++) begin
+        exp_burst head = future(b[0], slot + 3 + round);
+        exp_burst queued[$];
+        while (!sb.finished()) begin
+          smon.drain();
+          wait_cycles(100);
+        end
+        stage(head);
+        timed_post(head, top_cycle + 4, resp);
+        for (int i = 0; i < 6; i++) begin
+          queued.push_back(filler(b[0]));
+          post(queued[i]);
+        end
+        late = filler(b[0]);
+        stage(late);
+        accept = top_cycle + 4;
+        csb.special[head.model_seq].abort_cycle = accept;
+        timed_write(REG_ABORT, 32'(head.dut_seq), accept, resp);
+        if (round == 0) begin
+          while (!take_cycle.exists(queued[5].dut_seq)) @(posedge vif.clk);
+          pick = -1;
+          foreach (queued[i]) begin
+            take_offset[i] = take_cycle[queued[i].dut_seq] - accept;
+            if (pick < 0 && take_offset[i] >= 6) pick = i;
+          end
+          $display("late descriptors taken %p cycles after the abort", take_offset);
+          if (pick < 0) $fatal(1, "no take far enough from the abort for a post");
+          post(late);
+        end else begin
+          timed_post(late, accept + take_offset[pick] - 3, resp);
+          meeting("post decision meeting a take", take_cycle.exists(queued[pick].dut_seq) &&
+                  take_cycle[queued[pick].dut_seq] == write_cycle + 3);
+        end
+        axil.read_check(REG_ABORT_RESULT, (32'(head.dut_seq) << 8) | 32'd2, 32'h0000_FF03,
+                        "abort of a far descriptor in sync");
+        late_count += 7;
+      end
+      smon.busy.put();
+
+      // Sequence numbers wrap: late fillers until LAST_SEQ has passed 255. The bound
+      // monitors key bursts by sequence number, so the finished ones are forgotten first.
+      while (!sb.finished()) @(posedge vif.clk);
+      timing_by_seq.delete();
+      fillers = 0;
+      while (next_seq != 3 || fillers < 10) begin
+        post(filler(b[0]));
+        fillers++;
+      end
+      $display("%0d late fillers, the next sequence number is %0d", fillers, next_seq);
+
+      while (!sb.finished()) @(posedge vif.clk);
+      smon.busy.get();
+
+      // Slot numbers wrap at 16 bits. This comes last, because the fillers' slot then
+      // lies ahead again, and after the files' last mark, so that the block's own slot
+      // timer runs on from our marks.
+      wait_index(plan.samples + 10);
+      axil.write_ok(REG_SLOT_NEXT, 32'h0000_FFFE);
+      index = drivers[0].index + 20;
+      foreach (cdrivers[a]) cdrivers[a].mark_at[index] = 1'b1;
+      wait_index(index + 4);
+      check_time(16'hFFFE, index, "after a mark with SLOT_NEXT 0xFFFE");
+      wait_index(index + plan.slot_len + 4);
+      check_time(16'hFFFF, index + plan.slot_len, "one slot after slot 0xFFFE");
+      wait_index(index + 2 * plan.slot_len + 4);
+      check_time(0, index + 2 * plan.slot_len, "two slots after slot 0xFFFE");
+      axil.write_ok(REG_SLOT_NEXT, 32'h0000_FFFF);
+      index = drivers[0].index + 20;
+      foreach (cdrivers[a]) cdrivers[a].mark_at[index] = 1'b1;
+      wait_index(index + 4);
+      check_time(16'hFFFF, index, "after a mark with SLOT_NEXT 0xFFFF");
+      wait_index(index + plan.slot_len + 4);
+      check_time(0, index + plan.slot_len, "one slot after slot 0xFFFF");
+
+      check_counter(REG_CNT_LATE, fillers + late_count, "CNT_LATE");
+      check_counter(REG_CNT_TIMEOUT, 2, "CNT_TIMEOUT");
+      check_counter(REG_CNT_ABORTED, 6, "CNT_ABORTED");
+      check_counter(REG_CNT_SKEW, 3, "CNT_SKEW");
+      axil.write_ok(REG_IRQ_STATUS, 32'h3F);
+      smon.busy.put();
+      foreach (met[name]) $display("meeting %s: %0d", name, met[name]);
+      finish();
+    endtask
+
     task run();
       start_up();
       case (case_name)
@@ -1496,6 +2011,7 @@ package ssn_top_ctl_pkg;
         "drop": case_drop();
         "reset": case_reset();
         "regs": case_regs();
+        "races": case_races();
         default: $fatal(1, "unknown case %s", case_name);
       endcase
     endtask
