@@ -33,5 +33,8 @@ bind ssn_ctl ssn_top_ctl_chain u_tb_ctl_chain (
     .ingress_ctl_overrun_i    (ingress_ctl_overrun_i),
     .ingress_ctl_skew_i       (ingress_ctl_skew_i),
     .chest_ctl_release_valid_i(chest_ctl_release_valid_i),
-    .chest_ctl_release_bank_i (chest_ctl_release_bank_i)
+    .chest_ctl_release_bank_i (chest_ctl_release_bank_i),
+    .sync_ctl_sched_valid_i   (sync_ctl_sched_valid_i),
+    .sync_ctl_sched_seq_i     (sync_ctl_sched_seq_i),
+    .sync_ctl_sched_last_i    (sync_ctl_sched_last_i)
 );

@@ -1,25 +1,28 @@
 // Event probe bound into ssn_ctl: window openings, bank releases, takes, kills,
-// trailers, skew events and overruns
+// trailers, skew events, overruns and the last samples that sync schedules
 module ssn_top_ctl_chain
   import ssn_pkg::*;
   import ssn_top_ctl_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             sync_ctl_bind_valid_i,
-    input logic [SET_W-1:0] sync_ctl_bind_set_i,
-    input logic             ctl_sync_bind_ok_o,
-    input logic             ctl_sync_bind_bank_o,
-    input logic             ctl_sync_valid_o,
-    input logic             ctl_sync_ready_i,
-    input ssn_burst_t       ctl_sync_burst_o,
-    input logic             out_ctl_valid_i,
-    input ssn_burst_t       out_ctl_burst_i,
-    input logic [SEQ_N-1:0] ctl_kill_o,
-    input logic             ingress_ctl_overrun_i,
-    input logic             ingress_ctl_skew_i,
-    input logic             chest_ctl_release_valid_i,
-    input logic             chest_ctl_release_bank_i
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              sync_ctl_bind_valid_i,
+    input logic [SET_W-1:0]  sync_ctl_bind_set_i,
+    input logic              ctl_sync_bind_ok_o,
+    input logic              ctl_sync_bind_bank_o,
+    input logic              ctl_sync_valid_o,
+    input logic              ctl_sync_ready_i,
+    input ssn_burst_t        ctl_sync_burst_o,
+    input logic              out_ctl_valid_i,
+    input ssn_burst_t        out_ctl_burst_i,
+    input logic [SEQ_N-1:0]  ctl_kill_o,
+    input logic              ingress_ctl_overrun_i,
+    input logic              ingress_ctl_skew_i,
+    input logic              chest_ctl_release_valid_i,
+    input logic              chest_ctl_release_bank_i,
+    input logic              sync_ctl_sched_valid_i,
+    input logic [SEQ_W-1:0]  sync_ctl_sched_seq_i,
+    input logic [TIME_W-1:0] sync_ctl_sched_last_i
 );
 
   longint cycle = 0;
@@ -44,6 +47,8 @@ module ssn_top_ctl_chain
         if (ctl_kill_o[s] && !kill_q[s]) kill_cycle[s] = cycle;
       if (ingress_ctl_overrun_i) overrun_pulses++;
       if (ingress_ctl_skew_i) skew_cycle.push_back(cycle);
+      if (sync_ctl_sched_valid_i)
+        sched_last[int'(sync_ctl_sched_seq_i)] = longint'(sync_ctl_sched_last_i);
       if (chest_ctl_release_valid_i) begin
         release_cycle.push_back(cycle);
         release_bank.push_back(int'(chest_ctl_release_bank_i));

@@ -24,6 +24,7 @@ package ssn_top_ctl_pkg;
   longint skew_cycle[$];
   longint release_cycle[$];
   int release_bank[$];
+  longint sched_last[int];
 
   localparam int FLAG_MISSED = 1;
   localparam int FLAG_LATE = 2;
@@ -65,6 +66,7 @@ package ssn_top_ctl_pkg;
   class ctl_scoreboard extends top_scoreboard;
     ctl_expect special[int];
     int cut_packets = 0;
+    longint t_done_of[int];
 
     function ctl_expect expect_status(exp_burst eb, int status, int flags);
       ctl_expect x = new();
@@ -143,6 +145,8 @@ package ssn_top_ctl_pkg;
       int crc_pass = w[2][11:0];
       int cw_done = w[2][23:12];
       longint t_done = w[4];
+
+      t_done_of[seq] = t_done;
 
       // Every packet leaves before the record is written
       if (trailer_cycle.exists(seq) && last_beat_cycle.exists(seq))
@@ -1509,6 +1513,24 @@ package ssn_top_ctl_pkg;
       port = top_cycle + 2;
     endtask
 
+    // Port cycle of a sample set that the drivers have not presented yet, from their
+    // accumulator as it stands at a negedge
+    function longint future_port(longint index);
+      int acc = cdrivers[0].acc;
+      longint next = drivers[0].index;
+      longint edges = 0;
+      if (index < next) return port_cycle(index);
+      forever begin
+        edges++;
+        acc += SAMPLE_STEP;
+        if (acc >= SAMPLE_WRAP) begin
+          acc -= SAMPLE_WRAP;
+          if (next == index) return top_cycle + edges + 1;
+          next++;
+        end
+      end
+    endfunction
+
     // Until the held packet of a burst is offered
     task wait_offered(exp_burst eb);
       while (!(vif.m_tvalid && int'(vif.m_tuser[7:0]) == eb.dut_seq)) @(posedge vif.clk);
@@ -1669,10 +1691,14 @@ package ssn_top_ctl_pkg;
       int pick;
       longint take_offset[6];
       int late_count = 1;
+      longint start;
+      longint start_set;
+      longint start_offset;
+      longint record_gap;
 
       foreach (descs.items[i]) b.push_back(descs.items[i]);
-      if (b.size() != 10 || plan.coef_set.size() != 1 || nant < 2)
-        $fatal(1, "case races needs 10 bursts, one set and two antennas");
+      if (b.size() != 14 || plan.coef_set.size() != 1 || nant < 2)
+        $fatal(1, "case races needs 14 bursts, one set and two antennas");
       set0 = plan.coef_set[0];
       look0 = plan.coef_look[0];
       bank = plan.coef_bank[0];
@@ -1701,6 +1727,15 @@ package ssn_top_ctl_pkg;
       // From here the case pops the records itself
       while (!b[0].done) @(posedge vif.clk);
       smon.busy.get();
+      // t_done starts a fixed number of cycles after the port cycle of a sample set near
+      // the scheduled last one; which set and how many cycles come from burst 0
+      start = trailer_cycle[b[0].dut_seq] - csb.t_done_of[b[0].dut_seq];
+      start_set = 0;
+      while (port_cycle(sched_last[b[0].dut_seq] + start_set) > start) start_set--;
+      while (port_cycle(sched_last[b[0].dut_seq] + start_set + 1) <= start) start_set++;
+      start_offset = start - port_cycle(sched_last[b[0].dut_seq] + start_set);
+      $display("t_done starts %0d cycles after the sample set %0d from the scheduled last one",
+               start_offset, start_set);
 
       // Skew events: the first gives the latency, the next two meet a W1C of their bits
       axil.write_ok(REG_ERROR, 32'h1FF);
@@ -1880,6 +1915,51 @@ package ssn_top_ctl_pkg;
       cpmon.open = 1'b0;
       smon.drain();
 
+      // Two pairs: the first burst of each is held, the second aborted in a data symbol,
+      // so that its record waits behind the first one's packet. The first pair gives the
+      // gap between the two records, the second writes the record in the cycle in which
+      // its t_done would start.
+      for (int pair = 0; pair < 2; pair++) begin
+        exp_burst held = b[10 + 2 * pair];
+        exp_burst cut = b[11 + 2 * pair];
+        cpmon.hold = 1'b1;
+        post(held);
+        post(cut);
+        void'(csb.expect_status(cut, ST_ABORTED, FLAG_ABORTED));
+        wait_offered(held);
+        wait_index(cut.preamble + 2 * cut.desc.sym_len() + cut.desc.sym_len() / 2);
+        check(sched_last.exists(cut.dut_seq), "no last sample scheduled for the aborted burst");
+        abort(cut.dut_seq, 2);
+        if (pair == 0) begin
+          wait_index(cut.last_sample + 100);
+          first_beat = top_cycle + 4;
+        end else begin
+          @(negedge vif.clk);
+          start = future_port(sched_last[cut.dut_seq] + start_set) + start_offset;
+          first_beat = start - record_gap - release_to_record;
+          check(first_beat > top_cycle + 100, "no time left to release the held burst");
+        end
+        release_at(first_beat);
+        while (!trailer_cycle.exists(cut.dut_seq)) @(posedge vif.clk);
+        cpmon.open = 1'b0;
+        smon.drain();
+        if (pair == 0) begin
+          record_gap = trailer_cycle[cut.dut_seq] - trailer_cycle[held.dut_seq];
+          start = port_cycle(sched_last[cut.dut_seq] + start_set) + start_offset;
+          $display("aborted burst's record %0d cycles after the held one's", record_gap);
+          check(trailer_cycle[cut.dut_seq] - csb.t_done_of[cut.dut_seq] == start, $sformatf(
+                "burst 11: t_done starts in cycle %0d, expected %0d as for burst 0",
+                trailer_cycle[cut.dut_seq] - csb.t_done_of[cut.dut_seq], start));
+        end else begin
+          meeting("record in the cycle in which t_done starts",
+                  trailer_cycle[cut.dut_seq] == start);
+          check(csb.t_done_of[cut.dut_seq] == 0, $sformatf(
+                "burst 13: t_done %0d with its record in the cycle in which t_done starts",
+                csb.t_done_of[cut.dut_seq]));
+        end
+      end
+      cpmon.hold = 1'b0;
+
       // Descriptors with windows far ahead: an abort in the cycle of the take
       axil.read_ok(REG_TIME, value);
       slot = int'(value[31:16]) + 2000;
@@ -1991,7 +2071,7 @@ package ssn_top_ctl_pkg;
 
       check_counter(REG_CNT_LATE, fillers + late_count, "CNT_LATE");
       check_counter(REG_CNT_TIMEOUT, 2, "CNT_TIMEOUT");
-      check_counter(REG_CNT_ABORTED, 6, "CNT_ABORTED");
+      check_counter(REG_CNT_ABORTED, 8, "CNT_ABORTED");
       check_counter(REG_CNT_SKEW, 3, "CNT_SKEW");
       axil.write_ok(REG_IRQ_STATUS, 32'h3F);
       smon.busy.put();
