@@ -684,10 +684,120 @@ a directed sequence, listed with the tests below. That environment reuses
 these classes and reads two event probes, which are bound in every run:
 ``ssn_top_ctl_probe`` at the pins and the demapper output, and
 ``ssn_top_ctl_chain`` inside ``ssn_ctl`` (window openings and the bank bound,
-takes, kills, trailers and overrun pulses). Its sample driver puts random data
+bank releases, takes, kills, trailers, overrun pulses, skew events and the last
+sample that sync schedules for each burst). Its sample driver puts random data
 on the ports between samples. Every case ends by checking ``CNT_COMPLETED``,
 ``QUEUE``, ``CPL0``, ``ERROR`` and ``CNT_OVERRUN``, and that a pop of the empty
 queue is refused with ``ERROR.POP_EMPTY``.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+The Interface specification (section Requests that meet) gives the outcome
+wherever two requests meet on one resource in the same cycle.
+``top_ctl_races`` creates these meetings through the pins. The probes only
+time a request and confirm that it met the other one, and a meeting that does
+not happen fails the test. The outcome is read back over AXI4-Lite and from
+the records and packets.
+
+Most requests are aimed from a latency that the case measures on an earlier
+event of the same kind in the same run. The payload of every burst is held
+with ``m_axis_tready`` low until its first beat is offered, and then released
+with ``tready`` high, so its record follows the first beat by a fixed number
+of cycles and a write can be placed on the record's cycle. Note that the
+controller registers bind requests and bank releases, so a write meets a
+window opening or a release when it is accepted in the cycle after the
+request. A kill bit rises in the cycle after its abort or timeout, and a post
+is decided in the third cycle after it is accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Top-level test and how the cycle is reached
+   * - Post decision and the block taking the head descriptor
+     - ``top_ctl_races``. Six late descriptors wait behind one whose window
+       lies far ahead, and its abort frees sync, which then takes them one
+       after another. A first round gives the take cycles, and in a second
+       round a post is decided in the cycle of a take.
+   * - Post decision and a completion written
+     - ``top_ctl_races``, a post decided in the cycle of the record of burst 5
+   * - Post with ``DESC_DEPTH`` outstanding
+     - ``top_ctl_full``, ``top_ctl_full4``, ``top_ctl_credit4`` and
+       ``top_ctl_credit32``. This is a state rather than two requests.
+   * - Completion written and completion popped
+     - ``top_ctl_races``: a pop of the empty queue in the cycle of the record
+       of burst 1, and a pop of the record of burst 2 in the cycle of the
+       record of burst 3
+   * - Read and write on AXI4-Lite
+     - ``top_ctl_regs``, a read and a write of ``BACKOFF`` accepted in one
+       cycle
+   * - Abort and the completion of that burst
+     - ``top_ctl_races``, an abort in the cycle of the record of burst 2
+   * - Abort of a queued descriptor and the block taking it
+     - ``top_ctl_races``. The abort of a descriptor in sync frees sync, and
+       the next head is aborted in the cycle in which it is taken.
+   * - Commit and a window opening
+     - ``top_ctl_coef_timeout`` accepts the commit in the cycle of the bind
+       request, ``top_ctl_races`` in the cycle after it (burst 2). In both
+       the window binds the bank just committed.
+   * - Window write and a window opening that binds that bank
+     - ``top_ctl_races``, burst 1
+   * - Window write or commit into a bank and the release of that bank's
+       last binding
+     - ``top_ctl_races``, a commit aimed at the release of each of bursts 1
+       to 7. The release moves by a cycle with the sample cadence, so the
+       case requires at least one meeting and checks every other commit
+       against its side of the release. No window write is aimed at a
+       release.
+   * - Timeout and the completion of that burst
+     - ``top_ctl_races``, burst 7, with ``TIMEOUT`` written so that it would
+       fire in the cycle of the record
+   * - Abort and timeout of one burst
+     - ``top_ctl_races``. Burst 8 is held past the end of burst 9, then
+       ``TIMEOUT`` times out burst 8, and burst 9 times out two cycles later,
+       in the cycle of its abort.
+   * - Start of a burst's ``t_done`` count and its completion
+     - ``top_ctl_races``. Burst 13 is aborted in a data symbol, and its
+       record waits behind the held packet of burst 12. The packet is
+       released so that the record is written in the cycle in which
+       ``t_done`` starts, which burst 0 and the pair of bursts 10 and 11
+       locate from the last sample that sync schedules.
+   * - Window opening and the release of the same bank
+     - Not created at the top level
+   * - Write of 1 to an ``IRQ_STATUS`` or ``ERROR`` bit and an event that
+       sets it
+     - ``top_ctl_races``: ``IRQ_STATUS.CPL`` with the record of burst 4,
+       ``ERROR.SKEW`` and ``IRQ_STATUS.INPUT`` with skew events
+   * - Counter at 0xFFFFFFFF and its event
+     - Not reachable in a simulation (below)
+
+The counters and wrapping fields are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter or field
+     - Width
+     - Top-level test
+   * - ``CNT_REFUSED`` to ``CNT_COMPLETED``
+     - 32 bits, saturating
+     - None reaches saturation. The fastest event, a refused post, takes at
+       least 6 cycles, so 2^32 of them take about 2.6·10^10 cycles, and no
+       testbench forces a counter. The tests check the exact counts at small
+       values.
+   * - Sequence number (``QUEUE.LAST_SEQ``, ``CPL0.seq``)
+     - 8 bits, wrapping
+     - ``top_ctl_races``, 259 accepted posts. ``LAST_SEQ`` after every post
+       and the ``seq`` of every record are checked through 255 and on to 2.
+   * - Slot number (``TIME[31:16]``)
+     - 16 bits, wrapping
+     - ``top_ctl_races``: a mark with ``SLOT_NEXT`` 0xFFFE, the block's own
+       slots 0xFFFF and 0 after it, then a mark with 0xFFFF and slot 0 after
+       it
+   * - ``SAMPLE_COUNT``
+     - 32 bits, wrapping
+     - Not reachable (2^32 sample sets take about 8·10^10 cycles)
 
 Top-level tests
 ---------------
@@ -940,6 +1050,20 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
        the mark after it. ``CNT_SKEW``, ``ERROR.SKEW``, ``SAMPLE_COUNT``
        counting the set once, ``irq_o`` under the ``INPUT`` mask,
        ``CNT_MISSED`` and ``IRQ_STATUS.MISSED``. Both bursts exact.
+   * - ``top_ctl_races``
+     - 14 bursts three symbols apart, each payload held until it is released
+       for a chosen cycle. Writes in the cycle of a record, window and commit
+       writes against bind requests and bank releases, clears against skew
+       events, a timeout and an abort of one burst in one cycle, a record in
+       the cycle in which its ``t_done`` starts, aborts and a post against
+       takes, then late descriptors up to sequence number 2 after 255 and
+       marks with ``SLOT_NEXT`` 0xFFFE and 0xFFFF (see `Requests that
+       meet`_).
+     - The outcome of every meeting as the specification gives it, each
+       meeting confirmed by the probes, every record and packet in order,
+       ``CNT_LATE``, ``CNT_TIMEOUT``, ``CNT_ABORTED`` and ``CNT_SKEW``,
+       ``LAST_SEQ`` and the record's ``seq`` across the wrap, ``TIME`` across
+       slot 0xFFFF
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
 ``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
@@ -1063,7 +1187,7 @@ Tiers and simulators of the other tests:
        ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4``,
        ``rand_late_window``, ``top_dc_offset``, ``top_level_low``,
        ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
-       ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
+       ``top_backoff``, ``top_detect``, ``top_ctl_regs``, ``top_ctl_races``,
        ``build_lanes192_refused``, ``build_llr5_orders`` and
        ``build_llr7_orders`` run in the simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
