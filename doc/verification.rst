@@ -745,11 +745,10 @@ is decided in the third cycle after it is accepted.
      - ``top_ctl_races``, burst 1
    * - Window write or commit into a bank and the release of that bank's
        last binding
-     - ``top_ctl_races``, a commit aimed at the release of each of bursts 1
-       to 7. The release moves by a cycle with the sample cadence, so the
-       case requires at least one meeting and checks every other commit
-       against its side of the release. No window write is aimed at a
-       release.
+     - ``top_ctl_races``, a commit at the release by bursts 1, 3, 5 and 7
+       and a window write at the release by bursts 2, 4 and 6. The release
+       follows a sample set by a fixed number of cycles, counted from the
+       last sample that sync schedules, which burst 0 gives.
    * - Timeout and the completion of that burst
      - ``top_ctl_races``, burst 7, with ``TIMEOUT`` written so that it would
        fire in the cycle of the record

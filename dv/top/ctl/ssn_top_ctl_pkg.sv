@@ -1553,24 +1553,24 @@ package ssn_top_ctl_pkg;
       cpmon.hold = 1'b1;
     endtask
 
-    // Release a held burst so that its record is written ahead cycles after a write is
-    // accepted (3 for a post, whose decision comes in the third cycle)
-    task write_at_record(exp_burst eb, bit [12:0] addr, bit [31:0] data, int ahead, string name,
+    // Release a held burst so that its record is written in the cycle in which a write
+    // is accepted
+    task write_at_record(exp_burst eb, bit [12:0] addr, bit [31:0] data, string name,
                          output bit [1:0] resp);
       longint first_beat;
       longint record;
       wait_offered(eb);
-      first_beat = top_cycle + 4 + ahead;
+      first_beat = top_cycle + 4;
       record = first_beat + release_to_record;
       fork
         release_at(first_beat);
-        timed_write(addr, data, record - ahead, resp);
+        timed_write(addr, data, record, resp);
       join
       hold_again(eb);
       check(beat_cycle[eb.dut_seq] == first_beat, $sformatf(
             "burst %0d: first beat in cycle %0d, released for %0d", eb.model_seq,
             beat_cycle[eb.dut_seq], first_beat));
-      meeting(name, trailer_cycle[eb.dut_seq] == record && write_cycle == record - ahead);
+      meeting(name, trailer_cycle[eb.dut_seq] == record && write_cycle == record);
     endtask
 
     // The window of eb binds its bank; a write is accepted in the cycle after the request,
@@ -1583,34 +1583,49 @@ package ssn_top_ctl_pkg;
       meeting(name, bind_cycle.size() > index && bind_cycle[index] + 1 == write_cycle);
     endtask
 
-    // Commit into the bank that eb holds, aimed at the release of that bank. A miss
-    // still has a defined outcome, so every try is checked.
-    task commit_at_release(exp_burst eb, longint release_latency, int bank, int set, int look);
-      longint port;
+    // A commit or a window write into the bank that eb holds, in the cycle in which the
+    // controller meets the release of that bank. The release follows a sample set near
+    // the scheduled last one by a fixed number of cycles, which burst 0 gives.
+    longint release_set;
+    longint release_offset;
+
+    task write_at_release(exp_burst eb, int bank, int set, int look, bit window);
       longint released;
+      longint accept;
       bit [1:0] resp;
+      string name;
       int earlier = release_cycle.size();
+      name = window ? "window write meeting the last release of its bank" :
+          "commit meeting the last release of its bank";
       axil.write_ok(REG_COEF_BANK, 32'(bank));
-      wait_sample_edge(eb.last_sample, port);
-      timed_write(REG_COEF_COMMIT, 32'(set) | (32'(look) << 8), port + release_latency, resp);
+      while (!sched_last.exists(eb.dut_seq)) @(posedge vif.clk);
+      @(negedge vif.clk);
+      // The controller registers the release, so a write accepted in the next cycle meets it
+      accept = future_port(sched_last[eb.dut_seq] + release_set) + release_offset + 1;
+      if (window)
+        timed_write(REG_COEF_WINDOW + 13'd40, plan.coef_words[set][10], accept, resp);
+      else
+        timed_write(REG_COEF_COMMIT, 32'(set) | (32'(look) << 8), accept, resp);
+      accept = write_cycle;
       while (release_cycle.size() == earlier) @(posedge vif.clk);
       released = release_cycle[earlier];
       check(release_bank[earlier] == bank, $sformatf("burst %0d released bank %0d, expected %0d",
                                                     eb.model_seq, release_bank[earlier], bank));
-      // The controller registers the release, so a write accepted in the next cycle meets it
-      meeting("commit meeting the last release of its bank", write_cycle == released + 1, 0);
-      if (write_cycle > released + 1) begin
-        check(resp == RESP_OKAY, $sformatf("commit %0d cycles after the release refused",
-                                           write_cycle - released));
+      meeting(name, accept == released + 1);
+      if (accept > released + 1) begin
+        check(resp == RESP_OKAY, $sformatf("%s %0d cycles after the release refused", name,
+                                           accept - released));
+        if (window) axil.write_ok(REG_COEF_COMMIT, 32'(set) | (32'(look) << 8));
       end else begin
-        check(resp == RESP_SLVERR, $sformatf("commit %0d cycles after the release accepted",
-                                             write_cycle - released));
-        axil.read_check(REG_ERROR, 32'(1) << ERR_COEF_COMMIT, 32'h0FF, "after a refused commit");
+        check(resp == RESP_SLVERR, $sformatf("%s %0d cycles after the release accepted", name,
+                                             accept - released));
+        axil.read_check(REG_ERROR, 32'(1) << (window ? ERR_COEF_BOUND : ERR_COEF_COMMIT), 32'h0FF,
+                        {"after a refused ", name});
         axil.write_ok(REG_ERROR, 32'h1FF);
         axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
       end
       axil.read_check(REG_COEF_STATUS, 32'(1 | (set << 2) | (look << 6)) << (8 * bank),
-                      32'hFF << (8 * bank), "after a commit at the release");
+                      32'hFF << (8 * bank), {"after a ", name});
     endtask
 
     // W1C of one bit in the cycle in which the controller sees a skew event
@@ -1675,7 +1690,6 @@ package ssn_top_ctl_pkg;
       bit [31:0] value;
       bit [1:0] resp;
       longint bind_latency;
-      longint release_latency;
       longint skew_latency;
       longint timeout_latency;
       longint take_latency;
@@ -1714,14 +1728,19 @@ package ssn_top_ctl_pkg;
       bind_latency = bind_cycle[0] - port_cycle(b[0].window_start);
       wait_offered(b[0]);
       check(release_cycle.size() == 1, "burst 0: bank not released before its payload");
-      release_latency = release_cycle[0] - port_cycle(b[0].last_sample);
+      release_set = 0;
+      while (port_cycle(sched_last[b[0].dut_seq] + release_set) > release_cycle[0]) release_set--;
+      while (port_cycle(sched_last[b[0].dut_seq] + release_set + 1) <= release_cycle[0])
+        release_set++;
+      release_offset = release_cycle[0] - port_cycle(sched_last[b[0].dut_seq] + release_set);
       first_beat = top_cycle + 4;
       release_at(first_beat);
       hold_again(b[0]);
       check(beat_cycle[b[0].dut_seq] == first_beat, "burst 0: first beat not in its release cycle");
       release_to_record = trailer_cycle[b[0].dut_seq] - first_beat;
-      $display("latencies: binding %0d, release %0d, first beat to record %0d", bind_latency,
-               release_latency, release_to_record);
+      $display("binding %0d cycles after the window's first sample, release %0d after %0d",
+               bind_latency, release_offset, release_set);
+      $display("record %0d cycles after the first payload beat", release_to_record);
       post(b[2]);
 
       // From here the case pops the records itself
@@ -1772,9 +1791,9 @@ package ssn_top_ctl_pkg;
                       32'hFF << (8 * bank), "bank valid and bound after the window write");
       axil.write_ok(REG_ERROR, 32'h1FF);
       axil.write_ok(REG_IRQ_STATUS, 32'(1) << IRQ_ERROR);
-      commit_at_release(b[1], release_latency, bank, set0, look0);
+      write_at_release(b[1], bank, set0, look0, 0);
       axil.read_check(REG_CPL0, 32'd0, 32'h8000_0000, "queue empty before the record of burst 1");
-      write_at_record(b[1], REG_CPL_POP, 32'd0, 0, "pop of the empty queue meeting a record", resp);
+      write_at_record(b[1], REG_CPL_POP, 32'd0, "pop of the empty queue meeting a record", resp);
       check(resp == RESP_SLVERR, "pop of the empty queue meeting a record accepted");
       axil.read_check(REG_ERROR, 32'(1) << ERR_POP_EMPTY, 32'h0FF, "after the refused pop");
       axil.read_check(REG_CPL0, 32'h8000_0000 | 32'(b[1].dut_seq), 32'h8000_00FF,
@@ -1794,8 +1813,8 @@ package ssn_top_ctl_pkg;
       repeat (BIND_LAT + 1) @(posedge vif.clk);
       axil.read_check(REG_COEF_STATUS, 32'(3 | (set0 << 2) | (look0 << 6)) << (8 * bank), '1,
                       "burst 2 binds the bank committed in its window's cycle");
-      commit_at_release(b[2], release_latency, bank, set0, look0);
-      write_at_record(b[2], REG_ABORT, 32'(b[2].dut_seq), 0, "abort meeting the record", resp);
+      write_at_release(b[2], bank, set0, look0, 1);
+      write_at_record(b[2], REG_ABORT, 32'(b[2].dut_seq), "abort meeting the record", resp);
       check(resp == RESP_OKAY, "abort meeting the record refused");
       axil.read_check(REG_ABORT_RESULT, (32'(b[2].dut_seq) << 8) | 32'd3, 32'h0000_FF03,
                       "abort meeting the record");
@@ -1804,9 +1823,9 @@ package ssn_top_ctl_pkg;
       post(b[4]);
 
       // Burst 3: a pop of the record of burst 2 in the cycle burst 3's is written
-      commit_at_release(b[3], release_latency, bank, set0, look0);
+      write_at_release(b[3], bank, set0, look0, 0);
       axil.read_check(REG_QUEUE, 32'h0001_0000, 32'h003F_0000, "one record waiting");
-      write_at_record(b[3], REG_CPL_POP, 32'd0, 0, "pop meeting a record", resp);
+      write_at_record(b[3], REG_CPL_POP, 32'd0, "pop meeting a record", resp);
       check(resp == RESP_OKAY, "pop of a waiting record refused while another was written");
       sb.completion(waiting);
       axil.read_check(REG_QUEUE, 32'h0001_0000, 32'h003F_0000, "one record after the pop");
@@ -1815,8 +1834,8 @@ package ssn_top_ctl_pkg;
       post(b[5]);
 
       // Burst 4: a W1C of IRQ_STATUS.CPL in the cycle of its record
-      commit_at_release(b[4], release_latency, bank, set0, look0);
-      write_at_record(b[4], REG_IRQ_STATUS, 32'(1) << IRQ_CPL, 0,
+      write_at_release(b[4], bank, set0, look0, 1);
+      write_at_record(b[4], REG_IRQ_STATUS, 32'(1) << IRQ_CPL,
                       "IRQ_STATUS.CPL cleared in the cycle of a record", resp);
       check(resp == RESP_OKAY, "W1C of IRQ_STATUS refused");
       axil.read_check(REG_IRQ_STATUS, 32'(1) << IRQ_CPL, 32'(1) << IRQ_CPL,
@@ -1826,7 +1845,7 @@ package ssn_top_ctl_pkg;
 
       // Burst 5: a post decided in the cycle of its record. Burst 6 is posted after it,
       // so that the late descriptor completes before the timeout below.
-      commit_at_release(b[5], release_latency, bank, set0, look0);
+      write_at_release(b[5], bank, set0, look0, 0);
       late = filler(b[5]);
       stage(late);
       wait_offered(b[5]);
@@ -1845,7 +1864,7 @@ package ssn_top_ctl_pkg;
 
       // Burst 6 times out on a TIMEOUT written late, which gives the latency from that
       // write to the timeout
-      commit_at_release(b[6], release_latency, bank, set0, look0);
+      write_at_release(b[6], bank, set0, look0, 1);
       expect_timeout(b[6], 1);
       void'(csb.expect_status(b[6], ST_TIMEOUT, FLAG_TIMEOUT));
       wait_offered(b[6]);
@@ -1863,7 +1882,7 @@ package ssn_top_ctl_pkg;
       post(b[7]);
 
       // Burst 7: its record in the cycle its timeout fires
-      commit_at_release(b[7], release_latency, bank, set0, look0);
+      write_at_release(b[7], bank, set0, look0, 0);
       wait_offered(b[7]);
       first_beat = top_cycle + 4 + timeout_latency;
       record = first_beat + release_to_record;
@@ -1879,9 +1898,6 @@ package ssn_top_ctl_pkg;
       check(!kill_cycle.exists(b[7].dut_seq), "burst 7 killed by a timeout that met its record");
       cpmon.hold = 1'b0;
       smon.drain();
-      check(met.exists("commit meeting the last release of its bank") &&
-                met["commit meeting the last release of its bank"] > 0,
-            "no commit met the release of its bank");
 
       // Burst 8 is held until burst 9 has ended too. TIMEOUT then times out burst 8,
       // burst 9 becomes the oldest in the next cycle and times out one cycle later, in
