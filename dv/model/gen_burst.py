@@ -10,7 +10,7 @@ from dataclasses import replace
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import channel, ldpc, regs, rx, tx, wiener  # noqa: E402
+from ssn_model import channel, ldpc, measure, regs, rx, tx, wiener  # noqa: E402
 
 QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
 QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
@@ -330,6 +330,7 @@ def main():
         phase = np.exp(2j * np.pi * (np.arange(nant) / nant + 0.1))
         i_part, q_part = tx.quantize(rx_streams + (opts.dc / gain * phase)[:, None], gain)
     words = tx.sample_words(i_part, q_part)
+    ports = i_part + 1j * q_part.astype(float)
     for a in range(nant):
         np.savetxt(os.path.join(opts.out, f"ant{a}.hex"), words[a], fmt="%08x")
 
@@ -364,7 +365,7 @@ def main():
                  "channel": ("rayleigh" if ch.rayleigh else "fade" if ch.fade_antenna >= 0
                              else "cfo" if ch.cfo else "awgn")}
         if b is None:
-            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
+            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry["status"] = "MISSED"
             summary_bursts.append(entry)
@@ -378,7 +379,7 @@ def main():
                                   min_power=detect >> 16)
                 if found is not None:
                     raise SystemExit(f"burst {seq}: the model's detector found it at {found.start}")
-            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1")
+            cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry.update({"status": "MISSED", "preamble_start": None, "sent_start": start})
             summary_bursts.append(entry)
@@ -387,7 +388,7 @@ def main():
             # Posted once its window has opened, between the window start and the preamble, so
             # the block must not look at the burst. Without pilots snr_db reads 0.
             post_at = window + max(1, off // 2)
-            cpl_lines.append(f"{seq} {regs.LATE} {regs.FLAG_LATE} 0 0 0 0 0 -1")
+            cpl_lines.append(f"{seq} {regs.LATE} {regs.FLAG_LATE} 0 0 0 0 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry.update({"status": "LATE", "post_at": post_at})
             summary_bursts.append(entry)
@@ -483,17 +484,25 @@ def main():
             cfo_check = -1
         crc_pass = d.ncw if check else 0
         status, flags = regs.OK, 0
+
+        # noise and sat_count at the block's FFT scale, over every start the timing rule allows
+        ranges = (-1, -1, -1, -1)
+        if model.get("start") is not None:
+            starts = timing_points(ch, info["gains"], start, d)
+            ranges = measure.fields(ports[ants], d, starts, out["cfo"], opts.backoff)
         if hold:
             # Every packet is delivered. crc_pass is counted from the packets with crc_ok, and
             # the pilots of the lost samples leave snr_db unknown, but the CFO comes from the
-            # preamble, which is taken before the hold.
+            # preamble, which is taken before the hold. Lost samples leave sat_count unknown.
             status, flags, crc_pass, snr_tol = regs.DROP, regs.FLAG_DROP, -1, -1
+            ranges = (-1, -1, -1, -1)
         cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
-                         f"{snr_tol} {cfo_field} {cfo_check}")
+                         f"{snr_tol} {cfo_field} {cfo_check} " + " ".join(str(v) for v in ranges))
         entry.update({"status": regs.STATUS_NAMES[status], "hold": hold, "last_sample": last_sample,
                       "snr_true_db": round(snr_true, 2), "snr_claim": snr_claim,
                       "leak_db": round(10 * np.log10(max(leak, 1e-30) / info["sigma2"]), 1),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
+                      "noise_range": ranges[:2], "sat_range": ranges[2:],
                       "undecodable": not check, "model": model})
         summary_bursts.append(entry)
 

@@ -257,6 +257,10 @@ package ssn_top_tb_pkg;
     int        snr_tol;
     int        cfo;
     int        cfo_tol;
+    int        noise_lo = -1;
+    int        noise_hi = -1;
+    int        sat_lo = -1;
+    int        sat_hi = -1;
     int        iters_max = -1;
     exp_packet packets[$];
     bit        dropped = 0;
@@ -289,6 +293,7 @@ package ssn_top_tb_pkg;
     eb.iters_max = -1;
     eb.snr_tol = -1;
     eb.cfo_tol = -1;
+    eb.noise_lo = -1;
   endfunction
 
   // Killed in the chain by an abort or by TIMEOUT: packets may be cut or missing
@@ -398,9 +403,10 @@ package ssn_top_tb_pkg;
       fd = open("cpl.txt");
       foreach (bursts[i]) begin
         int seq;
-        if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d", seq, bursts[i].status, bursts[i].flags,
-                    bursts[i].crc_pass, bursts[i].cw_done, bursts[i].snr16, bursts[i].snr_tol,
-                    bursts[i].cfo, bursts[i].cfo_tol) != 9)
+        if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d", seq, bursts[i].status,
+                    bursts[i].flags, bursts[i].crc_pass, bursts[i].cw_done, bursts[i].snr16,
+                    bursts[i].snr_tol, bursts[i].cfo, bursts[i].cfo_tol, bursts[i].noise_lo,
+                    bursts[i].noise_hi, bursts[i].sat_lo, bursts[i].sat_hi) != 13)
           $fatal(1, "cpl.txt too short");
         if (seq != bursts[i].model_seq) $fatal(1, "cpl.txt out of order");
       end
@@ -674,6 +680,10 @@ package ssn_top_tb_pkg;
         eb.flags = have ? 1 : 4;
         eb.snr_tol = -1;
         eb.cfo_tol = -1;
+        eb.noise_lo = 0;
+        eb.noise_hi = 0;
+        eb.sat_lo = 0;
+        eb.sat_hi = 0;
         $display("random descriptor %0d: %s", eb.model_seq, d.to_text());
         items.push_back(eb);
       end
@@ -814,6 +824,20 @@ package ssn_top_tb_pkg;
       while (packets.size() > 0 && packets[0].model_seq == eb.model_seq) void'(packets.pop_front());
     endfunction
 
+    // noise and sat_count within the model's ranges. A burst killed in the chain
+    // stops wherever it is, so its noise is open and only fewer saturated bins
+    // than the whole burst's can be asked of it.
+    function void check_fields(exp_burst eb, int noise, int sat_count, bit cut_short);
+      if (eb.noise_lo >= 0 && !cut_short)
+        check(noise >= eb.noise_lo && noise <= eb.noise_hi,
+              $sformatf("burst %0d noise %0d, expected %0d to %0d", eb.model_seq, noise,
+                        eb.noise_lo, eb.noise_hi));
+      if (eb.sat_lo >= 0)
+        check(sat_count >= (cut_short ? 0 : eb.sat_lo) && sat_count <= eb.sat_hi,
+              $sformatf("burst %0d sat_count %0d, expected %0d to %0d", eb.model_seq, sat_count,
+                        cut_short ? 0 : eb.sat_lo, eb.sat_hi));
+    endfunction
+
     virtual function void completion(bit [31:0] w[6]);
       exp_burst eb;
       int seq = w[0][7:0];
@@ -825,6 +849,8 @@ package ssn_top_tb_pkg;
       int snr = signed16(w[3][15:0]);
       int cfo = signed16(w[3][31:16]);
       longint t_done = w[4];
+      int noise = w[5][15:0];
+      int sat_count = w[5][31:16];
       completions++;
       since_reset++;
       if (pending.size() == 0) begin
@@ -847,8 +873,9 @@ package ssn_top_tb_pkg;
                                                  eb.model_seq, crc_pass, eb.crc_seen));
         eb.crc_pass = eb.crc_seen;
       end
-      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d",
-               $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done);
+      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d noise %0d sat %0d",
+               $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done, noise,
+               sat_count);
       check(w[0][31], "completion without CPL0.VALID");
       check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
                                         eb.dut_seq, eb.model_seq));
@@ -884,6 +911,7 @@ package ssn_top_tb_pkg;
         check(cfo >= eb.cfo - eb.cfo_tol && cfo <= eb.cfo + eb.cfo_tol,
               $sformatf("burst %0d cfo %0d, expected %0d +- %0d", eb.model_seq, cfo, eb.cfo,
                         eb.cfo_tol));
+      check_fields(eb, noise, sat_count, killed(eb));
       foreach (packets[i])
         check(packets[i].model_seq != eb.model_seq,
               $sformatf("burst %0d completed before its codeword %0d was sent", eb.model_seq,

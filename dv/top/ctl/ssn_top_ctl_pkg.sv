@@ -51,6 +51,7 @@ package ssn_top_ctl_pkg;
     int      status;
     int      flags;
     bit      drop = 0;
+    bit      untouched = 0;
     t_rule_e t_rule = T_LAST;
     longint  abort_cycle = 0;
     int      full = 0;
@@ -140,6 +141,8 @@ package ssn_top_ctl_pkg;
       int crc_pass = w[2][11:0];
       int cw_done = w[2][23:12];
       longint t_done = w[4];
+      int noise = w[5][15:0];
+      int sat_count = w[5][31:16];
 
       // Every packet leaves before the record is written
       if (trailer_cycle.exists(seq) && last_beat_cycle.exists(seq))
@@ -155,8 +158,9 @@ package ssn_top_ctl_pkg;
       eb.done = 1'b1;
       completions++;
       since_reset++;
-      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d t_done %0d (burst %0d)",
-               $time, seq, status, flags, iters_max, crc_pass, cw_done, t_done, eb.model_seq);
+      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d t_done %0d noise %0d sat %0d (burst %0d)",
+               $time, seq, status, flags, iters_max, crc_pass, cw_done, t_done, noise, sat_count,
+               eb.model_seq);
       check(w[0][31], "completion without CPL0.VALID");
       check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
                                         eb.dut_seq, eb.model_seq));
@@ -186,6 +190,14 @@ package ssn_top_ctl_pkg;
         forget_packets(eb.model_seq);
       end
       if (cw_done > 0) check(iters_max >= 1, "iters_max 0 with codewords delivered");
+
+      // A burst that never reached the FFT has no pilots. Lost samples leave a dropped
+      // burst's figures open, and a killed one is held to its model ranges as cut short.
+      if (x.untouched || x.status inside {int'(ST_MISSED), int'(ST_LATE), int'(ST_COEF_MISSING)})
+        check(noise == 0 && sat_count == 0, $sformatf(
+              "burst %0d without samples: noise %0d, sat_count %0d", eb.model_seq, noise, sat_count));
+      else if (!x.drop)
+        check_fields(eb, noise, sat_count, 1'b1);
       if (eb.timeout_cycles > 0)
         check(t_done > longint'(eb.timeout_cycles), $sformatf(
               "burst %0d ended by TIMEOUT %0d with t_done %0d", eb.model_seq, eb.timeout_cycles,
@@ -499,6 +511,7 @@ package ssn_top_ctl_pkg;
       post(queued);
       x = csb.expect_status(queued, ST_ABORTED, FLAG_ABORTED);
       x.t_rule = T_SINCE;
+      x.untouched = 1'b1;
       x.abort_cycle = top_cycle;
       abort(queued.dut_seq, 1);
       for (int i = 2; i < 5; i++) post(b[i]);
@@ -587,6 +600,7 @@ package ssn_top_ctl_pkg;
       wait_cycles(20);
       x = csb.expect_status(head, ST_ABORTED, FLAG_ABORTED);
       x.t_rule = T_SINCE;
+      x.untouched = 1'b1;
       x.abort_cycle = top_cycle;
       $display("[%0t] abort of the head descriptor, seq %0d taken %0d", $time, head.dut_seq,
                take_cycle.exists(head.dut_seq));

@@ -12,7 +12,8 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
-from ssn_model import channel, ldpc, regs, rx, tx, wiener  # noqa: E402
+from ssn_model import channel, ldpc, measure, regs, rx, tx, wiener  # noqa: E402
+from gen_burst import timing_points  # noqa: E402
 
 LEAD = 200
 RMS = 2048
@@ -276,7 +277,7 @@ def model_check(plan, spans, sent, received, sets, llr_w):
                         "fixed_iters": counts, "fixed_converged": converged, "iters_stable": stable,
                         "iters_max": max(counts) if all(stable) else -1,
                         "snr_db": round(float(out["result"].snr_db), 2),
-                        "cfo": regs.cfo_field(out["cfo"])})
+                        "cfo": regs.cfo_field(out["cfo"]), "cfo_cycles": float(out["cfo"])})
     return bad, figures
 
 
@@ -368,7 +369,7 @@ def main():
                  "cfo": ch.cfo, "sfo_ppm": ch.sfo_ppm, "delays": list(ch.delays),
                  "doppler_hz": ch.doppler_hz, "model": model}
         if aborted.get(seq) == "queue":
-            cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} 0 0 0 -1 0 -1")
+            cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} 0 0 0 -1 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry.update({"status": "ABORTED", "preamble_start": None})
             entries.append(entry)
@@ -393,6 +394,12 @@ def main():
         if abs(model["cfo"] - cfo_field) > cfo_tol // 2:
             cfo_tol = -1
 
+        # noise and sat_count at the block's FFT scale, over every start the timing rule
+        # allows; the testbench keeps only the upper bound of sat_count for a killed burst
+        starts = {start + t for t in timing_points(ch, info["gains"], 0, d)}
+        ports = i_part[ants] + 1j * q_part[ants].astype(float)
+        ranges = " ".join(str(v) for v in measure.fields(ports, d, starts, model["cfo_cycles"], BACKOFF))
+
         # A codeword that runs to a small cap has hard decisions and a CRC result
         # that depend on the exact LLRs, so only its framing and converged bit are
         # checked (4), and crc_pass is counted from its packets (-1)
@@ -403,21 +410,22 @@ def main():
             for tuser_value, keep, last, data in beats(payload, user):
                 payload_lines.append(f"{seq} {c} {code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
         if aborted.get(seq) == "chain":
-            cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} -1 -1 0 -1 0 -1")
+            cpl_lines.append(f"{seq} {regs.ABORTED} {regs.FLAG_ABORTED} -1 -1 0 -1 0 -1 {ranges}")
             iters_lines.append(f"{seq} -1")
             entry["status"] = "ABORTED"
         elif p.get("timeout"):
             # Packets, crc_pass and cw_done depend on where the kill lands
-            cpl_lines.append(f"{seq} {regs.TIMEOUT_STATUS} {regs.FLAG_TIMEOUT} -1 -1 0 -1 0 -1")
+            cpl_lines.append(f"{seq} {regs.TIMEOUT_STATUS} {regs.FLAG_TIMEOUT} -1 -1 0 -1 0 -1 {ranges}")
             iters_lines.append(f"{seq} -1")
             entry.update({"status": "TIMEOUT", "timeout": p["timeout"]})
         else:
             crc_pass = d.ncw if all(converged) else -1
             cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
-                             f"{cfo_field} {cfo_tol}")
+                             f"{cfo_field} {cfo_tol} {ranges}")
             iters_lines.append(f"{seq} {model['iters_max']}")
             entry["status"] = "OK"
         entry.update({"last_sample": start + b.samples.size - 1, "snr_true_db": round(snr_true, 2),
+                      "fields": ranges,
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16})
         entries.append(entry)
 
