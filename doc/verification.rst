@@ -57,6 +57,9 @@ stage.
    * - ``regs``
      - Register offsets, reset values, field encodings, the descriptor and
        completion words and ``tuser``, typed from the specification.
+   * - ``measure``
+     - The DC average of the sample ports, the FFT's scale and the ranges
+       of ``noise`` and ``sat_count`` that a completion must meet.
 
 .. list-table:: Scripts
    :header-rows: 1
@@ -167,8 +170,9 @@ Lines are plain text, fields separated by one space.
        first). The check code is explained below.
    * - ``cpl.txt``
      - One line per descriptor: ``seq status flags crc_pass cw_done snr16
-       snr_tol16 cfo cfo_tol``, ``snr16`` in 1/16 dB and ``cfo`` in 2^-24
-       cycles per sample. A tolerance of -1 means that field is not checked.
+       snr_tol16 cfo cfo_tol noise_lo noise_hi sat_lo sat_hi``, ``snr16`` in
+       1/16 dB and ``cfo`` in 2^-24 cycles per sample. A tolerance or range
+       of -1 means that field is not checked.
        A ``crc_pass`` of -1 is counted from the packets with ``crc_ok`` set.
    * - ``evm.txt``
      - Per burst the model's EVM in 1/100 dB and the allowed difference (-1
@@ -225,9 +229,37 @@ Rayleigh channel.
 The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
 frequency. ``gen_rand.py`` expects the true SNR and CFO and leaves a field
 unchecked on a burst where the model's own receiver misses it (SNR by more
-than 0.5 dB, CFO by more than half the tolerance). ``noise``, ``t_done`` and
-``sat_count`` depend on the block's scaling and arithmetic and are not
-predicted.
+than 0.5 dB, CFO by more than half the tolerance). ``t_done`` is not
+predicted by the model but measured at the ports (see `What is compared`_).
+
+``noise`` and ``sat_count`` are predicted on the block's own FFT output.
+``measure.py`` removes the DC average of the interface specification
+(section Sample ports) from the port samples and takes the number of
+halving stages ``S`` from the scale rule of the Synchronization (ssn_sync)
+page (section Measurements), because the interface specification does not
+give the FFT's scaling. It then transforms the preamble and every data symbol at the
+model's CFO, without normalization and divided by ``2^S``, and applies the
+formula of the Measurements section to the empty bins. The noise on those
+bins changes with the FFT window, so every burst start that the timing rule
+allows (two samples either side of each path it may choose) is evaluated and
+the range runs from the smallest to the largest result. Where ``R_max``
+comes within 0.5 % of a step of the scale rule over the positions where
+``|P|^2`` is within 10 % of its peak, both scales are evaluated.
+
+The block's arithmetic ahead of the noise sum (derotator, FFT, output
+rounding) is allowed 0.1 dB of the noise at 30 dB SNR, the smallest part of
+the error budget that the specification gives for ``snr_db``, which names no
+error in the noise sum. As a share of the mean bin power (2.33·10^-5) that
+allowance grows above 30 dB, to about ±7 % of the noise at 35 dB. One more unit
+covers the rounding of each term and of the quotient. For ``sat_count`` a
+bin is certainly saturated when its magnitude exceeds √2 times full scale
+plus six standard deviations of that share, and possibly saturated above
+full scale less the same margin. The range runs from the certain count on
+the used carriers to the possible count on every bin. ``noise`` is left
+unchecked where an empty bin may saturate, and both fields on a held burst,
+whose lost samples are unknown. A burst that never reaches the FFT
+(``MISSED``, ``LATE``, ``COEF_MISSING`` or aborted in the queue) has no
+pilots and must report 0 for both.
 
 Scenarios
 ~~~~~~~~~
@@ -543,6 +575,10 @@ Completion records are compared with ``cpl.txt`` in post order.
        seen. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
    * - ``snr_db``, ``cfo``
      - Within the tolerance of ``cpl.txt``, unless it is -1
+   * - ``noise``, ``sat_count``
+     - Within the ranges of ``cpl.txt``, unless they are -1. After an abort
+       in the chain or a ``TIMEOUT`` kill ``noise`` is not checked and
+       ``sat_count`` may lie anywhere from 0 to the upper bound.
    * - ``iters_max``
      - Equal to ``iters.txt`` where it gives a value, otherwise 1 to the
        descriptor's cap for a burst with data and 0 without. At most the cap
