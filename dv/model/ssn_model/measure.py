@@ -88,20 +88,21 @@ def fields(ports, desc, starts, cfo, backoff=rx.BACKOFF):
     for stages in stage_choices(x, n, sorted(starts), desc.cp_len):
         for start in sorted(starts):
             mag = np.abs(block_bins(x, desc, start, cfo, stages, backoff))
-            power = (mag[:, 1:, bins] ** 2).mean(axis=(1, 2)).max()
+            power = (mag[:, :, bins] ** 2).mean(axis=2).max(axis=0)
             q = np.floor(mag[:, 0, empty] ** 2 / 256 + 0.5).sum()
 
-            # Arithmetic error against the strongest antenna's bin power, relative to the noise
-            # for the noise sum and six standard deviations on one bin for saturation
+            # Arithmetic error against the strongest antenna's bin power in each symbol,
+            # relative to the noise for the preamble's noise sum and six standard
+            # deviations on one bin for saturation
             empty_power = 256 * q / count
-            share = ARITH_SHARE * max(power / max(empty_power, 1e-9), 10 ** (ARITH_SNR_DB / 10))
-            error = 6 * np.sqrt(ARITH_SHARE * power)
+            share = ARITH_SHARE * max(power[0] / max(empty_power, 1e-9), 10 ** (ARITH_SNR_DB / 10))
+            error = 6 * np.sqrt(ARITH_SHARE * power)[None, :, None]
             noise.append((q / count * (1 - share), q / count * (1 + share)))
 
             # A bin is surely saturated beyond sqrt(2) of full scale, whatever its phase
             sure.append(int((mag[:, :, bins] > np.sqrt(2) * (FULL_SCALE + 1) + error).sum()))
             maybe.append(int((mag > FULL_SCALE - error).sum()))
-            if (mag[:, 0, empty] > FULL_SCALE - error).any():
+            if (mag[:, :1, empty] > FULL_SCALE - error[:, :1]).any():
                 noise_known = False
 
     # Each term and the quotient are rounded, half an LSB each
