@@ -230,7 +230,8 @@ The CFO is checked from 10 dB, to ±0.005 subcarrier plus the Doppler
 frequency. ``gen_rand.py`` expects the true SNR and CFO and leaves a field
 unchecked on a burst where the model's own receiver misses it (SNR by more
 than 0.5 dB, CFO by more than half the tolerance). ``t_done`` is not
-predicted by the model but measured at the ports (see `What is compared`_).
+predicted by the model. The testbench compares it with its own count of
+cycles (see `What is compared`_).
 
 ``noise`` and ``sat_count`` are predicted on the block's own FFT output.
 ``measure.py`` removes the DC average of the interface specification
@@ -253,8 +254,8 @@ error in the noise sum. As a share of the mean bin power (2.33·10^-5) that
 allowance grows above 30 dB, to about ±7 % of the noise at 35 dB. One more unit
 covers the rounding of each term and of the quotient. For ``sat_count`` a
 bin is certainly saturated when its magnitude exceeds √2 times full scale
-plus six standard deviations of that share, and possibly saturated above
-full scale less the same margin. The range runs from the certain count on
+plus six standard deviations of that share of its symbol's bin power, and
+possibly saturated above full scale less the same margin. The range runs from the certain count on
 the used carriers to the possible count on every bin. ``noise`` is left
 unchecked where an empty bin may saturate, and both fields on a held burst,
 whose lost samples are unknown. A burst that never reaches the FFT
@@ -389,6 +390,12 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
        pilots and the noise estimate see an ordinary burst, but no codeword
        converges, so the decoder runs to its cap. Check code 3, and
        ``iters.txt`` expects the cap.
+   * - ``--step SEQ:DB``
+     - One burst raised by ``DB`` from data symbol 2 on. The FFT's scale
+       follows the preamble, so a large step saturates the last symbols. The
+       step waits for symbol 2 because the preamble search runs up to
+       ``N + CP`` positions past the plateau and would follow a stronger
+       correlation in symbol 1. ``snr_db`` is not checked on that burst.
    * - ``--undecodable SEQ``
      - Framing only for a burst's packets (check code 0), for example at low
        SNR, with ``crc_pass`` expected 0
@@ -807,6 +814,12 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - ``qpsk`` at RMS 100 and 8000, where the FFT scales no stage and six
        stages
      - Payload, SNR and CFO
+   * - ``top_sat_step``
+     - ``list`` at RMS 500: a 512-point burst of random bits (``--corrupt``)
+       with a 20 dB step from data symbol 2 (``--step``), then an ordinary
+       burst
+     - ``sat_count`` of the first burst equal to the 1,680 used bins of its
+       last two symbols on both antennas, the second burst exact
    * - ``top_lookahead3``
      - ``evm`` with a set of lookahead 3 at 300 Hz Doppler
      - EVM within 0.5 dB. Reading the same set causally costs about 1.4 dB
@@ -1098,7 +1111,7 @@ Tiers and simulators of the other tests:
        ``build_lanes96_llr5``, ``top_corners``, ``top_ctl_coef_timeout``,
        ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4``,
        ``rand_late_window``, ``top_dc_offset``, ``top_level_low``,
-       ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
+       ``top_level_high``, ``top_sat_step``, ``top_lookahead3``, ``top_lookahead_banks``,
        ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
        ``build_lanes192_refused``, ``build_llr5_orders`` and
        ``build_llr7_orders`` run in the simulator in CI and in Verilator in

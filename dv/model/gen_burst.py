@@ -242,6 +242,8 @@ def main():
                         help="send random bits in place of every codeword of a burst, so none converges")
     parser.add_argument("--undecodable", action="append", type=int, default=[], metavar="SEQ",
                         help="check only the framing of a burst's packets, for example at low SNR")
+    parser.add_argument("--step", action="append", default=[], metavar="SEQ:DB",
+                        help="raise one burst from data symbol 2 on by DB, repeatable")
     parser.add_argument("--llr-w", type=int, default=6, help="LLR width of the build, for the model receiver")
     parser.add_argument("--lookahead", default="0",
                         help="lookahead L of each coefficient set in order of first use, comma separated; "
@@ -267,6 +269,7 @@ def main():
         seq, snr = item.split(":")
         d, off, ch = bursts[int(seq)]
         bursts[int(seq)] = (d, off, replace(ch, snr_db=float(snr)))
+    steps = {int(seq): float(db) for seq, db in (item.split(":") for item in opts.step)}
     for seq in opts.undecodable + opts.corrupt:
         d, off, ch = bursts[seq]
         bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, undecodable=True)))
@@ -312,6 +315,13 @@ def main():
                 parts += [tx.ofdm_symbol(grid[n], d.nfft, d.cp_len) for n in range(d.nsym)]
                 b = replace(b, samples=np.concatenate(parts), grid=grid, data_symbols=data)
             x[start:start + b.samples.size] = b.samples
+            if index in steps:
+                # The FFT's scale follows the preamble, so a later step drives the data
+                # symbols into saturation, as an interferer starting in mid-burst would. It
+                # waits for data symbol 2, because the preamble search runs up to N + CP
+                # positions past the plateau and would follow a stronger correlation there.
+                first = start + 3 * (d.nfft + d.cp_len)
+                x[first:start + b.samples.size] *= 10 ** (steps[index] / 20)
             sigma2[start:] = 10 ** (-ch.snr_db / 10)
         _, info = channel.apply(x, ch, nant, d.nfft)
         rx_streams += info["clean"]
@@ -476,6 +486,9 @@ def main():
             snr_expected, snr_tol = model["snr_db"], 16
         else:
             snr_expected, snr_tol = snr_true, -1
+        if seq in steps:
+            # The pilots carry the step, which the channel's SNR leaves out
+            snr_tol = -1
         cfo_tol = cfo_tol if ch.snr_db >= 10 else -1
         # The block is not held to a CFO bound that the floating-point receiver misses on
         # the same waveform; model_scenarios reports such a miss on the model.
