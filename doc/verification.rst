@@ -234,33 +234,35 @@ predicted by the model. The testbench compares it with its own count of
 cycles (see `What is compared`_).
 
 ``noise`` and ``sat_count`` are predicted on the block's own FFT output.
-``measure.py`` removes the DC average of the interface specification
-(section Sample ports) from the port samples and takes the number of
-halving stages ``S`` from the scale rule of the Synchronization (ssn_sync)
-page (section Measurements), because the interface specification does not
-give the FFT's scaling. It then transforms the preamble and every data symbol at the
-model's CFO, without normalization and divided by ``2^S``, and applies the
-formula of the Measurements section to the empty bins. The noise on those
-bins changes with the FFT window, so every burst start that the timing rule
-allows (two samples either side of each path it may choose) is evaluated and
-the range runs from the smallest to the largest result. Where ``R_max``
-comes within 0.5 % of a step of the scale rule over the positions where
-``|P|^2`` is within 10 % of its peak, both scales are evaluated.
+``measure.py`` removes the DC average of the interface specification (section
+Sample ports) from the port samples and takes the number of halving stages
+``S`` from the scale rule of the Synchronization (ssn_sync) page (section
+Measurements), because the interface specification does not give the FFT's
+scaling. It then transforms the preamble and every data symbol at the model's
+CFO, without normalization and divided by ``2^S``, and applies the formula of
+the Measurements section to the empty bins. The noise on those bins changes
+with the FFT window, so every burst start that the timing rule allows (two
+samples either side of each path it may choose) is evaluated and the range
+runs from the smallest to the largest result. Where ``R_max`` comes within
+0.5 % of a step of the scale rule over the positions where ``|P|^2`` is within
+10 % of its peak, both scales are evaluated and the range spans them.
 
 The block's arithmetic ahead of the noise sum (derotator, FFT, output
 rounding) is allowed 0.1 dB of the noise at 30 dB SNR, the smallest part of
 the error budget that the specification gives for ``snr_db``, which names no
 error in the noise sum. As a share of the mean bin power (2.33·10^-5) that
-allowance grows above 30 dB, to about ±7 % of the noise at 35 dB. One more unit
-covers the rounding of each term and of the quotient. For ``sat_count`` a
-bin is certainly saturated when its magnitude exceeds √2 times full scale
-plus six standard deviations of that share of its symbol's bin power, and
-possibly saturated above full scale less the same margin. The range runs from the certain count on
-the used carriers to the possible count on every bin. ``noise`` is left
-unchecked where an empty bin may saturate, and both fields on a held burst,
-whose lost samples are unknown. A burst that never reaches the FFT
-(``MISSED``, ``LATE``, ``COEF_MISSING`` or aborted in the queue) has no
-pilots and must report 0 for both.
+allowance grows above 30 dB, to about ±7 % of the noise at 35 dB. One more
+unit covers the rounding of each term and of the quotient. For ``sat_count`` a
+bin is certainly saturated when its magnitude exceeds √2 times full scale plus
+six standard deviations of that share of its symbol's bin power, and possibly
+saturated above full scale less the same margin. The range runs from the
+certain count on the used carriers to the possible count on every bin.
+``noise`` is left unchecked where an empty bin may saturate, and both fields
+on a held burst, whose lost samples are unknown. A burst that never reaches
+the FFT (``MISSED``, ``LATE``, ``COEF_MISSING`` or aborted in the queue) has
+no pilots and must report 0 for both. ``top_sat_step`` drives the FFT into
+saturation on purpose. Elsewhere the scale rule keeps the bins below full
+scale, so most bursts expect a ``sat_count`` of 0.
 
 Scenarios
 ~~~~~~~~~
