@@ -818,6 +818,17 @@ half-preamble is half as long, and on one antenna at 10 dB the standard
 deviation is about 0.007 subcarrier, so an error beyond ±0.025 subcarrier is
 rare. These 512-point figures are computed, not measured.
 
+Every symbol of a burst goes through the FFT with one block scaling. A bin is
+the unnormalized DFT of the symbol's ``N`` samples, after DC removal and
+derotation by ``cfo``, divided by ``2^S`` in ``S`` halvings that each round,
+with I and Q saturated to 16 bits. ``S`` is the smallest value from 0 to
+``log2 N`` for which ``R_max <= 840·2^(15+2S)``, where ``R_max`` is the largest
+per-antenna term of ``R(d)`` (see `Burst timing and detection`_) at the
+position where the run's ``|P(d)|^2`` was largest. This keeps the mean bin power
+of a data symbol at or below ``2^26``, a bin RMS of 8192, which is 12 dB below
+full scale. ``sat_count`` counts the used carriers of the preamble and the data
+symbols, once per antenna and symbol, whose I or Q had to be saturated.
+
 ``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
 is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
 pilots on its active antennas. The noise is measured on the preamble, whose
