@@ -828,9 +828,9 @@ position where the run's ``|P(d)|^2`` was largest. This keeps the mean bin power
 of a data symbol at or below ``2^26``, a bin RMS of 8192, which is 12 dB below
 full scale. ``sat_count`` counts the used carriers of the preamble and the data
 symbols, once per antenna and symbol, whose I or Q had to be saturated.
-A burst killed in the chain by an abort or a timeout reports what was
-measured before the kill, so its ``noise`` is 0 when the kill came before the
-preamble's noise sum was complete.
+For a burst killed in the chain by an abort or a timeout, ``noise`` and
+``sat_count`` hold what was measured before the kill, and nothing more is
+defined for them.
 
 ``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
 is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
