@@ -263,6 +263,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   from (Verification, section Verilator runs in CI). Their Verilator runs
   passed in that pass, the CI pass on commit ``6fd6781``, whose RTL is
   today's, and have not run since they moved.
+* The front-end tests of builds ``NANT`` = 1 and 4 (``top_dc_offset_nant*``
+  and ``top_ctl_regs_nant*`` in CI, and in the long tier
+  ``top_corners_nant4``, ``top_window_end_nant1``, ``top_cfo_pos_nant1``,
+  ``top_cfo_neg_nant1``, ``top_lookahead3_nant*``, ``top_level_low_nant*``,
+  ``top_level_high_nant*`` and ``top_detect_nant*``), the queue aborts of
+  ``rand_depth4_queue_abort`` and ``rand_depth32_queue_abort``, and
+  ``build_lanes192`` passed once in both simulators on the current RTL. The
+  four CI tests take 36 to 124 CPU-seconds each in the simulator, 322 in all.
+  The Verification page (section Features by build) names the tests that run
+  each feature on each build.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the

@@ -733,6 +733,14 @@ End to end, default build unless stated (``dv/top/tests.txt``,
    * - ``top_corners``
      - ``corners``
      - All five bursts found and exact, CFO within tolerance
+   * - ``top_corners_nant4``
+     - ``corners`` on build ``NANT`` = 4, antenna 1 faded
+     - As ``top_corners``
+   * - ``top_window_end_nant1``, ``top_cfo_pos_nant1``,
+       ``top_cfo_neg_nant1``
+     - ``window_end``, ``cfo_pos`` and ``cfo_neg`` on build ``NANT`` = 1,
+       because the faded burst of ``corners`` needs a second antenna
+     - The burst found and exact, CFO within tolerance
    * - ``top_formats``
      - ``formats``
      - Both bursts exact with a coefficient set each
@@ -767,15 +775,26 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - Payload, SNR and CFO. On the same waveform with the offset left in,
        the model's CFO estimate is about 0.08 subcarrier off, 16 times the
        tolerance.
+   * - ``top_dc_offset_nant1``, ``top_dc_offset_nant4``
+     - The same on builds ``NANT`` = 1 and 4, another phase of the offset
+       on every port
+     - Payload, SNR and CFO
    * - ``top_level_low``, ``top_level_high``
      - ``qpsk`` at RMS 100 and 8000, where the FFT scales no stage and six
        stages
+     - Payload, SNR and CFO
+   * - ``top_level_low_nant1``, ``top_level_high_nant1``,
+       ``top_level_low_nant4``, ``top_level_high_nant4``
+     - The same on builds ``NANT`` = 1 and 4
      - Payload, SNR and CFO
    * - ``top_lookahead3``
      - ``evm`` with a set of lookahead 3 at 300 Hz Doppler
      - EVM within 0.5 dB. Reading the same set causally costs about 1.4 dB
        in the model, so the check tells the two apart. The last three symbols
        take the extrapolation vectors.
+   * - ``top_lookahead3_nant1``, ``top_lookahead3_nant4``
+     - The same on builds ``NANT`` = 1 and 4
+     - EVM within 0.5 dB of the model's on the same antennas
    * - ``top_b2b_max_lookahead3``
      - ``b2b_max`` with a set of lookahead 3
      - Both bursts exact, both latency figures, no sample lost. Every LLR
@@ -792,6 +811,11 @@ End to end, default build unless stated (``dv/top/tests.txt``,
        6 dB burst peaks at a metric of 0.60, below the threshold of 0.875 but
        above the reset value, and the 512-point burst at ``R/65536`` = 8,200,
        below the power limit.
+   * - ``top_detect_nant1``, ``top_detect_nant4``
+     - The same on builds ``NANT`` = 1 and 4 with ``MIN_POWER`` 5,500 and
+       22,000, because the power sums over the antennas
+     - As ``top_detect``. At 11,000 four antennas find the 512-point burst
+       in the model.
    * - ``top_backoff``
      - ``formats`` with ``BACKOFF`` 100, inside the 128-sample prefix of the
        512-point burst and above the 64-sample prefix of the 1024-point one
@@ -940,6 +964,11 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
        the mark after it. ``CNT_SKEW``, ``ERROR.SKEW``, ``SAMPLE_COUNT``
        counting the set once, ``irq_o`` under the ``INPUT`` mask,
        ``CNT_MISSED`` and ``IRQ_STATUS.MISSED``. Both bursts exact.
+   * - ``top_ctl_regs_nant1``, ``top_ctl_regs_nant4``
+     - The same case on builds ``NANT`` = 1 and 4, seed 1. On four antennas
+       port 3 misses the beat. One port has no skew to show, so that part
+       and the ``INPUT`` interrupt pin are left out.
+     - As ``top_ctl_regs``
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
 ``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
@@ -1036,6 +1065,13 @@ of random bits.
        most 16 symbols, 15 % aborted, and 15 % of the others picked for
        ``TIMEOUT``
      - Long tier in both simulators, ``make regress``
+   * - ``rand_depth4_queue_abort``, ``rand_depth32_queue_abort``
+     - Seed 12 on builds ``DESC_DEPTH`` 4 and 32, 2 bursts, codewords in at
+       most 6 symbols. The second burst is aborted while it waits in the
+       queue behind the first, which the chain has taken, so the result is 1.
+       The other lines of these builds abort only first bursts in the queue,
+       and the chain has taken those already (result 2).
+     - Long tier in both simulators
    * - ``rand_kill_ant4``
      - The second of the 8 bursts that seed 501 draws on the four-antenna
        build, alone (``--keep 1``), 15 % aborted, no ``TIMEOUT``
@@ -1064,8 +1100,10 @@ Tiers and simulators of the other tests:
        ``rand_late_window``, ``top_dc_offset``, ``top_level_low``,
        ``top_level_high``, ``top_lookahead3``, ``top_lookahead_banks``,
        ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
-       ``build_lanes192_refused``, ``build_llr5_orders`` and
-       ``build_llr7_orders`` run in the simulator in CI and in Verilator in
+       ``build_lanes192_refused``, ``build_llr5_orders``,
+       ``build_llr7_orders``, ``top_dc_offset_nant1``,
+       ``top_dc_offset_nant4``, ``top_ctl_regs_nant1`` and
+       ``top_ctl_regs_nant4`` run in the simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
        names), to keep CI within half an hour. ``top_qpsk``,
        ``top_back_to_back``, ``top_b2b_max``, ``top_qam64``, the three
@@ -1091,8 +1129,221 @@ Tiers and simulators of the other tests:
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
        ``build_llr5`` and ``build_llr7``, the ``top_ctl_*_long`` lines on
-       seeds 2 to 5 (1 to 5 for credit), ``rand_long_*`` and
-       ``rand_kill_ant4``
+       seeds 2 to 5 (1 to 5 for credit), ``rand_long_*``,
+       ``rand_kill_ant4``, ``rand_depth4_queue_abort``,
+       ``rand_depth32_queue_abort``, and on builds
+       ``NANT`` = 1 and 4 ``top_window_end_nant1``, ``top_cfo_pos_nant1``,
+       ``top_cfo_neg_nant1``, ``top_corners_nant4``, ``top_lookahead3_nant*``,
+       ``top_level_low_nant*``, ``top_level_high_nant*`` and
+       ``top_detect_nant*``
+
+Features by build
+~~~~~~~~~~~~~~~~~
+
+The tables below name, for every feature of the requirements, the top-level
+tests that run it on each shipped build whose parameters change the hardware
+behind it. ``NANT`` changes everything up to the equalizer and the antenna
+control, ``LLR_W`` the demapper, deinterleaver and decoder, ``LANES`` the
+deinterleaver buffers, the decoder and its codeword groups, and
+``DESC_DEPTH`` the queues and credits. A feature that no parameter changes,
+such as the coefficient loader (``top_ctl_coef_timeout``), runs on the default
+build only. Every test drives ``m_axis_tready`` with random stalls and checks
+``BUILD``, so payload backpressure and the build register run on every build.
+
+Tests of the long tier are marked (long). Every test named here has run on the
+current RTL. A random line is named for what its seeds draw. ``gen_rand.py``
+fixes each burst's format, order, Z, E, channel kind, abort and timeout from
+the seed alone, and draws only the channel again, 4 dB higher, for a burst
+that the model cannot decode. A burst aborted in the queue is not counted.
+
+.. list-table:: Front end and control on the antenna builds
+   :header-rows: 1
+
+   * - Feature
+     - Default
+     - ``NANT`` = 1
+     - ``NANT`` = 4
+   * - DC removal
+     - ``top_dc_offset``
+     - ``top_dc_offset_nant1``
+     - ``top_dc_offset_nant4``
+   * - Derotation of a CFO of 0.3 subcarrier and more
+     - ``top_dc_offset``, ``top_corners``
+     - ``top_dc_offset_nant1``, ``rand_long_ant1`` (long)
+     - ``top_dc_offset_nant4``, ``rand_ant4``
+   * - CFO of plus and minus 0.45 subcarrier
+     - ``top_corners``
+     - ``top_cfo_pos_nant1``, ``top_cfo_neg_nant1`` (long)
+     - ``top_corners_nant4`` (long)
+   * - ``TIME`` and ``SAMPLE_COUNT``
+     - ``top_ctl_regs``, ``top_ctl_reset``
+     - ``top_ctl_regs_nant1``
+     - ``top_ctl_regs_nant4``
+   * - Missing and early slot marks, ``SLOT_NEXT``
+     - ``top_ctl_regs``, ``rand_late_window``
+     - ``top_ctl_regs_nant1``
+     - ``top_ctl_regs_nant4``
+   * - Antenna skew
+     - ``top_ctl_regs``
+     - None possible with one port
+     - ``top_ctl_regs_nant4``
+   * - Registers, access faults and field masks
+     - ``top_ctl_regs``
+     - ``top_ctl_regs_nant1``
+     - ``top_ctl_regs_nant4``
+   * - Window without a preamble, ``MISSED``
+     - ``top_missed``, ``top_ctl_regs``
+     - ``top_ctl_regs_nant1``
+     - ``top_ctl_regs_nant4``
+   * - Limits of ``DETECT`` other than the reset value
+     - ``top_detect``
+     - ``top_detect_nant1`` (long)
+     - ``top_detect_nant4`` (long)
+   * - Preamble at the last sample of its window
+     - ``top_corners``
+     - ``top_window_end_nant1`` (long)
+     - ``top_corners_nant4`` (long)
+   * - Fine timing on two paths
+     - ``top_rayleigh``, ``top_rayleigh_weak_first``
+     - ``top_lookahead3_nant1`` (long), ``rand_long_ant1`` (long)
+     - ``top_lookahead3_nant4`` (long), ``rand_long_ant4`` (long)
+   * - FFT of 512 and 1024 points
+     - ``top_formats``
+     - ``top_nant1`` (1024), ``rand_long_ant1`` (both, long)
+     - ``top_nant4`` (1024), ``top_nant4_ant3`` (512)
+   * - Prefixes 1/4, 1/8 and 1/16
+     - ``top_formats``, ``top_qpsk``
+     - ``top_nant1`` (1/8), ``rand_long_ant1`` (all three, long)
+     - ``rand_ant4`` (1/4), ``top_nant4`` (1/8), ``top_nant4_ant3`` (1/16)
+   * - Block scaling at port levels of RMS 100 and 8000
+     - ``top_level_low``, ``top_level_high``
+     - ``top_level_low_nant1``, ``top_level_high_nant1`` (long)
+     - ``top_level_low_nant4``, ``top_level_high_nant4`` (long)
+   * - Pilot estimates, common phase and slope under Doppler and sampling
+       offset
+     - ``top_corners``, ``top_evm``
+     - ``rand_ant1``, ``rand_long_ant1`` (long)
+     - ``top_corners_nant4`` (long), ``rand_long_ant4`` (long)
+   * - Time filter with lookahead, extrapolation vectors
+     - ``top_lookahead3``, ``top_lookahead_banks``
+     - ``top_lookahead3_nant1`` (long)
+     - ``top_lookahead3_nant4`` (long)
+   * - Both coefficient banks in one run
+     - ``top_formats``, ``top_lookahead_banks``
+     - ``rand_long_ant1`` (long)
+     - ``rand_long_ant4`` (long)
+   * - MRC over the descriptor's antennas
+     - ``top_rayleigh_weak_first``, ``top_rayleigh_weak_second``
+     - ``top_nant1`` (one antenna)
+     - ``top_nant4``, ``top_nant4_ant3`` (three of four)
+   * - One antenna 30 dB down on a third of the carriers
+     - ``top_corners``
+     - None possible with one port
+     - ``top_corners_nant4`` (long)
+   * - Noise and SNR report
+     - ``top_snr``
+     - ``top_nant1``
+     - ``top_nant4``
+   * - Every QAM order at the equalizer
+     - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
+     - ``rand_ant1`` (QPSK, 256), ``rand_long_ant1`` (all, long)
+     - ``top_nant4_ant3`` (QPSK, 16), ``rand_long_ant4`` (all, long)
+
+.. list-table:: Demapper to decoder on the LLR and lane builds
+   :header-rows: 1
+
+   * - Feature
+     - Default
+     - ``LLR_W`` = 5
+     - ``LLR_W`` = 7
+     - ``LANES`` = 96
+     - ``LANES`` = 192
+   * - Demapper at every QAM order
+     - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
+     - ``build_llr5_orders``
+     - ``build_llr7_orders``
+     - Not concerned
+     - Not concerned
+   * - LLR saturation
+     - ``top_qam64`` (30 dB), ``top_b2b_max`` (35 dB)
+     - ``build_llr5_orders`` (30 dB)
+     - ``build_llr7_orders`` (30 dB)
+     - Not concerned
+     - Not concerned
+   * - Deinterleaver at every QAM order
+     - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
+     - ``build_llr5_orders``
+     - ``build_llr7_orders``
+     - ``build_lanes96_llr5`` (16, 64, 256), ``rand_lanes96`` (QPSK)
+     - ``build_lanes192_refused`` (QPSK), ``rand_lanes192`` (256),
+       ``build_lanes192`` (16, 64, long)
+   * - Punctured columns, filler (``kb`` below 10) and repetition (E above
+       the buffer)
+     - ``dec_groups``
+     - ``build_lanes96_llr5``
+     - ``rand_llr7`` (filler), ``rand_long_llr7`` (long)
+     - ``build_lanes96_llr5``, ``rand_lanes96``
+     - ``rand_lanes192`` (filler), ``build_lanes192`` (long)
+   * - Z = 48, 96, 192 and 384
+     - ``dec_groups``, ``dec_worst_z384``
+     - ``build_lanes96_llr5`` (48, 96), ``rand_llr5`` (384),
+       ``rand_long_llr5`` (all, long)
+     - ``rand_llr7`` (48, 96), ``rand_long_llr7`` (all, long)
+     - ``build_lanes96_llr5`` (48, 96, larger refused)
+     - ``build_lanes192_refused`` (96, 384 refused), ``build_lanes192``
+       (48, 96, 192, long)
+   * - Several codewords in one group
+     - ``dec_groups``, ``dec_worst_z48``
+     - ``build_lanes96_llr5``
+     - ``rand_llr7`` (3 at Z=48)
+     - ``build_lanes96_llr5`` (5 at Z=48)
+     - ``rand_lanes192`` (2 at Z=96), ``build_lanes192`` (long)
+   * - Early termination
+     - ``top_qpsk`` and every decoded burst
+     - ``build_llr5_orders``
+     - ``build_llr7_orders``
+     - ``build_lanes96_llr5``
+     - ``build_lanes192_refused``
+   * - Iteration cap reached
+     - ``dec_nonconv_switch``, ``dec_worst_z384``
+     - ``build_lanes96_llr5``
+     - ``rand_llr7`` (cap 1)
+     - ``build_lanes96_llr5``
+     - ``build_lanes192`` (long)
+   * - CRC failure flagged
+     - ``dec_nonconv_switch``
+     - Not concerned
+     - Not concerned
+     - ``build_lanes96_llr5``
+     - ``build_lanes192`` (long)
+
+.. list-table:: Queues on the depth builds
+   :header-rows: 1
+
+   * - Feature
+     - Default
+     - ``DESC_DEPTH`` = 4
+     - ``DESC_DEPTH`` = 32
+   * - Descriptor and completion queues at their depth, refusal for credit
+     - ``top_ctl_full``
+     - ``top_ctl_full4``, ``top_ctl_credit4``
+     - ``top_ctl_credit32``
+   * - Abort of a queued descriptor
+     - ``top_ctl_abort``
+     - ``rand_depth4_queue_abort`` (long)
+     - ``rand_depth32_queue_abort`` (long)
+   * - Abort in the chain
+     - ``top_ctl_abort``, ``top_ctl_abort_head``
+     - ``top_ctl_full4``, ``rand_long_depth4`` (long)
+     - ``rand_long_depth32`` (long)
+   * - ``TIMEOUT``
+     - ``top_ctl_timeout_decode``, ``rand_timeout``
+     - ``rand_long_depth4`` (long)
+     - ``rand_long_depth32`` (long)
+   * - ``irq_o`` under ``IRQ_ENABLE``
+     - ``top_ctl_regs``, ``top_ctl_full``
+     - ``top_ctl_credit4``
+     - ``top_ctl_credit32``
 
 Shared multiplier
 -----------------
@@ -1559,12 +1810,16 @@ Corner cases of the requirements
    * - Corner case
      - Tests
    * - A preamble at the last sample of its window
-     - ``top_corners`` (CI), ``top_window_end`` (long). ``model_chain`` also
-       checks that one sample later is missed.
+     - ``top_corners`` (CI), ``top_window_end`` (long), and on one and four
+       antennas ``top_window_end_nant1`` and ``top_corners_nant4`` (long).
+       ``model_chain`` also checks that one sample later is missed.
    * - CFO at plus or minus 0.45 subcarrier
-     - ``top_corners`` (CI), ``top_cfo_pos`` and ``top_cfo_neg`` (long)
+     - ``top_corners`` (CI), ``top_cfo_pos`` and ``top_cfo_neg`` (long),
+       ``top_cfo_pos_nant1``, ``top_cfo_neg_nant1`` and ``top_corners_nant4``
+       (long)
    * - One antenna 30 dB down on a third of the carriers
-     - ``top_corners`` (CI), ``top_fade`` (long)
+     - ``top_corners`` (CI), ``top_fade`` (long), ``top_corners_nant4``
+       (long)
    * - A codeword that never converges, followed at once by a burst at another
        lifting size
      - ``dec_nonconv_switch`` (CI, Z=384 then Z=48, and Z=96 then Z=192),
