@@ -622,7 +622,7 @@ The EVM monitor counts the equalized carriers of every burst and checks their
 number and symbol order. Where ``evm.txt`` gives an allowed difference, the
 block's EVM over the burst must lie within it of the floating-point
 receiver's. Only the ``evm`` and ``qam256_rayleigh`` scenarios set one
-(0.5 dB). The random tests write no ``evm.txt``, so they compare no EVM.
+(0.5 dB). The random tests write an empty ``evm.txt``, so they compare no EVM.
 
 Latency
 ~~~~~~~
@@ -854,10 +854,11 @@ The counters and wrapping fields are covered as follows.
 Top-level tests
 ---------------
 
-``python3 dv/run.py`` runs every test of tier ``ci`` (the default) in both
-simulators, the simulator and Verilator, unless the test names one
-(``sims=sim``). ``python3 dv/run.py --tier long`` runs the long tier alone,
-also in both simulators, and ``make regress`` runs its ``rand_long_`` lines.
+``python3 dv/run.py`` runs every test of tier ``ci`` (the default) in the
+simulators that its ``sims`` field names, the simulator, Verilator or both.
+``python3 dv/run.py --tier long`` runs the long tier alone, where the
+``_verilator`` lines run in Verilator only, and ``make regress`` runs its
+``rand_long_`` lines.
 ``--tier all`` runs both tiers. A test passes when every check and assertion
 holds and every expected packet and record has arrived.
 
@@ -1951,19 +1952,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 112
+     - 118
      - 35
-     - 70
+     - 76
      - 0
      - 7
-     - 163 in the simulator, 81 in Verilator, 8 of scripts, 252 in all
+     - 169 in the simulator, 81 in Verilator, 8 of scripts, 258 in all
    * - Long
-     - 107
-     - 49
+     - 127
+     - 63
      - 0
-     - 58 (the ``_verilator`` lines)
+     - 64 (the ``_verilator`` lines)
      - 0
-     - 126 in the simulator, 194 in Verilator, 320 in all
+     - 140 in the simulator, 214 in Verilator, 354 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
