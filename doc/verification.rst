@@ -1311,7 +1311,9 @@ Tiers and simulators of the other tests:
        ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (a rate-5/6 Z=384
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
-       ``build_llr5`` and ``build_llr7``, the ``top_ctl_*_long`` lines on
+       ``build_lanes96_small``, ``build_lanes192_small`` (the smallest
+       codewords in every symbol), ``build_llr5`` and ``build_llr7``, the
+       ``top_ctl_*_long`` lines on
        seeds 2 to 5 (1 to 5 for credit), ``rand_long_*``,
        ``rand_kill_ant4``, ``rand_depth4_queue_abort``,
        ``rand_depth32_queue_abort``, and on builds
