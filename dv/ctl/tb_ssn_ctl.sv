@@ -950,6 +950,122 @@ module tb_ssn_ctl
     drv.wr(13'(A_TIMEOUT), 0);
   endtask
 
+  // Counters near saturation
+  logic [10:0][31:0] counter_preload;
+  int saturated_counters = 0;
+  string counter_names[11] = '{
+      "CNT_REFUSED",
+      "CNT_MISSED",
+      "CNT_LATE",
+      "CNT_DROP",
+      "CNT_TIMEOUT",
+      "CNT_ABORTED",
+      "CNT_OVERRUN",
+      "CNT_SKEW",
+      "CNT_SLOT",
+      "CNT_COEF_MISSING",
+      "CNT_COMPLETED"
+  };
+
+  // The force covers the whole array, because a part of a variable cannot be
+  // forced. The other counters keep the values they hold.
+  task automatic preload_counter(input int index, input bit [31:0] value);
+    @(negedge clk);
+    counter_preload = u_dut.u_regs.counter_q;
+    counter_preload[index] = value;
+    force u_dut.u_regs.counter_q = counter_preload;
+    model.counter[index] = value;
+    @(negedge clk);
+    release u_dut.u_regs.counter_q;
+  endtask
+
+  task automatic pulse_input(input int index);
+    @(negedge clk);
+    case (index)
+      C_OVERRUN: vif.overrun = 1;
+      C_SKEW: vif.skew = 1;
+      default: vif.slot_fault = 1;
+    endcase
+    @(negedge clk);
+    vif.overrun = 0;
+    vif.skew = 0;
+    vif.slot_fault = 0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // One completion whose status is the one that the counter counts
+  task automatic complete_one(input int index);
+    ssn_burst_t b;
+    desc_words_t d;
+    d = base_desc();
+    d.w[3] = 1;
+    expect_post(d, OKAY, "post for a counted completion");
+    take_next(b);
+    b.flags = '0;
+    case (index)
+      C_MISSED: b.flags.missed = 1;
+      C_LATE: b.flags.late = 1;
+      C_COEF_MISSING: b.flags.coef_missing = 1;
+      C_DROP: b.flags.drop = 1;
+      C_ABORTED: begin
+        drv.wr(13'(A_ABORT), 32'(b.seq));
+        expect_read(A_ABORT_RESULT, {16'd0, b.seq, 8'd2}, '1, "abort of a burst in the chain");
+      end
+      C_TIMEOUT: begin
+        schedule(b, 1);
+        while (!(model.chain.size() != 0 && model.chain[0].stamped)) @(negedge clk);
+        while (cycle < model.chain[0].stamp + 40) @(negedge clk);
+        check(vif.kill[b.seq] == 1, "kill bit after the timeout");
+      end
+      default: ;
+    endcase
+    send_trailer(b);
+    pop_all();
+  endtask
+
+  task automatic raise_event(input int index);
+    desc_words_t d;
+    case (index)
+      C_REFUSED: begin
+        d = base_desc();
+        d.w[1][7:0] = 3;
+        expect_post(d, SLVERR, "refused post");
+      end
+      C_OVERRUN, C_SKEW, C_SLOT: pulse_input(index);
+      default: complete_one(index);
+    endcase
+  endtask
+
+  // Preload at 0xFFFFFFFD, then four events: the last two meet the counter at
+  // 0xFFFFFFFF. A completion also counts in CNT_COMPLETED.
+  task automatic test_saturation(input int index);
+    bit [31:0] initial_count[11];
+    bit [31:0] expected;
+    bit completion;
+    string name;
+    name = counter_names[index];
+    completion = !(index inside {C_REFUSED, C_OVERRUN, C_SKEW, C_SLOT});
+    reset_with_access(4);
+    if (index == C_TIMEOUT) expect_write(A_TIMEOUT, 20, OKAY, "TIMEOUT");
+    for (int i = 0; i < 11; i++) drv.rd(13'(A_CNT0 + 4 * i), initial_count[i]);
+    preload_counter(index, 32'hFFFF_FFFD);
+    expect_read(A_CNT0 + 4 * index, 32'hFFFF_FFFD, '1, {name, " preloaded"});
+
+    for (int n = 1; n <= 4; n++) begin
+      raise_event(index);
+      expected = (n == 1) ? 32'hFFFF_FFFE : 32'hFFFF_FFFF;
+      expect_read(A_CNT0 + 4 * index, expected, '1, $sformatf("%s after event %0d", name, n));
+      for (int i = 0; i < 11; i++) begin
+        if (i == index) continue;
+        expected = initial_count[i];
+        if (completion && i == C_COMPLETED) expected += 32'(n);
+        expect_read(A_CNT0 + 4 * i, expected, '1, $sformatf(
+                    "%s after event %0d of %s", counter_names[i], n, name));
+      end
+    end
+    saturated_counters++;
+  endtask
+
   // Random traffic against the model
   task automatic random_desc(output desc_words_t d);
     int q = $urandom_range(0, 3);
@@ -1098,6 +1214,14 @@ module tb_ssn_ctl
     emu.run();
     $display("tb_ssn_ctl: NANT=%0d LLR_W=%0d LANES=%0d DESC_DEPTH=%0d", NANT, LLR_W, LANES,
              DESC_DEPTH);
+
+    if ($test$plusargs("saturate")) begin
+      for (int i = 0; i < 11; i++) test_saturation(i);
+      check(saturated_counters == 11, "every counter driven to saturation");
+      if (errors == 0 && checks > 500) $display("TEST PASSED (%0d checks)", checks);
+      else $display("TEST FAILED (%0d of %0d checks failed)", errors, checks);
+      $finish;
+    end
 
     reset_with_access(4);
     test_registers();
