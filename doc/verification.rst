@@ -822,7 +822,8 @@ is decided in the third cycle after it is accepted.
      - ``top_ctl_races``: ``IRQ_STATUS.CPL`` with the record of burst 4,
        ``ERROR.SKEW`` and ``IRQ_STATUS.INPUT`` with skew events
    * - Counter at 0xFFFFFFFF and its event
-     - Not reachable in a simulation (below)
+     - Not reachable at the top level. The control unit's ``ctl_saturate``
+       preloads every counter by a force (below).
 
 The counters and wrapping fields are covered as follows.
 
@@ -835,9 +836,9 @@ The counters and wrapping fields are covered as follows.
    * - ``CNT_REFUSED`` to ``CNT_COMPLETED``
      - 32 bits, saturating
      - None reaches saturation. The fastest event, a refused post, takes at
-       least 6 cycles, so 2^32 of them take about 2.6·10^10 cycles, and no
-       testbench forces a counter. The tests check the exact counts at small
-       values.
+       least 6 cycles, so 2^32 of them take about 2.6·10^10 cycles. The tests
+       check the exact counts at small values, and ``ctl_saturate`` covers
+       the top of the range (below).
    * - Sequence number (``QUEUE.LAST_SEQ``, ``CPL0.seq``)
      - 8 bits, wrapping
      - ``top_ctl_races``, 259 accepted posts. ``LAST_SEQ`` after every post
@@ -850,6 +851,37 @@ The counters and wrapping fields are covered as follows.
    * - ``SAMPLE_COUNT``
      - 32 bits, wrapping
      - Not reachable (2^32 sample sets take about 8·10^10 cycles)
+
+Saturation is checked in the control unit's testbench instead, by
+``ctl_saturate`` (``tb_ctl_default`` with ``+saturate``, in both simulators).
+For each of the eleven counters it resets the unit, forces the counters'
+storage in the register block (``counter_q`` in ``ssn_ctl_regs``) for one
+cycle with that counter at 0xFFFFFFFD and the others at their values, and
+releases it, so the counter's own logic goes on from there. It then raises the
+counter's event four times through the unit's ports and after each one reads
+all eleven counters over AXI4-Lite. The counter must read 0xFFFFFFFE and then
+0xFFFFFFFF three times, so the last two events meet it at 0xFFFFFFFF. The other
+counters must keep their values, except that ``CNT_COMPLETED`` counts each
+completion. The whole array is forced because a part of a variable cannot be
+forced.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Event raised by the testbench
+   * - ``CNT_REFUSED``
+     - Post of a descriptor with ``nsym`` 3
+   * - ``CNT_MISSED``, ``CNT_LATE``, ``CNT_COEF_MISSING``, ``CNT_DROP``
+     - Completion whose trailer carries that flag alone
+   * - ``CNT_ABORTED``
+     - Completion of a burst aborted in the chain
+   * - ``CNT_TIMEOUT``
+     - Completion of a burst timed out with ``TIMEOUT`` at 20
+   * - ``CNT_COMPLETED``
+     - Completion with no flag (status ``OK``)
+   * - ``CNT_OVERRUN``, ``CNT_SKEW``, ``CNT_SLOT``
+     - One-cycle pulse on the overrun, skew or slot-fault input
 
 Top-level tests
 ---------------
@@ -1811,12 +1843,14 @@ of its day. The eleven CI tests added since (``top_dc_offset``,
 ``top_level_low``, ``top_level_high``, ``top_lookahead3``,
 ``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
 ``build_lanes192_refused``, ``build_llr5_orders`` and ``build_llr7_orders``)
-run in the simulator alone in CI and took no part in the choice. Each covered
-run's points were read as ``make coverage`` reads them, and tests were moved
-one at a time, the one that saves the most CPU first, as long as the Verilator
-runs left in CI still reach every point that the whole set reaches and hit
-every point that it hits. A test saves its Verilator runs, and its build too
-when no CI test is left on that build. Two rules held throughout. Every unit
+run in the simulator alone in CI and took no part in the choice.
+``ctl_saturate``, added later still, runs in both simulators, because its
+Verilator run takes under a second on the model that ``ctl_default`` builds.
+Each covered run's points were read as ``make coverage`` reads them, and tests
+were moved one at a time, the one that saves the most CPU first, as long as
+the Verilator runs left in CI still reach every point that the whole set
+reaches and hit every point that it hits. A test saves its Verilator runs,
+and its build too when no CI test is left on that build. Two rules held throughout. Every unit
 testbench (file list) keeps at least one run in Verilator in CI, and so does
 every test that ``make mutants`` runs. The frame error rate testbench is the
 exception, because ``fer_smoke`` ran in the simulator alone before the choice.
@@ -1954,12 +1988,12 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 118
-     - 35
+     - 119
+     - 36
      - 76
      - 0
      - 7
-     - 169 in the simulator, 81 in Verilator, 8 of scripts, 258 in all
+     - 170 in the simulator, 82 in Verilator, 8 of scripts, 260 in all
    * - Long
      - 127
      - 63
@@ -2010,10 +2044,10 @@ there:
 that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
-of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators of the
-eleven CI tests added after it (24 of the 417 tasks of the CI tier) have no
-measured time yet, and the estimate on this tree, 25.0 minutes, counts each
-of them at a tenth of its limit.
+of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
+the CI tier after it (38 of its 431 tasks) have no measured time yet, and the
+estimate on this tree, 29.2 minutes, counts each of them at a tenth of its
+limit.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
