@@ -90,6 +90,14 @@ STIMULI = {
         "corrupt": [2],
         "lanes": 96,
     },
+    # The smallest codewords at Z=48 and Z=96 in every symbol of the 96-lane
+    # build, where a group holds two or one of them
+    "lanes96_small": {
+        "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=10",
+                 "nsym=6 qam=256 z=96 kb=6 ncw=48 e=768 iters=10"],
+        "corrupt": [0, 1],
+        "lanes": 96,
+    },
     "lanes192": {
         "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=10",
                  "nsym=4 qam=16 z=96 kb=6 ncw=3 e=768 iters=10",
