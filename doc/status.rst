@@ -23,8 +23,11 @@ Measured
        symbol n+3 of the same burst
      - within 3,000 cycles (specification)
      - 2,756 cycles at most on two antennas at every format, 2,876 on four
-       antennas, 1,642 on one
-     - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``)
+       antennas, 1,642 on one. 2,737 cycles on the 96-lane build with the
+       smallest codewords in every symbol, in both simulators on commit
+       ``1bc8104`` (3,160 before its spill slice)
+     - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
+       ``build_lanes96_small`` in the long tier
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
@@ -157,6 +160,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   by 167 ps. The best figure before the structure was -92 ps. The miss stays
   listed after these attempts (Synthesis page). Slacks are the synthesis
   estimate, not routed timing.
+* The 96-lane deinterleaver got its spill slice (commit ``1bc8104``, 697
+  flops) after the layout run of ``make pnr`` (commit ``86172f5``) and the
+  gate-level run of ``make gls`` (commit ``99a248d``), so at 96 lanes the
+  layout of ``ssn_deint``, the proof of its routed netlist and the gate-level
+  run are not on the current RTL. At 96 lanes a group's beat and its valid now
+  pass a 2:1 select and one gate more on their way into the output slice. At
+  192 and 384 lanes the slice is not built and the output slice is connected
+  as before. There the elaborated unit has the same cell and wire bit counts
+  as before the change (no equivalence proof was run), so we take the
+  default build's synthesis to stand.
 * Synthesized alone by the same script (``make synth-units``), every unit's
   own estimate meets the clock between its registers and at its ports, by
   4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole

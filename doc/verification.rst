@@ -849,6 +849,11 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
      - 96 or 192 lanes, ``LLR_W`` 6 or 7
      - ``lanes96`` or ``lanes192`` (Z=192 wrapped, Z=96, Z=48, Z=192 as random
        bits)
+   * - ``build_lanes96_small``
+     - ``LANES`` = 96
+     - ``lanes96_small``: the smallest 256-QAM codewords in all six symbols
+       as random bits, 96 at Z=48 (E=384, two per group) and 48 at Z=96
+       (E=768), eight groups per symbol
    * - ``build_llr5``, ``build_llr7``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
