@@ -152,11 +152,10 @@ smallest codewords (4 layers, 10 iterations). Even when nothing holds them,
 the LLRs of a burst's first data symbol leave the demapper up to 2,756 cycles
 after the last sample of symbol 3 (Status, section Measured), against a bound
 of 3,000, so every group that symbol reaches has to be claimed without such a
-wait. A
-symbol holds at most 6,160 bits (770 carriers at 256-QAM) and a codeword at
-least ``8·Z``, so a symbol reaches a short first group of one codeword and then
-full groups of at least ``8·LANES`` bits. That gives 9 groups at 96 lanes, 5 at
-192 and 3 at 384.
+wait. A symbol holds at most 6,160 bits (770 carriers at 256-QAM) and a
+codeword at least ``8·Z``, so a symbol reaches a short first group of one
+codeword and then full groups of at least ``8·LANES`` bits. That gives 9
+groups at 96 lanes, 5 at 192 and 3 at 384.
 
 The 96-lane build therefore has a second slice, the spill slice, beside the
 output slice. A beat goes into the spill slice only while the output slice is
