@@ -1074,6 +1074,11 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
      - 96 or 192 lanes, ``LLR_W`` 6 or 7
      - ``lanes96`` or ``lanes192`` (Z=192 wrapped, Z=96, Z=48, Z=192 as random
        bits)
+   * - ``build_lanes96_small``, ``build_lanes192_small``
+     - ``LANES`` = 96 or 192
+     - ``small_full``: the smallest 256-QAM codewords in all six symbols
+       as random bits, 96 at Z=48 (E=384), 48 at Z=96 (E=768) and 95 at
+       Z=48, whose odd count gives symbol 0 nine groups at 96 lanes
    * - ``build_llr5``, ``build_llr7``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
@@ -1655,8 +1660,8 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today four runs are listed, and no coverage figure or
-bin:
+crash or a new error among them, fails as usual. Today three tests are
+listed, and no coverage figure or bin:
 
 .. list-table::
    :header-rows: 1
@@ -1676,11 +1681,6 @@ bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
-   * - ``build_lanes96_small``, seed 1, both simulators
-     - long
-     - On the 96-lane build with the smallest 256-QAM codewords in every
-       symbol, the LLRs of data symbol 0 leave 3,160 cycles after the last
-       sample of symbol 3, against the bound of 3,000.
 
 Coverage
 --------

@@ -94,8 +94,9 @@ STIMULI = {
     # with fewer lanes, where a group holds fewer of them
     "small_full": {
         "desc": ["nsym=6 qam=256 z=48 kb=6 ncw=96 e=384 iters=10",
-                 "nsym=6 qam=256 z=96 kb=6 ncw=48 e=768 iters=10"],
-        "corrupt": [0, 1],
+                 "nsym=6 qam=256 z=96 kb=6 ncw=48 e=768 iters=10",
+                 "nsym=6 qam=256 z=48 kb=6 ncw=95 e=384 iters=10"],
+        "corrupt": [0, 1, 2],
         "lanes": 96,
     },
     "lanes192": {
