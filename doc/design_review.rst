@@ -52,12 +52,11 @@ that covers it. A row that no test covers says so and gives the reason.
        ``dec_worst_small_cap16`` (long tier) does the same at cap 16. On the
        96-lane build ``build_lanes96_small`` (long tier) fills every symbol
        with the smallest codewords at Z=48 and at Z=96, and with 95
-       codewords at Z=48 so that symbol 0 reaches nine groups. It found the
-       LLRs of data symbol 0 leaving 3,160 cycles after the last sample of
-       symbol 3, because only seven groups fit between the deinterleaver and
-       the decoder, and the 96-lane deinterleaver now has a spill slice for
-       two more (Deinterleaver page). On the 192-lane build
-       ``build_lanes192_small`` (long tier) runs the same bursts.
+       codewords at Z=48 so that symbol 0 reaches nine groups. It fails: the
+       LLRs of data symbol 0 wait for a whole decode (listed in the known
+       failures and on the Status page). On the 192-lane build
+       ``build_lanes192_small`` (long tier) runs the same bursts and passes,
+       with 2,737 cycles at most.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with

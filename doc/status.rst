@@ -23,11 +23,13 @@ Measured
        symbol n+3 of the same burst
      - within 3,000 cycles (specification)
      - 2,756 cycles at most on two antennas at every format, 2,876 on four
-       antennas, 1,642 on one. 2,737 cycles on the 96-lane build with the
-       smallest codewords in every symbol, in both simulators on commit
-       ``1bc8104`` (3,160 before its spill slice)
+       antennas, 1,642 on one, 2,737 on the 192-lane build with the smallest
+       codewords in every symbol. Missed on the 96-lane build with the
+       smallest codewords in every symbol, 3,160 cycles with eight groups in
+       symbol 0 and 3,826 with nine, in the simulator on commit ``ca62560``
+       (known issues)
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
-       ``build_lanes96_small`` in the long tier
+       ``build_lanes96_small`` and ``build_lanes192_small`` in the long tier
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
@@ -160,16 +162,21 @@ Each line is one open item and its reason. Tests that fail today are listed in
   by 167 ps. The best figure before the structure was -92 ps. The miss stays
   listed after these attempts (Synthesis page). Slacks are the synthesis
   estimate, not routed timing.
-* The 96-lane deinterleaver got its spill slice (commit ``1bc8104``, 697
-  flops) after the layout run of ``make pnr`` (commit ``86172f5``) and the
-  gate-level run of ``make gls`` (commit ``99a248d``), so at 96 lanes the
-  layout of ``ssn_deint``, the proof of its routed netlist and the gate-level
-  run are not on the current RTL. At 96 lanes a group's beat and its valid now
-  pass a 2:1 select and one gate more on their way into the output slice. At
-  192 and 384 lanes the slice is not built and the output slice is connected
-  as before. There the elaborated unit has the same cell and wire bit counts
-  as before the change (no equivalence proof was run), so we take the
-  default build's synthesis to stand.
+* On the 96-lane build the LLRs of data symbol 0 miss the 3,000-cycle bound
+  when its symbols are full of the smallest codewords with every iteration
+  run (``build_lanes96_small``, long tier): 3,160 cycles with eight groups
+  in symbol 0 and 3,826 with nine (95 codewords at Z=48). Only seven groups fit
+  between the deinterleaver and the decoder (two open groups, the output
+  slice, the decoder's input slice and the group in decode), and a symbol of
+  such codewords reaches eight or nine groups at 96 lanes, so its last groups
+  wait for a whole decode. Symbols 1 and 2, the payload and the completions
+  are right, the 192- and 384-lane builds reach at most five and three
+  groups, and ``build_lanes192_small`` meets the bound at 2,737 cycles. One
+  fix was tried: a two-entry spill slice beside the 96-lane deinterleaver's
+  output slice (697 flops) met the bound at 2,737 cycles in both simulators,
+  but its unit's layout (``make pnr PNR_UNITS=ssn_deint``) missed setup at
+  WC by 356 ps on the 16-way pick of ``u_rows``, where the layout of the
+  release RTL has 13.1 ps to spare, so it is not in this release.
 * Synthesized alone by the same script (``make synth-units``), every unit's
   own estimate meets the clock between its registers and at its ports, by
   4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole
@@ -278,16 +285,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   from (Verification, section Verilator runs in CI). Their Verilator runs
   passed in that pass, the CI pass on commit ``6fd6781``, whose RTL is
   today's, and have not run since they moved.
-* The front-end tests of builds ``NANT`` = 1 and 4 (``top_dc_offset_nant*``
-  and ``top_ctl_regs_nant*`` in CI, and in the long tier
-  ``top_corners_nant4``, ``top_window_end_nant1``, ``top_cfo_pos_nant1``,
-  ``top_cfo_neg_nant1``, ``top_lookahead3_nant*``, ``top_level_low_nant*``,
-  ``top_level_high_nant*`` and ``top_detect_nant*``), the queue aborts of
-  ``rand_depth4_queue_abort`` and ``rand_depth32_queue_abort``, and
-  ``build_lanes192`` passed once in both simulators on the current RTL. The
-  four CI tests take 36 to 124 CPU-seconds each in the simulator, 322 in all.
-  The Verification page (section Features by build) names the tests that run
-  each feature on each build.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the

@@ -143,30 +143,6 @@ register slice (``ssn_skid``), so the beat and its valid come straight from
 flops. From then on the columns belong to ``ssn_ldpc`` until it frees them at
 the ring tail.
 
-The decoder takes a DATA beat only while it is idle, so the groups of a burst
-queue up between the rows and the decoder. Without waiting for a decode, the
-chain holds seven groups: our two open groups, two in the output slice, two in
-the decoder's input slice and the one it decodes. The next claim then waits
-until the decoder finishes a group, which takes about 720 cycles for the
-smallest codewords (4 layers, 10 iterations). Even when nothing holds them,
-the LLRs of a burst's first data symbol leave the demapper up to 2,756 cycles
-after the last sample of symbol 3 (Status, section Measured), against a bound
-of 3,000, so every group that symbol reaches has to be claimed without such a
-wait. A symbol holds at most 6,160 bits (770 carriers at 256-QAM) and a
-codeword at least ``8·Z``, so a symbol reaches a short first group of one
-codeword and then full groups of at least ``8·LANES`` bits. That gives 9
-groups at 96 lanes, 5 at 192 and 3 at 384.
-
-The 96-lane build therefore has a second slice, the spill slice, beside the
-output slice. A beat goes into the spill slice only while the output slice is
-full or the spill slice already holds a beat, and the output slice takes from
-the spill slice first. This keeps the order, and an empty spill slice adds no
-cycle. The spill slice holds two 347-bit beats (697 flops with its control)
-and does not exist at 192 and 384 lanes. Without it, a 96-lane burst with two
-codewords per group at Z = 48 and E = 384 held the last LLRs of symbol 0 for
-one decode, and they left the demapper 3,160 cycles after the last sample of
-symbol 3. With it they leave after 2,737 cycles.
-
 .. list-table:: DATA beat fields
    :header-rows: 1
 
@@ -251,21 +227,15 @@ interleaver and rate matching equations of the interface specification.
      - ``deint_l384`` 5
      - Wrapped bursts whose interleaver rows start inside a chunk, at 64-QAM,
        QPSK and 256-QAM, the last one in two groups
-   * - queue
-     - ``deint_l96`` 11
-     - The smallest codewords at Z = 48 and 96. The decoder takes a beat only
-       while it holds no group and holds each group 700 cycles, so groups
-       wait in the output and spill slices
 
 The generator picks the scenario from the seed and writes the testbench
-settings (decoder hold, one group at a time, expected back-pressure or kill)
-beside the stimulus.
+settings (decoder hold, expected back-pressure or kill) beside the stimulus.
 ``deint_l384`` runs 384 lanes with 6-bit LLRs, ``deint_l96`` 96 lanes with
 5-bit LLRs.
 
 In these tests the demapper was held for about 54 cycles after each header
-(the setup) and, apart from that and the full and queue cases, for under 40
-cycles in a whole run of several bursts.
+(the setup) and, apart from that and the pool-full case, for under 40 cycles
+in a whole run of several bursts.
 
 ``ssn_deint_chk`` checks the handshakes, that no write goes to a column the
 decoder owns, that frees and reads only touch decoder-owned columns in ring

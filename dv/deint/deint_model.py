@@ -125,11 +125,6 @@ def scenario(name, rng, lanes, llr_w):
     if name == "full":
         return [burst(rng, lanes, llr_w, 3, 0, 10, 2400, 9, 0, seq=40),
                 burst(rng, lanes, llr_w, 1, 1, 6, 2016, 5, 2, seq=41)]
-    if name == "queue":
-        # The smallest codewords behind a slow decoder that takes one group at
-        # a time, so that a symbol's worth of groups waits in the output queue
-        return [burst(rng, lanes, llr_w, 3, 0, 6, 384, 19, 3, seq=70),
-                burst(rng, lanes, llr_w, 3, 1, 6, 768, 10, 0, seq=71)]
     if name == "kill":
         first = burst(rng, lanes, llr_w, 2, 0, 9, 1302, 6, 10, seq=50)
         ns = first["e"] // QM[first["qam"]]
@@ -159,11 +154,9 @@ def main():
     name = plan[(opts.seed - 1) % len(plan)]
     bursts = scenario(name, rng, opts.lanes, opts.llr_w)
     out = pathlib.Path(opts.out)
-    # testbench settings: decoder hold, pool-full and kill expectations, and
-    # whether the decoder side takes a beat only while it holds no group
-    settings = {"full": (3000, 1, 0, 0), "kill": (0, 0, 1, 0),
-                "queue": (700, 0, 0, 1)}.get(name, (0, 0, 0, 0))
-    (out / "settings.txt").write_text(f"{name} {' '.join(str(v) for v in settings)}\n")
+    # testbench settings: decoder hold, pool-full and kill expectations
+    settings = {"full": (3000, 1, 0), "kill": (0, 0, 1)}.get(name, (0, 0, 0))
+    (out / "settings.txt").write_text(f"{name} {settings[0]} {settings[1]} {settings[2]}\n")
     with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp:
         for n, b in enumerate(bursts):
             stim.write(f"B {b['seq']} {b['qam']} {b['zc']} {b['kb']} {b['e']} {b['ncw']} "

@@ -93,7 +93,6 @@ module ssn_deint_tb #(
   int hold = 0;
   int expect_full = 0;
   int expect_kill = 0;
-  int serial_groups = 0;
   int flagged = 0;
   int stall_run = 0;
   int stall_max = 0;
@@ -314,13 +313,6 @@ module ssn_deint_tb #(
   end
 
   // Decoder side: beat monitor
-  typedef enum int {
-    L_IDLE,
-    L_READ,
-    L_DRAIN,
-    L_HOLD
-  } load_state_e;
-  load_state_e load_state;
   int mon_burst;
   int ring;
   bit in_burst;
@@ -394,14 +386,18 @@ module ssn_deint_tb #(
           default: fail("unexpected beat kind");
         endcase
       end
-      // With serial_groups, beats wait while a group is loaded or held, as
-      // in the decoder, so the deinterleaver's output queue fills
-      out_ready <= ($urandom_range(0, 3) != 0) &&
-          !(serial_groups && (load_q.size() > 0 || load_state != L_IDLE));
+      out_ready <= ($urandom_range(0, 3) != 0);
     end
   end
 
   // Decoder side: load every stored column, check it, hold, free
+  typedef enum int {
+    L_IDLE,
+    L_READ,
+    L_DRAIN,
+    L_HOLD
+  } load_state_e;
+  load_state_e load_state;
   group_exp cur;
   int cur_flagged;
   int cur_first;
@@ -497,7 +493,7 @@ module ssn_deint_tb #(
       string name;
       fd = $fopen({data_dir, "/settings.txt"}, "r");
       if (fd != 0) begin
-        void'($fscanf(fd, "%s %d %d %d %d", name, hold, expect_full, expect_kill, serial_groups));
+        void'($fscanf(fd, "%s %d %d %d", name, hold, expect_full, expect_kill));
         $fclose(fd);
         $display("scenario %s", name);
       end
@@ -505,7 +501,6 @@ module ssn_deint_tb #(
     void'($value$plusargs("hold=%d", hold));
     void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("expect_kill=%d", expect_kill));
-    void'($value$plusargs("serial_groups=%d", serial_groups));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
     mon_burst = 0;
     demap_valid = 1'b0;

@@ -185,35 +185,22 @@ module ssn_deint_pool_formal
   // Lemmas for the induction: the unit's pointers, free count, queued beats,
   // open groups and pool pipeline agree with the runs
   logic done_tag;
-  logic queued_valid[4];
-  ssn_group_t queued_beat[4];
-  logic queued_order;
+  logic [1:0] fifo_count;
+  ssn_group_t fifo_first;
+  ssn_group_t fifo_second;
+  logic first_data;
+  logic second_data;
   logic [COUNT_W-1:0] queued_count;
   logic [COUNT_W-1:0] free_total;
 
   assign done_tag = u_dut.done_tag_q;
-
-  // Queued beats, oldest first: the output slice, then the spill slice
-  assign queued_valid[0] = u_dut.u_out.main_valid_q;
-  assign queued_valid[1] = u_dut.u_out.spare_valid_q;
-  assign queued_valid[2] = u_dut.g_spill.u_spill.main_valid_q;
-  assign queued_valid[3] = u_dut.g_spill.u_spill.spare_valid_q;
-  assign queued_beat[0] = ssn_group_t'(u_dut.u_out.main_q);
-  assign queued_beat[1] = ssn_group_t'(u_dut.u_out.spare_q);
-  assign queued_beat[2] = ssn_group_t'(u_dut.g_spill.u_spill.main_q);
-  assign queued_beat[3] = ssn_group_t'(u_dut.g_spill.u_spill.spare_q);
-
-  always_comb begin
-    queued_count = '0;
-    queued_order = 1'b1;
-    for (int i = 0; i < 4; i++) begin
-      if (queued_valid[i] && queued_beat[i].kind == BEAT_DATA) begin
-        if (queued_beat[i].first_col != ring_add(hand_q, queued_count)) queued_order = 1'b0;
-        queued_count = queued_count + COUNT_W'(queued_beat[i].stored_cols);
-      end
-    end
-  end
-
+  assign fifo_count = 2'(u_dut.u_out.main_valid_q) + 2'(u_dut.u_out.spare_valid_q);
+  assign fifo_first = ssn_group_t'(u_dut.u_out.main_q);
+  assign fifo_second = ssn_group_t'(u_dut.u_out.spare_q);
+  assign first_data = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
+  assign second_data = (fifo_count == 2'd2) && (fifo_second.kind == BEAT_DATA);
+  assign queued_count = (first_data ? COUNT_W'(fifo_first.stored_cols) : '0) +
+      (second_data ? COUNT_W'(fifo_second.stored_cols) : '0);
   assign free_total = COUNT_W'(u_dut.free_q) +
       (u_dut.free_valid_q ? COUNT_W'(u_dut.free_cols_q) : '0);
 
@@ -232,11 +219,12 @@ module ssn_deint_pool_formal
 
       // queued DATA beats, oldest at the hand pointer
       assert (!u_dut.u_out.spare_valid_q || u_dut.u_out.main_valid_q);
-      assert (!u_dut.g_spill.u_spill.spare_valid_q || u_dut.g_spill.u_spill.main_valid_q);
-      assert (!u_dut.u_out.ready_q || !u_dut.u_out.spare_valid_q);
-      assert (!u_dut.g_spill.u_spill.ready_q || !u_dut.g_spill.u_spill.spare_valid_q);
+      assert (fifo_count <= 2'd2);
       assert (closed_count_q == queued_count);
-      assert (queued_order);
+      assert (!first_data || fifo_first.first_col == hand_q);
+      assert (!second_data || fifo_second.first_col == (first_data ? ring_add(
+          hand_q, COUNT_W'(fifo_first.stored_cols)
+      ) : hand_q));
 
       // open groups follow the closed run, in tag order
       assert (u_dut.state_q == 3'd6 || group_active == '0);
@@ -274,7 +262,6 @@ module ssn_deint_pool_formal
       cover (group_fire && group.group_cw == '0);
       cover (free_valid_i && free_count == ldpc_count_q && deint_count_q != '0);
       cover (u_dut.claim && (COUNT_W'(u_dut.head_q) + COUNT_W'(u_dut.stored_q) > COUNT_W'(POOL_COLS)));
-      cover (group_fire && u_dut.g_spill.spill_valid);
     end
   end
 

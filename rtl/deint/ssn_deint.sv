@@ -39,17 +39,6 @@ module ssn_deint
   localparam int unsigned GROUP_LOG_MAX = $clog2(LANES / Z_MIN);
   localparam int unsigned DIV_W = E_W;
 
-  // A data symbol can reach SYMBOL_GROUPS groups, because every codeword has
-  // at least 8 Z bits: a short first group of one codeword, then full groups
-  // of LANES / Z codewords. Our two open groups, the output slice, the
-  // decoder's input slice and the group it decodes hold seven. A claim past
-  // them waits for a whole decode, which at 96 lanes would hold the last LLRs
-  // of symbol 0 past the latency bound, so a spill slice holds two more
-  // groups there.
-  localparam int unsigned SYMBOL_GROUPS =
-      1 + (NDATA_MAX * QM_MAX - 8 * Z_MIN + 8 * LANES - 1) / (8 * LANES);
-  localparam bit OUT_SPILL = (SYMBOL_GROUPS > 7);
-
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_DIV_NS,
@@ -166,9 +155,6 @@ module ssn_deint
   logic                            unused_taps;
   logic                            out_ready;
   ssn_group_t                      out_beat;
-  logic                            slice_valid;
-  logic                            slice_ready;
-  ssn_group_t                      slice_beat;
 
   logic                            kill_now;
   logic                            flush;
@@ -643,46 +629,15 @@ module ssn_deint
       .write_col_o  (pool_write_col)
   );
 
-  // A beat goes straight to the output slice while the spill slice is empty,
-  // so the spill adds no cycle. Once it holds a beat, new beats queue behind
-  // it and the output slice takes from it first, which keeps the order.
-  if (OUT_SPILL) begin : g_spill
-    logic       spill_in_valid;
-    logic       spill_valid;
-    ssn_group_t spill_beat;
-
-    assign spill_in_valid = out_push && (spill_valid || !slice_ready);
-
-    ssn_skid #(
-        .WIDTH($bits(ssn_group_t))
-    ) u_spill (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (spill_in_valid),
-        .in_ready_o (out_ready),
-        .in_data_i  (out_beat),
-        .out_valid_o(spill_valid),
-        .out_ready_i(slice_ready),
-        .out_data_o (spill_beat)
-    );
-
-    assign slice_valid = spill_valid || out_push;
-    assign slice_beat  = spill_valid ? spill_beat : out_beat;
-  end else begin : g_direct
-    assign out_ready   = slice_ready;
-    assign slice_valid = out_push;
-    assign slice_beat  = out_beat;
-  end
-
   // Two beats deep, with every output from a flop
   ssn_skid #(
       .WIDTH($bits(ssn_group_t))
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (slice_valid),
-      .in_ready_o (slice_ready),
-      .in_data_i  (slice_beat),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_beat),
       .out_valid_o(deint_ldpc_valid_o),
       .out_ready_i(deint_ldpc_ready_i),
       .out_data_o (deint_ldpc_beat_o)
