@@ -26,7 +26,7 @@ Measured
        antennas, 1,642 on one, 2,737 on the 192-lane build with the smallest
        codewords in every symbol. Missed on the 96-lane build with the
        smallest codewords in every symbol, 3,160 cycles with eight groups in
-       symbol 0 and 3,826 with nine, in the simulator on commit ``ca62560``
+       symbol 0 and 3,826 with nine, in the simulator on commit ``46b84cb``
        (known issues)
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
        ``build_lanes96_small`` and ``build_lanes192_small`` in the long tier
