@@ -26,7 +26,7 @@ Measured
        antennas, 1,642 on one, 2,737 on the 192-lane build with the smallest
        codewords in every symbol. Missed on the 96-lane build with the
        smallest codewords in every symbol, 3,160 cycles with eight groups in
-       symbol 0 and 3,826 with nine, in the simulator on commit ``46b84cb``
+       symbol 0 and 3,826 with nine, in both simulators on commit ``46b84cb``
        (known issues)
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
        ``build_lanes96_small`` and ``build_lanes192_small`` in the long tier
@@ -103,12 +103,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.7 % and 97.4 %, from 81 Verilator runs, unit
+       to 100 %, whole RTL 98.7 % and 97.4 %, from 82 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
-       statement or branch. Every cover point of the test plan hit in 64
+       statement or branch. Every cover point of the test plan hit in 70
        top-level runs.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``7dfc09c``
+       ``eeb91e8``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -132,14 +132,64 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 27.8 minutes on commit ``7dfc09c`` (lint 3.0, elaboration 0.2,
-       ``make test`` 22.9, coverage 0.2, the proofs and the mutants beside
-       the tests), with a Verilator regression at the lowest priority beside
-       it for its first 11 minutes
+     - 26.9 minutes on commit ``eeb91e8`` (lint 2.2, elaboration 0.2,
+       ``make test`` 23.0 with 258 runs passed and the 2 listed failures,
+       coverage 0.1, the proofs and the mutants beside the tests, the
+       mutants last), with long-tier runs at the lowest priority beside it.
+       24.3 minutes in the CI pass of commit ``3982a60``
      - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
 forced to change are on the Synthesis page.
+
+Long runs on the current RTL
+----------------------------
+
+The runs below are outside CI. Each ran on the commit named, and
+``git diff`` of that commit against the current tree is empty under ``rtl/``,
+``syn/`` and ``pnr/``, so each stands for the current RTL. The scripts that
+each run reads are unchanged too, but for the testbench of ``make gls`` and
+the signatures of ``dv/known_failures.txt``, as the rows say.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Result
+   * - ``make synth``
+     - ``17a7f7b``
+     - -172 ps for the whole design (known issues), the table on the
+       Synthesis page
+   * - ``make pnr PNR_JOBS=3 PNR_CORES=2``, all eleven units
+     - ``86172f5``
+     - every unit passed all five criteria (Synthesis page)
+   * - ``make fer``
+     - ``17a7f7b``
+     - passed at ``LLR_W`` 5, 6 and 7, the RTL equal to the model on all
+       7,800 frames
+   * - ``make gls``
+     - ``99a248d``
+     - passed, with that commit's testbench, which did not yet check
+       ``noise`` and ``sat_count``
+   * - ``make regress``
+     - ``a43e0be``
+     - 70 of 72 runs passed (36 seeds in each simulator), the two failures
+       seed 603 of ``rand_long_llr5`` in both (known issues, whose log
+       signatures were written after the run and match both logs), 76
+       minutes on 8 cores shared with other runs
+   * - The long-tier lines of the tests added for the one- and four-antenna
+       builds, the queue aborts, ``top_ctl_races`` and ``top_sat_step``
+     - branch trees of the current RTL before ``eeb91e8``
+     - each passed once in both simulators, the one- and four-antenna lines
+       and the queue aborts before the checks of ``noise`` and
+       ``sat_count`` were added, so not yet with those checks
+   * - ``build_lanes96_small`` and ``build_lanes192_small``
+     - ``46b84cb``
+     - ``build_lanes192_small`` passed in both simulators (commit
+       ``d9b58c1``, whose only RTL difference is a spill slice at 96 lanes
+       that is not built at 192), ``build_lanes96_small`` failed as listed
+       in both simulators, with the same figures
 
 Known issues
 ------------
@@ -247,8 +297,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in the ``.ci/run`` on commits ``6fd6781`` and
-  ``7dfc09c``, both with the current RTL). The proofs of mutants 27 (an extra
+  reasons (``make mutants`` in the ``.ci/run`` on commits ``6fd6781``,
+  ``7dfc09c`` and ``eeb91e8``, all with the current RTL). The proofs of mutants 27 (an extra
   loop pass that writes past the end of a 12-tap array) and 32 (an extra pass
   of the demapper's component loop) take ``ssn_mul`` as a black box, so its
   operands and products meet at its pins on both sides, and the proof of 27
@@ -257,34 +307,22 @@ Each line is one open item and its reason. Tests that fail today are listed in
   table when their lines were rewritten or removed, and 32, 33, 35, 36 and 37
   were drawn in their place (34 was drawn and left at once, because slang
   refuses its out-of-range generate loop).
-* The long random seeds (``make regress``) ran in full in both simulators on
-  the current RTL: the simulator half on commit ``17a7f7b``, and the
-  Verilator half on commits ``7d1236c`` (the ``lanes192``, ``llr5``,
-  ``llr7``, ``depth4`` and ``depth32`` lines) and ``17a7f7b`` (the
-  ``default``, ``ant1``, ``ant4`` and ``lanes96`` lines). In each simulator
-  35 of 36 seeds passed. The failure is seed 603 of ``rand_long_llr5`` in
-  both: the first burst's second codeword (256-QAM, Z=96, 29 dB) converges
-  in 2 iterations in the block and in 3 in the model's decoder, which decodes
-  the floating-point receiver's LLRs and gave the same count at 1.5 dB
-  smaller and larger LLRs, so the testbench expected it exactly. Data and CRC
-  are exact. The model's count cannot follow the block's LLRs exactly, and
-  the test is listed as a known failure.
+* Seed 603 of ``rand_long_llr5`` fails in both simulators (``make
+  regress``): the first burst's second codeword (256-QAM, Z=96, 29 dB)
+  converges in 2 iterations in the block and in 3 in the model's decoder,
+  which decodes the floating-point receiver's LLRs and gave the same count at
+  1.5 dB smaller and larger LLRs, so the testbench expected it exactly. Data
+  and CRC are exact. The model's count cannot follow the block's LLRs
+  exactly, and the test is listed as a known failure.
 * Many tests of the CI tier run in the simulator only, and in Verilator in
-  the long tier (``python3 dv/run.py --tier long``). Ten top-level tests need
-  a Verilator build of their own or a long Verilator run (``top_nant1``,
-  ``top_nant4``, ``top_nant4_ant3``, ``build_lanes96_llr5``, ``top_corners``,
-  ``top_ctl_coef_timeout``, ``top_ctl_timeout_decode``, ``top_ctl_drop``,
-  ``top_ctl_full4`` and ``rand_late_window``). Their ``_verilator`` lines
-  passed once each on the tree of commit ``3820ad5``, before the shared
-  multiplier, and ``top_ctl_full4_verilator`` passed on the current RTL
-  (commit ``7d1236c``). ``top_ctl_credit4``, ``top_ctl_credit32`` and the
-  eight random lines of the other builds run in Verilator as the long tier's
-  ``top_ctl_credit4_long``, ``top_ctl_credit32_long`` and ``rand_long_``
-  lines. 37 more tests (23 top-level and 14 unit tests) hit no line or branch
-  in Verilator that the other CI runs miss, on the pass they were picked
-  from (Verification, section Verilator runs in CI). Their Verilator runs
-  passed in that pass, the CI pass on commit ``6fd6781``, whose RTL is
-  today's, and have not run since they moved.
+  the long tier as their ``_verilator`` lines (``python3 dv/run.py --tier
+  long``), because they need a Verilator build of their own or add no line or
+  branch to the CI runs (Verification, section Verilator runs in CI). Not
+  every one of those lines has run on the current RTL: the 37 moved for
+  coverage passed in the CI pass on commit ``6fd6781`` before they moved, the
+  ten older ones once on commit ``3820ad5`` (``top_ctl_full4_verilator`` also
+  on ``7d1236c``), and the lines of the tests added since in the runs listed
+  under Long runs on the current RTL.
 * A preamble that starts before the window but whose plateau reaches into it
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the

@@ -460,10 +460,8 @@ once with ``kb`` = 10 (40 layers) and once with ``kb`` = 8 (42 layers). They
 start when the decoder is empty, and the pool and the output never stall.
 The testbench prints the cycles from the first pool column of the first group
 arriving to the burst's last hard decision leaving the decoder, and the
-decode cycles of each group. Both simulators gave the figures below on commit
-``e4ee86f``. The decoder has changed since (registered input beats, pool data
-and kill bits, the filler columns, the check sign of the first iteration),
-and the figures have not been recorded again.
+decode cycles of each group. The figures below are the simulator's in the
+``make test`` of a ``.ci/run`` on commit ``eeb91e8``, the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -473,10 +471,10 @@ and the figures have not been recorded again.
      - First column in to last decision out
    * - ``kb`` = 10, 40 layers
      - 3,466
-     - 14,128
+     - 14,132
    * - ``kb`` = 8, 42 layers
      - 3,537
-     - 14,578
+     - 14,582
 
 The cycles per iteration at 42 layers are 353 at ``LLR_W`` = 5, 6 and 7, as
 measured by ``ldpc_llr5``, ``ldpc_l96`` and ``ldpc_llr7``.
