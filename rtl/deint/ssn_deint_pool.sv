@@ -102,16 +102,15 @@ module ssn_deint_pool
   // The rows give the pool column and bank with the op
   assign unused_op_order = ^{op_i.stamp, op_i.second, op_i.slot, op_i.col, op_i.chunk};
 
-  // Op address
+  // Op address and flag. The lookup is an OR over decoded matches, because
+  // a chain of overriding ifs is built as a 208-deep priority chain.
   always_comb begin
     s1_col  = op_col_i;
     s1_bank = op_bank_i;
     s1_rmw  = 1'b0;
     for (int c = 0; c < POOL_COLS; c++) begin
       for (int b = 0; b < SLICE_BANKS; b++) begin
-        if ((s1_col == POOL_COL_W'(c)) && (s1_bank == BANK_W'(b))) begin
-          s1_rmw = written_q[c][b];
-        end
+        s1_rmw = s1_rmw | ((s1_col == POOL_COL_W'(c)) && (s1_bank == BANK_W'(b)) && written_q[c][b]);
       end
     end
   end
@@ -251,7 +250,9 @@ module ssn_deint_pool
     end
   end
 
-  // Slice banks
+  // Slice banks. An op that waits still reads its old chunk, so the enable
+  // does not wait on the ready, and the op reads it again when it is taken.
+  // A write or a decoder read takes the bank ahead of it.
   for (genvar b = 0; b < SLICE_BANKS; b++) begin : g_bank
     logic                  bank_en;
     logic                  bank_we;
@@ -260,7 +261,7 @@ module ssn_deint_pool
     logic                  bank_read;
 
     assign bank_write = s4_valid_q && (s4_bank_q == BANK_W'(b));
-    assign bank_read = op_valid_i && op_ready_o && s1_rmw && (s1_bank == BANK_W'(b));
+    assign bank_read = op_valid_i && s1_rmw && (s1_bank == BANK_W'(b));
     assign bank_en = rd_grant || bank_write || bank_read;
     assign bank_we = !rd_grant && bank_write;
     assign bank_addr = rd_grant ? rd_col_i : (bank_write ? s4_col_q : s1_col);
@@ -278,7 +279,8 @@ module ssn_deint_pool
     );
   end
 
-  // Side store
+  // Side store. A merge op reads its side part whether or not it is taken,
+  // so the read enable does not wait on the ready. A later read repeats it.
   always_comb begin
     for (int l = 0; l < CHUNK_LANES; l++) begin
       side_wdata[l*LLR_W+:LLR_W] = side_wdata_i[l];
@@ -290,7 +292,7 @@ module ssn_deint_pool
       .DEPTH(SIDE_ENTRIES)
   ) u_side (
       .clk_i  (clk_i),
-      .re_i   (op_valid_i && op_ready_o && op_i.merge),
+      .re_i   (op_valid_i && op_i.merge),
       .raddr_i(op_i.side),
       .rdata_o(side_rdata),
       .we_i   (side_we_i),
