@@ -5,7 +5,10 @@ module ssn_deint_chk
     localparam int unsigned ROWS = ssn_deint_pkg::ROWS,
     localparam int unsigned CANDIDATES = 2 * ROWS,
     localparam int unsigned CAND_W = $clog2(CANDIDATES),
-    localparam int unsigned RANK_W = ssn_deint_pkg::STAMP_W + ssn_deint_pkg::LANE_W + 1
+    localparam int unsigned RANK_W = ssn_deint_pkg::STAMP_W + ssn_deint_pkg::LANE_W + 1,
+    localparam int unsigned BANK_W = ssn_deint_pkg::BANK_W,
+    localparam int unsigned CWSLOT_W = ssn_deint_pkg::CWSLOT_W,
+    localparam int unsigned CHUNK_W = ssn_deint_pkg::CHUNK_W
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -40,6 +43,14 @@ module ssn_deint_chk
     input logic                        pick_valid,
     input logic       [    CAND_W-1:0] pick,
     input logic                        issue_load,
+    input logic                        pick_tag,
+    input logic       [     COL_W-1:0] pick_stored_col,
+    input logic       [  CWSLOT_W-1:0] pick_slot,
+    input logic       [   CHUNK_W-1:0] pick_chunk,
+    input logic       [POOL_COL_W-1:0] pick_col,
+    input logic       [    BANK_W-1:0] pick_bank,
+    input logic       [POOL_COL_W-1:0] first_col              [         2],
+    input lift_e                       z,
     input logic                        main_valid             [      ROWS],
     input logic                        start_valid            [      ROWS],
     input logic                        pool_stages_busy
@@ -268,6 +279,25 @@ module ssn_deint_chk
   a_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue_load |-> !issued_q[picked] || (pending[picked] && !pending_last_q[picked]));
+
+  // The column and bank registered beside a pending chunk match its tag's
+  // first column when the chunk moves to the issue stage
+  logic [POOL_COL_W-1:0] expect_col;
+  logic [    BANK_W-1:0] expect_bank;
+
+  always_comb begin
+    int unsigned col;
+    col = int'(first_col[pick_tag]) + int'(pick_stored_col);
+    if (col >= POOL_COLS) begin
+      col = col - POOL_COLS;
+    end
+    expect_col  = POOL_COL_W'(col);
+    expect_bank = BANK_W'((BANK_W'(pick_slot) << z) | BANK_W'(pick_chunk));
+  end
+
+  a_issue_place :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_load |-> (pick_col == expect_col) && (pick_bank == expect_bank));
 
   // The registered read ready is only high while no chunk op is in the pool
   // engine, so a granted read never meets a write

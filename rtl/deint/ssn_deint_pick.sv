@@ -1,4 +1,7 @@
-// Smallest rank among the valid candidates, as a balanced tree
+// Smallest rank among the valid candidates, the lower index on a tie. Every
+// pair is compared at once and a candidate wins when it is ahead of every
+// other valid one, so the depth is one compare and an AND, not a tree of
+// compares and muxes. The winner comes as a one-hot word and as an index.
 module ssn_deint_pick #(
     parameter int unsigned N = 4,
     parameter int unsigned RANK_W = 8,
@@ -7,41 +10,46 @@ module ssn_deint_pick #(
     input  logic               valid_i[N],
     input  logic [ RANK_W-1:0] rank_i [N],
     output logic               valid_o,
+    output logic [      N-1:0] hot_o,
     output logic [INDEX_W-1:0] index_o,
     output logic [ RANK_W-1:0] rank_o
 );
 
-  localparam int unsigned LEVELS = INDEX_W;
-
-  logic               level_valid[LEVELS+1][N];
-  logic [ RANK_W-1:0] level_rank [LEVELS+1][N];
-  logic [INDEX_W-1:0] level_index[LEVELS+1][N];
+  // ahead[i][j], for i below j: candidate i goes before candidate j
+  logic [N-1:0] ahead[N];
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      level_valid[0][i] = valid_i[i];
-      level_rank[0][i]  = rank_i[i];
-      level_index[0][i] = INDEX_W'(i);
-    end
-    for (int level = 1; level <= LEVELS; level++) begin
-      for (int i = 0; i < N; i++) begin
-        level_valid[level][i] = 1'b0;
-        level_rank[level][i]  = '0;
-        level_index[level][i] = '0;
-      end
-      for (int i = 0; i < (N >> level); i++) begin
-        logic take_right;
-        take_right = level_valid[level-1][2*i+1] &&
-            (!level_valid[level-1][2*i] || (level_rank[level-1][2*i+1] < level_rank[level-1][2*i]));
-        level_valid[level][i] = level_valid[level-1][2*i] || level_valid[level-1][2*i+1];
-        level_rank[level][i] = take_right ? level_rank[level-1][2*i+1] : level_rank[level-1][2*i];
-        level_index[level][i] = take_right ? level_index[level-1][2*i+1] : level_index[level-1][2*i];
+      ahead[i] = '0;
+      for (int j = i + 1; j < N; j++) begin
+        ahead[i][j] = (rank_i[i] <= rank_i[j]);
       end
     end
   end
 
-  assign valid_o = level_valid[LEVELS][0];
-  assign index_o = level_index[LEVELS][0];
-  assign rank_o  = level_rank[LEVELS][0];
+  // Winner
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      hot_o[i] = valid_i[i];
+      for (int j = 0; j < N; j++) begin
+        if (j < i) begin
+          hot_o[i] = hot_o[i] && (!valid_i[j] || !ahead[j][i]);
+        end else if (j > i) begin
+          hot_o[i] = hot_o[i] && (!valid_i[j] || ahead[i][j]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    valid_o = 1'b0;
+    index_o = '0;
+    rank_o  = '0;
+    for (int i = 0; i < N; i++) begin
+      valid_o = valid_o | valid_i[i];
+      index_o = index_o | (hot_o[i] ? INDEX_W'(i) : '0);
+      rank_o  = rank_o | (hot_o[i] ? rank_i[i] : '0);
+    end
+  end
 
 endmodule

@@ -71,6 +71,12 @@ module ssn_deint_rows
   ssn_deint_op_t                     start_op_q      [       ROWS];
   logic           [       LLR_W-1:0] start_data_q    [       ROWS] [CHUNK_LANES];
 
+  // Pool column and slice bank of each pending chunk, a cycle behind it
+  logic           [  POOL_COL_W-1:0] main_col_q      [       ROWS];
+  logic           [      BANK_W-1:0] main_bank_q     [       ROWS];
+  logic           [  POOL_COL_W-1:0] start_col_q     [       ROWS];
+  logic           [      BANK_W-1:0] start_bank_q    [       ROWS];
+
   logic           [SIDE_ENTRIES-1:0] side_valid_q;
   logic           [     STAMP_W-1:0] stamp_q;
 
@@ -99,6 +105,10 @@ module ssn_deint_rows
   logic           [      CAND_W-1:0] picked_q;
   logic           [  CANDIDATES-1:0] picked_hot_q;
   logic                              issue_load;
+  logic                              out_load;
+  logic                              spare_valid_q;
+  ssn_deint_op_t                     spare_op_q;
+  logic           [       LLR_W-1:0] spare_data_q    [CHUNK_LANES];
   logic                              issue_valid_q;
   ssn_deint_op_t                     issue_op_q;
   logic           [       LLR_W-1:0] issue_data_q    [CHUNK_LANES];
@@ -123,6 +133,13 @@ module ssn_deint_rows
       next.lane = pos.lane + 1'b1;
     end
     return next;
+  endfunction
+
+  function automatic logic [POOL_COL_W-1:0] ring_col(logic [POOL_COL_W-1:0] first,
+                                                     logic [COL_W-1:0] col);
+    logic [POOL_COL_W:0] sum;
+    sum = (POOL_COL_W + 1)'(first) + (POOL_COL_W + 1)'(col);
+    return (sum >= (POOL_COL_W + 1)'(POOL_COLS)) ? POOL_COL_W'(sum - POOL_COLS) : POOL_COL_W'(sum);
   endfunction
 
   // Events and room check
@@ -300,9 +317,11 @@ module ssn_deint_rows
   logic                  group_rest_cand  [GROUPS] [GROUP_SIZE];
   logic [    RANK_W-1:0] group_cand_rank  [GROUPS] [GROUP_SIZE];
   logic                  group_top_valid  [GROUPS];
+  logic [GROUP_SIZE-1:0] group_top_hot    [GROUPS];
   logic [     SUB_W-1:0] group_top_index  [GROUPS];
   logic [    RANK_W-1:0] group_top_rank   [GROUPS];
   logic                  group_rest_valid [GROUPS];
+  logic [GROUP_SIZE-1:0] group_rest_hot   [GROUPS];
   logic [     SUB_W-1:0] group_rest_index [GROUPS];
   logic [    RANK_W-1:0] group_rest_rank  [GROUPS];
   logic                  group_taken      [GROUPS];
@@ -310,7 +329,9 @@ module ssn_deint_rows
   logic [GROUP_SIZE-1:0] group_hot_q      [GROUPS];
   logic [     SUB_W-1:0] group_index_q    [GROUPS];
   logic [    RANK_W-1:0] group_rank_q     [GROUPS];
+  logic [    GROUPS-1:0] pick_group_hot;
   logic [   GROUP_W-1:0] pick_group;
+  logic [CANDIDATES-1:0] pick_hot;
   logic [    RANK_W-1:0] unused_pick_rank;
 
   // The pick takes two levels. Each group of four candidates registers its
@@ -343,6 +364,7 @@ module ssn_deint_rows
         .valid_i(group_cand_valid[g]),
         .rank_i (group_cand_rank[g]),
         .valid_o(group_top_valid[g]),
+        .hot_o  (group_top_hot[g]),
         .index_o(group_top_index[g]),
         .rank_o (group_top_rank[g])
     );
@@ -354,6 +376,7 @@ module ssn_deint_rows
         .valid_i(group_rest_cand[g]),
         .rank_i (group_cand_rank[g]),
         .valid_o(group_rest_valid[g]),
+        .hot_o  (group_rest_hot[g]),
         .index_o(group_rest_index[g]),
         .rank_o (group_rest_rank[g])
     );
@@ -366,15 +389,20 @@ module ssn_deint_rows
       .valid_i(group_valid_q),
       .rank_i (group_rank_q),
       .valid_o(pick_valid),
+      .hot_o  (pick_group_hot),
       .index_o(pick_group),
       .rank_o (unused_pick_rank)
   );
 
   assign pick = {pick_group, group_index_q[pick_group]};
 
+  // One-hot pick from the one-hot winners of both levels
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      group_taken[g] = pick_load && pick_valid && (pick_group == GROUP_W'(g));
+      group_taken[g] = pick_load && pick_group_hot[g];
+      for (int k = 0; k < GROUP_SIZE; k++) begin
+        pick_hot[g*GROUP_SIZE+k] = pick_group_hot[g] && group_hot_q[g][k];
+      end
     end
   end
 
@@ -394,10 +422,10 @@ module ssn_deint_rows
       for (int g = 0; g < GROUPS; g++) begin
         if (group_taken[g]) begin
           group_valid_q[g] <= group_rest_valid[g];
-          group_hot_q[g]   <= group_rest_valid[g] ? GROUP_SIZE'(1) << group_rest_index[g] : '0;
+          group_hot_q[g]   <= group_rest_hot[g];
         end else begin
           group_valid_q[g] <= group_top_valid[g];
-          group_hot_q[g]   <= group_top_valid[g] ? GROUP_SIZE'(1) << group_top_index[g] : '0;
+          group_hot_q[g]   <= group_top_hot[g];
         end
       end
     end
@@ -412,16 +440,26 @@ module ssn_deint_rows
     end
   end
 
+  logic [POOL_COL_W-1:0] spare_col_q;
+  logic [    BANK_W-1:0] spare_bank_q;
   logic [POOL_COL_W-1:0] issue_col_q;
   logic [    BANK_W-1:0] issue_bank_q;
   logic [POOL_COL_W-1:0] pick_col;
   logic [    BANK_W-1:0] pick_bank;
 
   // The pick is registered as an index, and the chunk it names moves to the
-  // issue register a cycle later. This keeps the second level of the pick
-  // and the 16-way chunk select in separate cycles, and the issue register
-  // keeps the select and the pool's flag lookup apart.
-  assign issue_load = picked_valid_q && !flush_i && (!issue_valid_q || op_ready_i);
+  // issue stage a cycle later. This keeps the second level of the pick and
+  // the 16-way chunk select in separate cycles, and the issue register keeps
+  // the select and the pool's flag lookup apart.
+  //
+  // The issue stage is the issue register and a spare behind it. A chunk
+  // leaves its pending register whenever the spare is empty, so the pick
+  // never waits on the pool's ready, which comes late in the cycle from the
+  // flag lookup. The ready only moves the spare or the picked chunk into the
+  // issue register. The spare loads on every move and counts only if the
+  // issue register keeps its chunk.
+  assign issue_load = picked_valid_q && !flush_i && !spare_valid_q;
+  assign out_load = (!issue_valid_q || op_ready_i) && (spare_valid_q || issue_load);
   assign pick_load = !picked_valid_q || issue_load;
   assign op_valid_o = issue_valid_q && !flush_i;
   assign op_o = issue_op_q;
@@ -438,7 +476,7 @@ module ssn_deint_rows
       picked_hot_q   <= '0;
     end else if (pick_load) begin
       picked_valid_q <= pick_valid;
-      picked_hot_q   <= pick_valid ? CANDIDATES'(1) << pick : '0;
+      picked_hot_q   <= pick_hot;
     end
   end
 
@@ -452,41 +490,74 @@ module ssn_deint_rows
     if (picked_q[CAND_W-1]) begin
       pick_op   = start_op_q[picked_q[ROW_W-1:0]];
       pick_data = start_data_q[picked_q[ROW_W-1:0]];
+      pick_col  = start_col_q[picked_q[ROW_W-1:0]];
+      pick_bank = start_bank_q[picked_q[ROW_W-1:0]];
     end else begin
       pick_op   = main_op_q[picked_q[ROW_W-1:0]];
       pick_data = main_data_q[picked_q[ROW_W-1:0]];
+      pick_col  = main_col_q[picked_q[ROW_W-1:0]];
+      pick_bank = main_bank_q[picked_q[ROW_W-1:0]];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
     end else if (flush_i) begin
       issue_valid_q <= 1'b0;
-    end else if (issue_load) begin
-      issue_valid_q <= 1'b1;
-    end else if (op_ready_i) begin
-      issue_valid_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (out_load) begin
+        issue_valid_q <= 1'b1;
+      end else if (op_ready_i) begin
+        issue_valid_q <= 1'b0;
+      end
+      spare_valid_q <= (spare_valid_q || issue_load) && !out_load;
     end
   end
 
-  // Pool column and slice bank of the chunk, formed here so that the pool's
-  // flag lookup starts from a register. The group's first column holds
-  // still while any of its chunks is pending.
-  always_comb begin
-    logic [POOL_COL_W:0] sum;
-    sum = (POOL_COL_W + 1)'(first_col_i[pick_op.tag]) + (POOL_COL_W + 1)'(pick_op.col);
-    pick_col = (sum >= (POOL_COL_W + 1)'(POOL_COLS)) ? POOL_COL_W'(sum - POOL_COLS) :
-        POOL_COL_W'(sum);
-    pick_bank = BANK_W'((BANK_W'(pick_op.slot) << z_i) | BANK_W'(pick_op.chunk));
+  // Pool column and slice bank of every pending chunk, registered while it
+  // is pending so that neither the add nor the wrap stands behind the chunk
+  // select. They are right from the second cycle after the chunk arrives,
+  // and the earliest select of a chunk is in its third. The group's first
+  // column holds still while any of its chunks is pending.
+  always_ff @(posedge clk_i) begin
+    for (int r = 0; r < ROWS; r++) begin
+      if (main_valid_q[r]) begin
+        main_col_q[r] <= ring_col(first_col_i[main_op_q[r].tag], main_op_q[r].col);
+        main_bank_q[r] <= BANK_W'((BANK_W'(main_op_q[r].slot) << z_i) | BANK_W'(main_op_q[r].chunk));
+      end
+      if (start_valid_q[r]) begin
+        start_col_q[r] <= ring_col(first_col_i[start_op_q[r].tag], start_op_q[r].col);
+        start_bank_q[r] <= BANK_W'((BANK_W'(start_op_q[r].slot) << z_i) | BANK_W'(start_op_q[r].chunk));
+      end
+    end
+  end
+
+  // Spare and issue register
+  always_ff @(posedge clk_i) begin
+    if (issue_load) begin
+      spare_op_q   <= pick_op;
+      spare_data_q <= pick_data;
+      spare_col_q  <= pick_col;
+      spare_bank_q <= pick_bank;
+    end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_load) begin
-      issue_op_q   <= pick_op;
-      issue_data_q <= pick_data;
-      issue_col_q  <= pick_col;
-      issue_bank_q <= pick_bank;
+    if (out_load) begin
+      if (spare_valid_q) begin
+        issue_op_q   <= spare_op_q;
+        issue_data_q <= spare_data_q;
+        issue_col_q  <= spare_col_q;
+        issue_bank_q <= spare_bank_q;
+      end else begin
+        issue_op_q   <= pick_op;
+        issue_data_q <= pick_data;
+        issue_col_q  <= pick_col;
+        issue_bank_q <= pick_bank;
+      end
     end
   end
 
@@ -554,6 +625,9 @@ module ssn_deint_rows
     busy_o = '0;
     if (issue_valid_q) begin
       busy_o[issue_op_q.tag] = 1'b1;
+    end
+    if (spare_valid_q) begin
+      busy_o[spare_op_q.tag] = 1'b1;
     end
     for (int r = 0; r < ROWS; r++) begin
       if (main_valid_q[r]) begin
