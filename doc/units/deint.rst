@@ -45,13 +45,16 @@ chunk has been written since its column was claimed. The oldest pending chunk
 is picked in two levels. The sixteen pending registers form four groups of
 four candidates, and each group registers its winner and the winner's rank.
 In the next cycle the pick chooses among the four group winners and registers
-the index, and a cycle later the chunk moves to an issue register. The rank
-holds age, symbol and end lane only, because both levels keep the lower
-candidate on a tie, and the picked chunk is excluded by a one-hot copy of the
-index. A picked chunk keeps its pending register until that move, but takes
-no further part in the pick, so one chunk per cycle still passes. With the
-engine free, a chunk reaches the issue register three cycles after it
-arrives.
+the index, and a cycle later the chunk moves to the issue stage. Each level
+compares every pair of its four candidates at once, and a candidate wins when
+it goes before every other valid one, so a level is one compare deep and
+gives its winner as a one-hot word. The rank holds age, symbol and end lane
+only, because both levels keep the lower candidate on a tie. The picked chunk
+is excluded by a one-hot copy of the index, which is the AND of the two
+levels' one-hot winners. A picked chunk keeps its pending register until that
+move, but takes no further part in the pick, so one chunk per cycle still
+passes. With the engine free, a chunk reaches the issue register three cycles
+after it arrives.
 
 A group register holds the winner of the previous cycle, so three cases need
 care:
@@ -71,11 +74,25 @@ Each pick is therefore the one a single tree over all sixteen candidates
 would make among the chunks that were candidates in both the current and
 the previous cycle.
 
-The rows form each chunk's pool column and slice bank as it moves to the
-issue register, so the pool's flag lookup starts from flops. The pool engine
-takes one chunk per cycle from the issue register through four stages
-(address and flag, read data and side part registered, merge and add,
-write):
+Each pending register keeps its chunk's pool column and slice bank beside it,
+formed from the tag's ``first_col`` one cycle after the chunk arrives. A chunk
+is selected in its third pending cycle at the earliest, and ``first_col``
+holds still while any chunk of its group is pending, so the 16-way select
+moves registers only and has no add behind it.
+
+The issue stage is the issue register and a spare behind it. The picked chunk
+leaves its pending register whenever the spare is empty. It goes straight to
+the issue register if that is empty or the pool takes its chunk in the same
+cycle, and to the spare otherwise. The spare goes first at the next move, so
+the order holds. The pool's ready is known late in the cycle, after the flag
+lookup, and this way it reaches only the issue register and the two valid
+bits, never the pick. At one chunk per cycle the spare stays empty. When the
+pool waits, the spare fills, and the pick then holds its chunk until the
+spare is free again.
+
+The pool engine takes one chunk per cycle from the issue register through
+four stages (address and flag, read data and side part registered, merge and
+add, write):
 
 * If the flag is clear, the chunk is written in the fourth stage, with zeros
   in the lanes outside its range. The bank is busy for that cycle only.
@@ -94,6 +111,14 @@ within one cycle is the first symbol of the beat before the second, then the
 chunk that ends at the higher lane, then the lower row. This applies every
 contribution to a buffer position in arrival order, which is the rule that
 the specification below states.
+
+A chunk that waits in the issue register still reads its old chunk and side
+part in every cycle, and reads them again in the cycle it is taken, so
+neither read enable depends on the ready. A bank write or a decoder read
+takes the bank ahead of such a read. The flag lookup is an OR over the
+decoded column and bank. Written as a chain of overriding assignments, the
+same lookup was built by synthesis as a priority chain through every flag
+(208 at 96 lanes), which put the ready far past the clock.
 
 The decoder's read port shares the banks. When ``ldpc_deint_rd_valid_i`` is
 seen, the engine stops taking chunks in the next cycle, and reads are granted
@@ -241,5 +266,6 @@ in a whole run of several bursts.
 decoder owns, that frees and reads only touch decoder-owned columns in ring
 order, that claims only take free columns, and the beat order. It also
 compares every pick with a single-level reference pick over the candidates
-of the current and the previous cycle, and checks that no chunk is issued
-twice.
+of the current and the previous cycle, checks that no chunk is issued twice,
+and checks the registered pool column and bank of every chunk that moves to
+the issue stage against the sum of its tag's ``first_col`` and its column.
