@@ -151,7 +151,8 @@ registers. None of them fits a one-read, one-write RAM:
   codeword boundary. Avoiding this would hold the demapper for a cycle. Each
   bank would also hold only 576 bits, far below the 4,096 bits from which the
   wrappers use macros, so it would be built from flops anyway, and its read
-  register would add 288 flops per row in place of the one issue register.
+  register would add 288 flops per row in place of the issue register and
+  its spare.
 
 Groups and ownership
 --------------------

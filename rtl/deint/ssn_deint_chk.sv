@@ -249,7 +249,7 @@ module ssn_deint_chk
     end
   end
 
-  // A chunk counts as issued from its move to the issue register until its
+  // A chunk counts as issued from its move to the issue stage until its
   // pending register takes a new chunk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
