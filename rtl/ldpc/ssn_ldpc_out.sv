@@ -85,6 +85,7 @@ module ssn_ldpc_out
   logic release_buffer;
   issue_t issue_next;
   issue_t stage_q;
+  lift_e stage_z_q;
   logic stage_valid_q;
   logic [LANES-1:0] hd_rdata;
   logic [LANES-1:0] slice_bits;
@@ -206,6 +207,16 @@ module ssn_ldpc_out
     end
   end
 
+  // The slice's lift size is a reset copy of the stage's, so the unique case
+  // on it never sees an unknown size before the first beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_z_q <= LIFT_48;
+    end else if (issue) begin
+      stage_z_q <= issue_next.beat.burst.desc.z;
+    end
+  end
+
   assign hd_free_o = ~hd_busy_q;
 
   // Move the codeword's slice down to lane 0
@@ -218,11 +229,10 @@ module ssn_ldpc_out
     return mask;
   endfunction
 
-  assign slice_shift = SLICE_SHIFT_W'(stage_q.slice) * SLICE_SHIFT_W'(Z_MIN)
-      << stage_q.beat.burst.desc.z;
+  assign slice_shift = SLICE_SHIFT_W'(stage_q.slice) * SLICE_SHIFT_W'(Z_MIN) << stage_z_q;
 
   always_comb begin
-    unique case (stage_q.beat.burst.desc.z)
+    unique case (stage_z_q)
       LIFT_48:  slice_mask = lane_mask(48);
       LIFT_96:  slice_mask = lane_mask(96);
       LIFT_192: slice_mask = lane_mask(192);

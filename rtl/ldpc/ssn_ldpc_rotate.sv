@@ -95,7 +95,6 @@ module ssn_ldpc_rotate
     if (valid_i) begin
       low_q <= low_out;
       high_shift_q <= shift_i[SHIFT_W-1:LOW_BITS];
-      z_q <= z_i;
     end
   end
 
@@ -109,11 +108,15 @@ module ssn_ldpc_rotate
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_valid_q  <= 1'b0;
+      low_valid_q <= 1'b0;
       high_valid_q <= 1'b0;
+      z_q <= LIFT_48;
     end else begin
       low_valid_q  <= valid_i;
       high_valid_q <= low_valid_q;
+      if (valid_i) begin
+        z_q <= z_i;
+      end
     end
   end
 
