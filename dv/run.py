@@ -20,6 +20,15 @@ SIMULATORS = ("sim", "verilator")
 SCRIPTED = "python"
 PASS_MARK = "TEST PASSED"
 FAIL_MARKS = ("TEST FAILED", "%Error", "Assertion failed", "ASSERTION FAILED")
+# Testbenches under these folders print RESET_MARK when their first reset ends. A unique or
+# priority violation after it fails the run and is never taken for a known failure, while the
+# ones at time zero, before any flop is reset, are let through.
+RESET_MARK = re.compile(r"^FIRST RESET RELEASED$", re.M)
+RESET_MARKED = ("dv/top/", "dv/ldpc/")
+VERILATOR_VIOLATIONS = (r"Assertion failed in \S+: (unique0?|priority) case,",
+                        r"'(unique0?|priority) if' statement violated")
+# The team simulator's own message text stays with its commands
+SIM_VIOLATIONS = ROOT / "tools" / "sim_violations.txt"
 DURATIONS = ROOT / "dv" / "durations.txt"
 COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
 # Modules built once per decoder lane, whose points the top-level builds leave to the unit builds
@@ -86,6 +95,16 @@ def load_known():
             raise SystemExit(f"{path}:{number}: a known failure needs a require= signature")
         known.append((re.compile(pattern), require, forbid))
     return known
+
+
+def load_violations():
+    """Patterns of each simulator's unique and priority violation messages."""
+    patterns = [line.strip() for line in SIM_VIOLATIONS.read_text().splitlines()
+                if line.strip() and not line.lstrip().startswith("#")]
+    if not patterns:
+        raise SystemExit(f"{SIM_VIOLATIONS}: no violation pattern")
+    return {"sim": [re.compile(p, re.M) for p in patterns],
+            "verilator": [re.compile(p, re.M) for p in VERILATOR_VIOLATIONS]}
 
 
 def load_durations():
@@ -210,6 +229,7 @@ class Suite:
         self.coverage = opts.coverage
         self.stop_on_fail = opts.stop_on_fail
         self.known = load_known()
+        self.violations = load_violations()
         self.costs = load_durations()
         self.runner = Runner()
         self.tasks = []
@@ -346,6 +366,19 @@ class Suite:
         if code != 0 and self.runner.stopping:
             return False, "stopped after an earlier failure", log
         text = log.read_text(errors="replace")
+        marked = test["flist"].startswith(RESET_MARKED)
+        reset_mark = RESET_MARK.search(text)
+        if reset_mark or marked:
+            # Without its mark a marked testbench is checked over its whole log
+            after = text[reset_mark.end():] if reset_mark else text
+            for regex in self.violations[sim]:
+                hit = regex.search(after)
+                if hit:
+                    task.violation = True
+                    start = after.rfind("\n", 0, hit.start()) + 1
+                    line = after[start:].split("\n", 1)[0].strip()
+                    where = "after reset" if reset_mark else "and no reset mark"
+                    return False, f"violation {where}: {line}", log
         failed_mark = next((mark for mark in FAIL_MARKS if mark in text), None)
         if code != 0:
             return False, f"exit {code} after {task.wall:.0f} s", log
@@ -353,6 +386,8 @@ class Suite:
             return False, f"log contains '{failed_mark}'", log
         if PASS_MARK not in text:
             return False, "no pass line", log
+        if marked and not reset_mark:
+            return False, "no reset mark", log
         if sim == "verilator" and covered(test, self.coverage) and not (run_dir / COVERAGE_FILE).exists():
             return False, "no coverage data", log
         return True, f"{task.wall:.0f} s", log
@@ -379,6 +414,8 @@ class Suite:
                 self.say(f"FAILED {task.name}: {task.why}")
 
     def is_known(self, task):
+        if getattr(task, "violation", False):
+            return False
         text = None
         for pattern, require, forbid in self.known:
             if not pattern.search(task.name):

@@ -55,6 +55,13 @@ module tb_ldpc #(
   always #5 clk = !clk;
   initial #1 rst_n = 1'b0;
 
+  // Log mark: the runner fails a unique or priority violation after this line
+  initial begin
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    $display("FIRST RESET RELEASED");
+  end
+
   logic deint_valid;
   logic deint_ready;
   ssn_group_t deint_beat;

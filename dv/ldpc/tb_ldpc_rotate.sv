@@ -18,6 +18,13 @@ module tb_ldpc_rotate #(
   always #5 clk = !clk;
   logic rst_n;
 
+  // Log mark: the runner fails a unique or priority violation after this line
+  initial begin
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    $display("FIRST RESET RELEASED");
+  end
+
   logic valid_in;
   lift_e z;
   logic [SHIFT_W-1:0] shift;

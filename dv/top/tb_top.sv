@@ -71,6 +71,13 @@ module tb_top
     #0.1 pins.rst_n = 1'b0;
   end
 
+  // Log mark: the runner fails a unique or priority violation after this line
+  initial begin
+    wait (pins.rst_n === 1'b0);
+    wait (pins.rst_n === 1'b1);
+    $display("FIRST RESET RELEASED");
+  end
+
   // A control case (+case=NAME) runs in the same model as the other tests
   initial begin
     if ($test$plusargs("case=")) begin
