@@ -894,6 +894,13 @@ simulators that its ``sims`` field names, the simulator, Verilator or both.
 ``--tier all`` runs both tiers. A test passes when every check and assertion
 holds and every expected packet and record has arrived.
 
+The top-level and decoder testbenches print ``FIRST RESET RELEASED`` when
+their first reset ends. A run of theirs fails when either simulator reports a
+unique or priority violation after that line, and such a failure is never
+taken for a known one. Violations at time zero, before any flop has seen its
+reset, are let through. A run of these testbenches without the line is
+checked over its whole log and fails.
+
 End to end, default build unless stated (``dv/top/tests.txt``,
 ``dv/top/front/tests.txt``):
 

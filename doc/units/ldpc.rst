@@ -395,6 +395,12 @@ and ``deint_ldpc_ready_o`` rises in the second cycle after reset. No memory
 content is relied on afterwards: the first iteration ignores the check memory,
 and every other memory is written before it is read.
 
+The lift sizes that select the rotator levels, the lane freeze, the
+convergence slices and the output slice count as control state and reset to
+``Z`` = 48, so no unique case of the decoder sees an unknown size after reset.
+The output stage keeps a reset copy of its beat's lift size beside the data
+register, which has no reset.
+
 Verification
 ------------
 
