@@ -327,11 +327,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   gives ``MISSED``, and a later preamble in the same window is not searched.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode (about 78 cycles per group).
-* The simulator's logs of the decoder carry many warnings that a ``unique
-  case`` matched no item (``ssn_ldpc_core``, ``ssn_ldpc_rotate``,
-  ``ssn_ldpc_conv``, ``ssn_ldpc_out``). They come from the lift-size selects
-  while their registers are still unknown, before reset or before the first
-  descriptor, and every value of the 2-bit select has an item. They change no
-  result, but a real violation of the same kind would be lost among them.
-  The RTL was left as it is for this release, because synthesis, layout and
-  the gate-level run were taken on it.
+* The simulator's logs of the decoder still carry warnings that a ``unique
+  case`` on a lift size matched no item, all from time zero, before the
+  testbench's first reset reaches the flops. Every lift-size select is reset,
+  so none is unknown afterwards, and the runner fails a run with such a
+  violation after reset (Verification, section Top-level tests). The
+  gate-level run has not been repeated on this RTL.
