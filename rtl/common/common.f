@@ -6,3 +6,4 @@ ssn_fifo_ram.sv
 ssn_pipe.sv
 ssn_mul.sv
 ssn_skid.sv
+ssn_queue.sv
