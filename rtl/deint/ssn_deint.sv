@@ -39,6 +39,15 @@ module ssn_deint
   localparam int unsigned GROUP_LOG_MAX = $clog2(LANES / Z_MIN);
   localparam int unsigned DIV_W = E_W;
 
+  // A data symbol completes at most SYMBOL_GROUPS groups, since every
+  // codeword has at least 8 Z bits: a short first group, then groups of at
+  // least 8 LANES bits. The output queue holds them all, so the demapper
+  // never waits for a decode while the pool has room.
+  localparam int unsigned SYMBOL_GROUPS =
+      1 + (NDATA_MAX * QM_MAX - 8 * Z_MIN + 8 * LANES - 1) / (8 * LANES);
+  localparam int unsigned OUT_DEPTH = (SYMBOL_GROUPS > 2) ? SYMBOL_GROUPS : 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_DIV_NS,
@@ -155,6 +164,7 @@ module ssn_deint
   logic                            unused_taps;
   logic                            out_ready;
   ssn_group_t                      out_beat;
+  logic           [OUT_COUNT_W-1:0] out_count;
 
   logic                            kill_now;
   logic                            flush;
@@ -563,7 +573,8 @@ module ssn_deint
   endfunction
 
   // Fields the walk does not need, and the pool write seen only by the checker
-  assign unused_taps = ^{in_beat.sym, in_beat.last, div_quo_q[DIV_W-1], pool_write_valid, pool_write_col};
+  assign unused_taps = ^{in_beat.sym, in_beat.last, div_quo_q[DIV_W-1], pool_write_valid, pool_write_col,
+                        out_count};
 
   assign first_cols[0] = ctx_q[0].first_col;
   assign first_cols[1] = ctx_q[1].first_col;
@@ -629,9 +640,10 @@ module ssn_deint
       .write_col_o  (pool_write_col)
   );
 
-  // Two beats deep, with every output from a flop
-  ssn_skid #(
-      .WIDTH($bits(ssn_group_t))
+  // Output queue, every output from a flop
+  ssn_queue #(
+      .WIDTH($bits(ssn_group_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -640,7 +652,8 @@ module ssn_deint
       .in_data_i  (out_beat),
       .out_valid_o(deint_ldpc_valid_o),
       .out_ready_i(deint_ldpc_ready_i),
-      .out_data_o (deint_ldpc_beat_o)
+      .out_data_o (deint_ldpc_beat_o),
+      .count_o    (out_count)
   );
 
 endmodule

@@ -1,5 +1,8 @@
 // Deinterleaver checker binding
-bind ssn_deint ssn_deint_chk u_ssn_deint_chk (
+bind ssn_deint ssn_deint_chk #(
+    .OUT_DEPTH  (OUT_DEPTH),
+    .OUT_COUNT_W(OUT_COUNT_W)
+) u_ssn_deint_chk (
     .clk_i                  (clk_i),
     .rst_ni                 (rst_ni),
     .demap_deint_valid_i    (demap_deint_valid_i),
@@ -35,5 +38,9 @@ bind ssn_deint ssn_deint_chk u_ssn_deint_chk (
     .issue_load             (u_rows.issue_load),
     .main_valid             (u_rows.main_valid_q),
     .start_valid            (u_rows.start_valid_q),
-    .pool_stages_busy       (u_pool.s2_valid_q || u_pool.s3_valid_q || u_pool.s4_valid_q)
+    .pool_stages_busy       (u_pool.s2_valid_q || u_pool.s3_valid_q || u_pool.s4_valid_q),
+    .out_push               (out_push),
+    .out_ready              (out_ready),
+    .out_beat               (out_beat),
+    .out_count              (out_count)
 );

@@ -2,6 +2,8 @@
 module ssn_deint_chk
   import ssn_pkg::*;
 #(
+    parameter int unsigned OUT_DEPTH = 2,
+    parameter int unsigned OUT_COUNT_W = 2,
     localparam int unsigned ROWS = ssn_deint_pkg::ROWS,
     localparam int unsigned CANDIDATES = 2 * ROWS,
     localparam int unsigned CAND_W = $clog2(CANDIDATES),
@@ -42,7 +44,11 @@ module ssn_deint_chk
     input logic                        issue_load,
     input logic                        main_valid             [      ROWS],
     input logic                        start_valid            [      ROWS],
-    input logic                        pool_stages_busy
+    input logic                        pool_stages_busy,
+    input logic                        out_push,
+    input logic                        out_ready,
+    input ssn_group_t                  out_beat,
+    input logic       [OUT_COUNT_W-1:0] out_count
 );
 
   // Column owners: deint from the claim, ldpc from the DATA beat to the free
@@ -285,5 +291,84 @@ module ssn_deint_chk
       group_fire |-> deint_ldpc_beat_o.stored_cols != '0
           && deint_ldpc_beat_o.layers >= LAYER_W'(BG_CORE_LAYERS)
           && deint_ldpc_beat_o.layers <= LAYER_W'(BG_LAYERS));
+
+  // Output queue
+
+  // Every beat the unit finishes is taken, never more than the queue holds,
+  // and the beats leave as they were pushed
+  ssn_group_t out_expected[$];
+  logic       out_fire;
+
+  assign out_fire = deint_ldpc_valid_o && deint_ldpc_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_expected.delete();
+    end else begin
+      if (out_fire) begin
+        if (out_expected.size() == 0) begin
+          $error("output beat %s with nothing queued", deint_ldpc_beat_o.kind.name());
+        end else begin
+          if (deint_ldpc_beat_o !== out_expected[0]) begin
+            $error("output beat %s out of order, expected %s", deint_ldpc_beat_o.kind.name(),
+                   out_expected[0].kind.name());
+          end
+          void'(out_expected.pop_front());
+        end
+      end
+      if (out_push && out_ready) begin
+        out_expected.push_back(out_beat);
+      end
+    end
+  end
+
+  a_queue_push_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push |-> out_ready);
+  a_queue_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(out_count) <= OUT_DEPTH && 32'(out_count) == out_expected.size());
+  a_queue_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) |-> !out_ready == (32'(out_count) == OUT_DEPTH));
+
+  // Within a burst the groups leave in codeword order, and the last one
+  // just before the trailer. A group closed by a kill carries no count, so the
+  // order is followed only up to the first such group.
+  logic [NCW_W-1:0] next_cw_q;
+  logic             cw_known_q;
+  logic             after_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_cw_q <= '0;
+      cw_known_q <= 1'b0;
+      after_last_q <= 1'b0;
+    end else if (out_fire) begin
+      case (deint_ldpc_beat_o.kind)
+        BEAT_HDR: begin
+          next_cw_q <= '0;
+          cw_known_q <= 1'b1;
+          after_last_q <= 1'b0;
+        end
+        BEAT_DATA: begin
+          next_cw_q <= deint_ldpc_beat_o.cw_base + NCW_W'(deint_ldpc_beat_o.group_cw);
+          cw_known_q <= cw_known_q && (deint_ldpc_beat_o.group_cw != '0);
+          after_last_q <= deint_ldpc_beat_o.last_group;
+        end
+        default: begin
+          cw_known_q <= 1'b0;
+          after_last_q <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  a_group_cw_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      group_fire && cw_known_q && (deint_ldpc_beat_o.group_cw != '0) |->
+          deint_ldpc_beat_o.cw_base == next_cw_q);
+  a_group_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_fire && after_last_q |-> deint_ldpc_beat_o.kind == BEAT_TRL);
 
 endmodule
