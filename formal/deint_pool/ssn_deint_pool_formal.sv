@@ -184,23 +184,40 @@ module ssn_deint_pool_formal
 
   // Lemmas for the induction: the unit's pointers, free count, queued beats,
   // open groups and pool pipeline agree with the runs
+  localparam int unsigned SYMBOL_GROUPS =
+      1 + (NDATA_MAX * QM_MAX - 8 * Z_MIN + 8 * LANES - 1) / (8 * LANES);
+  localparam int unsigned QUEUE_DEPTH = (SYMBOL_GROUPS > 2) ? SYMBOL_GROUPS : 2;
+  localparam int unsigned QUEUE_RING = QUEUE_DEPTH - 1;
+
   logic done_tag;
-  logic [1:0] fifo_count;
-  ssn_group_t fifo_first;
-  ssn_group_t fifo_second;
-  logic first_data;
-  logic second_data;
-  logic [COUNT_W-1:0] queued_count;
+  ssn_group_t queued[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queued_data;
+  logic [POOL_COL_W-1:0] queued_first[QUEUE_DEPTH];
+  logic [31:0] queued_count;
   logic [COUNT_W-1:0] free_total;
 
   assign done_tag = u_dut.done_tag_q;
-  assign fifo_count = 2'(u_dut.u_out.main_valid_q) + 2'(u_dut.u_out.spare_valid_q);
-  assign fifo_first = ssn_group_t'(u_dut.u_out.main_q);
-  assign fifo_second = ssn_group_t'(u_dut.u_out.spare_q);
-  assign first_data = (fifo_count != '0) && (fifo_first.kind == BEAT_DATA);
-  assign second_data = (fifo_count == 2'd2) && (fifo_second.kind == BEAT_DATA);
-  assign queued_count = (first_data ? COUNT_W'(fifo_first.stored_cols) : '0) +
-      (second_data ? COUNT_W'(fifo_second.stored_cols) : '0);
+
+  // Queue entries oldest first: the head, then the ring from its read
+  // pointer. The sum is kept wide so that no wrap can match the closed run.
+  always_comb begin
+    logic [31:0] cols;
+    cols = '0;
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (i == 0) begin
+        queued[i] = ssn_group_t'(u_dut.u_out.head_q);
+      end else begin
+        queued[i] = ssn_group_t'(u_dut.u_out.ring_q[(int'(u_dut.u_out.read_ptr_q) + i - 1) % QUEUE_RING]);
+      end
+      queued_data[i] = (i < int'(u_dut.u_out.count_q)) && (queued[i].kind == BEAT_DATA);
+      queued_first[i] = ring_add(hand_q, COUNT_W'(cols));
+      if (queued_data[i]) begin
+        cols = cols + 32'(queued[i].stored_cols);
+      end
+    end
+    queued_count = cols;
+  end
+
   assign free_total = COUNT_W'(u_dut.free_q) +
       (u_dut.free_valid_q ? COUNT_W'(u_dut.free_cols_q) : '0);
 
@@ -217,14 +234,16 @@ module ssn_deint_pool_formal
           u_dut.tail_q, COUNT_W'(u_dut.free_cols_q)
       ) : u_dut.tail_q));
 
-      // queued DATA beats, oldest at the hand pointer
-      assert (!u_dut.u_out.spare_valid_q || u_dut.u_out.main_valid_q);
-      assert (fifo_count <= 2'd2);
-      assert (closed_count_q == queued_count);
-      assert (!first_data || fifo_first.first_col == hand_q);
-      assert (!second_data || fifo_second.first_col == (first_data ? ring_add(
-          hand_q, COUNT_W'(fifo_first.stored_cols)
-      ) : hand_q));
+      // queued DATA beats, oldest at the hand pointer, each after the last
+      assert (u_dut.u_out.head_valid_q == (u_dut.u_out.count_q != '0));
+      assert (32'(u_dut.u_out.count_q) <= QUEUE_DEPTH);
+      assert (!u_dut.u_out.ready_q || 32'(u_dut.u_out.count_q) != QUEUE_DEPTH);
+      assert (32'(u_dut.u_out.write_ptr_q) == (32'(u_dut.u_out.read_ptr_q) +
+          ((u_dut.u_out.count_q != '0) ? 32'(u_dut.u_out.count_q) - 1 : 0)) % QUEUE_RING);
+      assert (32'(closed_count_q) == queued_count);
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        assert (!queued_data[i] || queued[i].first_col == queued_first[i]);
+      end
 
       // open groups follow the closed run, in tag order
       assert (u_dut.state_q == 3'd6 || group_active == '0);
@@ -262,6 +281,7 @@ module ssn_deint_pool_formal
       cover (group_fire && group.group_cw == '0);
       cover (free_valid_i && free_count == ldpc_count_q && deint_count_q != '0);
       cover (u_dut.claim && (COUNT_W'(u_dut.head_q) + COUNT_W'(u_dut.stored_q) > COUNT_W'(POOL_COLS)));
+      cover (u_dut.u_out.head_from_ring && queued_data[1]);
     end
   end
 
