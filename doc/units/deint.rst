@@ -137,11 +137,105 @@ stored columns at the ring head when its first symbol arrives, which clears
 their written flags. When fewer columns are free, the demapper is held until
 ``ssn_ldpc`` frees enough. Freed columns are registered on entry and counted
 one cycle later. Up to two groups can be open, one receiving symbols and one
-finishing its writes. The DATA beat of a group leaves, in order, once its last
-symbol has arrived and none of its chunks is pending. It passes a two-entry
-register slice (``ssn_skid``), so the beat and its valid come straight from
-flops. From then on the columns belong to ``ssn_ldpc`` until it frees them at
-the ring tail.
+finishing its writes. The DATA beat of a group is pushed into the output
+queue once its last symbol has arrived and none of its chunks is pending.
+The group's columns stay ours while the beat waits in the queue, and they
+belong to ``ssn_ldpc`` from the cycle it takes the beat until it frees them
+at the ring tail. The loader of ``ssn_ldpc`` frees each column as soon as it
+has read it, so a group in decode holds no pool columns.
+
+Output queue
+~~~~~~~~~~~~
+
+Every HDR, DATA and TRL beat leaves through ``ssn_queue``, a queue in flops
+whose ready, valid and beat all come from flops. A beat pushed into an empty
+queue is visible in the next cycle, beats leave in push order, and the queue
+takes nothing in reset or in the first cycle after it. Its depth is
+``SYMBOL_GROUPS``, the most groups one data symbol can complete:
+
+``SYMBOL_GROUPS = 1 + ceil((770·8 - 8·48) / (8·LANES))``
+
+Every codeword has at least ``(kb + 2)·Z >= 8·Z`` bits, so every group but
+the burst's first holds at least ``8·LANES`` bits. A symbol carries at most
+770 x 8 bits, and in the burst's first symbol the first group can be a
+single codeword of ``8·Z`` bits. A symbol that starts elsewhere completes at
+most ``ceil(6,160 / (8·LANES))`` groups, which is never more.
+
+.. list-table:: Output queue per build (347-bit beats)
+   :header-rows: 1
+
+   * - ``LANES``
+     - ``SYMBOL_GROUPS`` (queue depth)
+     - Flops
+   * - 96
+     - 9
+     - 3,135
+   * - 192
+     - 5
+     - 1,744
+   * - 384
+     - 3
+     - 1,047
+
+Because the queue holds all the groups of a symbol, a symbol's last groups
+never wait for a decode as long as the pool has columns. With the decoder
+taking no beat at all, the unit finishes and queues ``SYMBOL_GROUPS`` beats,
+then takes every symbol of the two groups that follow and keeps them open,
+and holds the demapper at the first symbol of the group after those,
+provided the pool has the columns. Note that the burst's HDR beat also takes a queue entry
+until the decoder takes it. At 96 lanes the queue replaces a two-entry slice,
+with which only seven groups fitted between the deinterleaver and the
+decoder, so a symbol of the smallest codewords waited for whole decodes and
+data symbol 0 missed the specification's LLR latency.
+
+Pool size
+~~~~~~~~~
+
+``dv/deint/pool_budget.py`` checks the depth and the 104 columns over every
+legal format (every ``Z`` up to ``LANES``, QAM order, ``kb``, and ``E`` from
+``(kb + 2)·Z`` to 18,432 in steps of ``Qm``, wrapped streams storing
+``40 + kb`` columns). A data symbol's LLRs leave the demapper in about 385
+cycles, while a symbol lasts over 20,000 cycles at 30.72 Msps, so a decoder
+that keeps pace is idle when a symbol's first group completes. It takes that
+group at once and has read its columns before the symbol completes another
+whole group, because a whole group is at least 39 cycles longer than the
+load of its stored columns. The columns in flight at the symbol's last claim
+are then those of the other groups the symbol touches.
+
+.. list-table:: Pool columns in flight, worst format
+   :header-rows: 1
+
+   * - ``LANES``
+     - Data symbol 0
+     - Any symbol
+     - Any symbol, first group not yet loaded
+     - Every place held by the smallest groups
+   * - 96
+     - 86
+     - 100
+     - 150
+     - 112
+   * - 192
+     - 52
+     - 66
+     - 100
+     - 80
+   * - 384
+     - 50
+     - 50
+     - 100
+     - 64
+
+The first two columns are what the pool must hold and fit in 104 at every
+build. The worst case at 96 lanes is ``Z`` = 96, ``kb`` = 10, 256-QAM with
+``E`` = 6,152 (50 stored columns, three groups touched by one symbol). The
+third column counts the first group as well, as if the decoder were still
+busy with an earlier symbol when the symbol starts. The last column fills
+every place between the open groups and the decoder's load (two open groups,
+the queue, the decoder's two-entry input slice and the group it loads) with
+8-column groups, which needs the decoder to fall more than a symbol behind.
+In both of these cases the demapper waits for the decoder, which is then the
+limit.
 
 .. list-table:: DATA beat fields
    :header-rows: 1
@@ -237,7 +331,10 @@ In these tests the demapper was held for about 54 cycles after each header
 (the setup) and, apart from that and the pool-full case, for under 40 cycles
 in a whole run of several bursts.
 
-``ssn_deint_chk`` checks the handshakes, that no write goes to a column the
+``ssn_deint_chk`` checks the handshakes, that every finished beat is queued,
+that the queue never holds more than ``SYMBOL_GROUPS`` beats and passes them
+in push order, that a burst's groups leave in codeword order with the last
+one just before the trailer, that no write goes to a column the
 decoder owns, that frees and reads only touch decoder-owned columns in ring
 order, that claims only take free columns, and the beat order. It also
 compares every pick with a single-level reference pick over the candidates
