@@ -159,7 +159,9 @@ Every codeword has at least ``(kb + 2)·Z >= 8·Z`` bits, so every group but
 the burst's first holds at least ``8·LANES`` bits. A symbol carries at most
 770 x 8 bits, and in the burst's first symbol the first group can be a
 single codeword of ``8·Z`` bits. A symbol that starts elsewhere completes at
-most ``ceil(6,160 / (8·LANES))`` groups, which is never more.
+most ``ceil(6,160 / (8·LANES))`` groups, which is never more than the formula
+gives. Over every legal format the most groups a symbol completes are 9, 5
+and 3 at 96, 192 and 384 lanes, exactly the depth.
 
 .. list-table:: Output queue per build (347-bit beats)
    :header-rows: 1
