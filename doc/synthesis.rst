@@ -673,6 +673,12 @@ outside the RAM wrappers are these.
      - On a codeword's last symbol up to 16 chunks are written in one cycle.
        A bank per row would take two writes at a codeword boundary and hold
        only 576 bits, which the wrapper builds from flops anyway.
+   * - ``ssn_deint``
+     - ``u_out.ring_q``, the output queue behind its head register
+     - 2,776 at 96 lanes, 1,388 at 192
+     - Eight and four beats of 347 bits, below the wrappers' macro size, and
+       a RAM's read register would add a cycle between a pop and the next
+       beat at the head.
    * - ``ssn_ldpc``
      - ``u_out.u_out``, the output queue
      - 1,368

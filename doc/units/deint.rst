@@ -128,6 +128,11 @@ registers. None of them fits a one-read, one-write RAM:
   wrappers use macros, so it would be built from flops anyway, and its read
   register would add 288 flops per row in place of the one issue register.
 
+The output queue (see below) is in flops too. Its ring behind the head
+register holds at most eight beats, 2,776 bits at 96 lanes, below the 4,096
+bits from which the wrappers use macros, and a RAM's read register would put
+a cycle between a pop and the next beat at the head.
+
 Groups and ownership
 --------------------
 
