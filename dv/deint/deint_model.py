@@ -10,6 +10,11 @@ POOL_COLS = 104
 QM = {0: 2, 1: 4, 2: 6, 3: 8}
 
 
+def symbol_groups(lanes):
+    """Groups that one 256-QAM symbol of 770 carriers can finish at Z=48 and E=8Z."""
+    return 1 + -(-(770 * 8 - 8 * 48) // (8 * lanes))
+
+
 def rate_recover(llr, qm, z, kb, e, llr_w):
     """Combined LLR per circular-buffer position of one codeword.
 
@@ -125,6 +130,16 @@ def scenario(name, rng, lanes, llr_w):
     if name == "full":
         return [burst(rng, lanes, llr_w, 3, 0, 10, 2400, 9, 0, seq=40),
                 burst(rng, lanes, llr_w, 1, 1, 6, 2016, 5, 2, seq=41)]
+    if name == "depth":
+        # Smallest groups (8 columns each), so the pool holds more groups than
+        # the group path and the hold is not the pool's. The second burst checks
+        # that the unit carries on afterwards.
+        per_group = lanes // 48
+        ngroups = symbol_groups(lanes) + 4
+        if (symbol_groups(lanes) + 3) * 8 > POOL_COLS:
+            raise SystemExit("depth: the pool would hold the demapper before the group path")
+        return [burst(rng, lanes, llr_w, 3, 0, 6, 384, ngroups * per_group, 3, seq=70),
+                burst(rng, lanes, llr_w, 2, 0, 9, 1302, 4, 6, seq=71)]
     if name == "kill":
         first = burst(rng, lanes, llr_w, 2, 0, 9, 1302, 6, 10, seq=50)
         ns = first["e"] // QM[first["qam"]]
@@ -154,9 +169,21 @@ def main():
     name = plan[(opts.seed - 1) % len(plan)]
     bursts = scenario(name, rng, opts.lanes, opts.llr_w)
     out = pathlib.Path(opts.out)
-    # testbench settings: decoder hold, pool-full and kill expectations
+    # testbench settings: decoder hold, pool-full and kill expectations, and the
+    # group at whose claim the demapper must be held when the decoder takes no
+    # DATA beat (two open groups behind a full output queue), with the first
+    # symbol of every group of burst 0
     settings = {"full": (3000, 1, 0), "kill": (0, 0, 1)}.get(name, (0, 0, 0))
-    (out / "settings.txt").write_text(f"{name} {settings[0]} {settings[1]} {settings[2]}\n")
+    depth_group = symbol_groups(opts.lanes) + 3 if name == "depth" else 0
+    starts = []
+    first = 0
+    ns = bursts[0]["e"] // QM[bursts[0]["qam"]]
+    for g in bursts[0]["groups"]:
+        starts.append(first)
+        first += g["group_cw"] * ns
+    (out / "settings.txt").write_text(
+        f"{name} {settings[0]} {settings[1]} {settings[2]} {depth_group}\n"
+        f"{len(starts)} {' '.join(str(v) for v in starts)}\n")
     with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as exp:
         for n, b in enumerate(bursts):
             stim.write(f"B {b['seq']} {b['qam']} {b['zc']} {b['kb']} {b['e']} {b['ncw']} "

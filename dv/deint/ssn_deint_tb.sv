@@ -100,6 +100,15 @@ module ssn_deint_tb #(
   int trl_seen = 0;
   int cut_burst = -1;
 
+  // Group path depth: the decoder takes no DATA beat of burst 0 until the
+  // demapper has been held this long
+  localparam int DEPTH_SETTLE = 500;
+  int depth_group = 0;
+  int group_start[$];
+  logic depth_armed = 1'b0;
+  bit depth_checked = 0;
+  int held_run = 0;
+
   task automatic fail(string msg);
     errors++;
     if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, msg);
@@ -205,6 +214,27 @@ module ssn_deint_tb #(
     $fclose(fd);
   endtask
 
+  // The held beat must carry a symbol of group depth_group, and every beat
+  // before it must have been taken. A few symbols of that group may go in
+  // ahead of the hold, so a held beat anywhere in the group is accepted.
+  task automatic depth_check(int first, int count);
+    int want = group_start[depth_group-1];
+    int last = depth_group < group_start.size() ? group_start[depth_group] - 1 : stims[0].nsym - 1;
+    int home = 0;
+    foreach (group_start[g]) if (group_start[g] <= first + count - 1) home = g + 1;
+    depth_checked = 1;
+    checks++;
+    if (!out_valid_s || out_beat_s.kind != BEAT_DATA)
+      fail("demapper held with no DATA beat offered to the decoder");
+    if (first + count - 1 < want || first > last) begin
+      fail($sformatf("demapper held at symbols %0d to %0d (group %0d), expected from the claim of group %0d (symbols %0d to %0d)",
+                     first, first + count - 1, home, depth_group, want, last));
+    end else begin
+      $display("demapper held at symbols %0d to %0d, %0d symbols into group %0d, with no DATA beat taken",
+               first, first + count - 1, first - want, depth_group);
+    end
+  endtask
+
   typedef enum int {
     D_NEXT,
     D_HDR,
@@ -224,6 +254,22 @@ module ssn_deint_tb #(
   always @(posedge clk) begin
     bit accepted;
     accepted = demap_valid && demap_ready_s && rst_n;
+
+    // First long hold of a DATA beat in burst 0
+    if (depth_armed && drive_start) begin
+      if (demap_valid && !demap_ready_s && rst_n && demap_beat.kind == BEAT_DATA) held_run++;
+      else held_run = 0;
+      if (held_run == DEPTH_SETTLE) begin
+        depth_check(drive_n, drive_count);
+        depth_armed <= 1'b0;
+      end else if (drive_burst > 0 || drive_state == D_TRL) begin
+        depth_checked = 1;
+        fail($sformatf("demapper never held in burst 0 with no DATA beat taken, expected from the claim of group %0d",
+                       depth_group));
+        depth_armed <= 1'b0;
+      end
+    end
+
     if (!drive_start) begin
       demap_valid <= 1'b0;
     end else if (drive_state == D_RESET) begin
@@ -386,7 +432,9 @@ module ssn_deint_tb #(
           default: fail("unexpected beat kind");
         endcase
       end
-      out_ready <= ($urandom_range(0, 3) != 0);
+      // While armed, only HDR and TRL beats are taken, one at a time
+      if (depth_armed) out_ready <= out_valid_s && out_beat_s.kind != BEAT_DATA && !out_ready;
+      else out_ready <= ($urandom_range(0, 3) != 0);
     end
   end
 
@@ -493,7 +541,14 @@ module ssn_deint_tb #(
       string name;
       fd = $fopen({data_dir, "/settings.txt"}, "r");
       if (fd != 0) begin
-        void'($fscanf(fd, "%s %d %d %d", name, hold, expect_full, expect_kill));
+        int groups;
+        void'($fscanf(fd, "%s %d %d %d %d", name, hold, expect_full, expect_kill, depth_group));
+        void'($fscanf(fd, "%d", groups));
+        for (int g = 0; g < groups; g++) begin
+          int start;
+          void'($fscanf(fd, "%d", start));
+          group_start.push_back(start);
+        end
         $fclose(fd);
         $display("scenario %s", name);
       end
@@ -502,6 +557,7 @@ module ssn_deint_tb #(
     void'($value$plusargs("expect_full=%d", expect_full));
     void'($value$plusargs("expect_kill=%d", expect_kill));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($value$plusargs("depth_group=%d", depth_group));
     mon_burst = 0;
     demap_valid = 1'b0;
     demap_beat = '0;
@@ -511,6 +567,8 @@ module ssn_deint_tb #(
     free_valid = 1'b0;
     free_cols = '0;
     for (int s = 0; s < 2; s++) for (int i = 0; i < 8; i++) demap_llr[s][i] = '0;
+    if (depth_group > group_start.size()) $fatal(1, "depth group %0d beyond burst 0", depth_group);
+    depth_armed <= depth_group > 0;
     load_expect();
     load_stim();
     repeat (4) @(posedge clk);
@@ -524,6 +582,7 @@ module ssn_deint_tb #(
     if (expect_full && stall_max < 200)
       fail($sformatf("no pool-full back-pressure (longest stall %0d)", stall_max));
     if (expect_kill && flagged == 0) fail("kill sent no flagged group");
+    if (depth_group > 0 && !depth_checked) fail("group path depth never checked");
     $display(
         "checks %0d, flagged groups %0d, longest input stall %0d cycles, data beats held %0d cycles, %0d cycles",
         checks, flagged, stall_max, data_stalls, cycle);
