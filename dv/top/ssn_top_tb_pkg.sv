@@ -965,10 +965,113 @@ package ssn_top_tb_pkg;
     endfunction
   endclass
 
+  // Decoder pace from the ports (+pace). The decoder keeps pace when, with a
+  // backlog, it finishes groups at least as fast as the burst's symbols deliver
+  // them. We measure it after each burst's last sample, when the groups of the
+  // last symbols are all waiting for it, from the packet that ends each group.
+  class pace_monitor;
+    virtual ssn_top_tb_if vif;
+    int lanes;
+    exp_burst bursts[$];
+    longint last_cycle[int];
+    longint group_done[int][$];
+    int group_cw[int][$];
+    real worst_margin = 1.0e9;
+
+    function new(virtual ssn_top_tb_if vif, int lanes);
+      this.vif = vif;
+      this.lanes = lanes;
+    endfunction
+
+    function void watch(exp_burst eb);
+      bursts.push_back(eb);
+    endfunction
+
+    // Port cycle of each burst's last sample
+    task run(sample_driver driver);
+      forever begin
+        @(posedge vif.clk);
+        foreach (bursts[i])
+          if (bursts[i].last_sample >= 0 && driver.index > bursts[i].last_sample &&
+              !last_cycle.exists(bursts[i].model_seq))
+            last_cycle[bursts[i].model_seq] = longint'(vif.cycle);
+      end
+    endtask
+
+    // A group ends with the packet of its last codeword; a short group comes first
+    function void packet(bit [39:0] tuser, longint cycle);
+      exp_burst eb = null;
+      int cw = int'(tuser[35:24]);
+      int per_group;
+      int short_group;
+      foreach (bursts[i]) if (8'(bursts[i].dut_seq) == tuser[7:0]) eb = bursts[i];
+      if (eb == null || tuser[39]) return;
+      per_group = lanes / eb.desc.zsize();
+      short_group = int'(eb.desc.ncw) % per_group;
+      if (cw < short_group) begin
+        if (cw != short_group - 1) return;
+        group_cw[eb.model_seq].push_back(short_group);
+      end else begin
+        if ((cw - short_group) % per_group != per_group - 1) return;
+        group_cw[eb.model_seq].push_back(per_group);
+      end
+      group_done[eb.model_seq].push_back(cycle);
+    endfunction
+
+    function void report();
+      foreach (bursts[i]) begin
+        exp_burst eb = bursts[i];
+        int seq = eb.model_seq;
+        int per_group = lanes / eb.desc.zsize();
+        int groups = (int'(eb.desc.ncw) + per_group - 1) / per_group;
+        real symbol_cycles = real'(eb.desc.sym_len()) * real'(SAMPLE_WRAP) / real'(SAMPLE_STEP);
+        real delivered = real'(groups) / real'(eb.desc.nsym);
+        int first = -1;
+        int busy_groups = 0;
+        int busy_cw = 0;
+        longint span;
+        real decoded;
+        real decoded_cw;
+        if (eb.dropped || eb.status != 0 || killed(eb) || eb.last_sample < 0) continue;
+        if (!last_cycle.exists(seq) || !group_done.exists(seq)) begin
+          fail($sformatf("pace: burst %0d has no last sample or no group seen", seq));
+          continue;
+        end
+        check(group_done[seq].size() == groups, $sformatf("pace: burst %0d: %0d groups seen, expected %0d",
+                                                         seq, group_done[seq].size(), groups));
+        foreach (group_done[seq][g])
+          if (group_done[seq][g] >= last_cycle[seq]) begin
+            if (first < 0) first = g;
+            else begin
+              busy_groups++;
+              busy_cw += group_cw[seq][g];
+            end
+          end
+        if (first < 0 || busy_groups == 0) begin
+          fail($sformatf("pace: burst %0d has too few groups after its last sample to measure", seq));
+          continue;
+        end
+        span = group_done[seq][$] - group_done[seq][first];
+        decoded = real'(busy_groups) * symbol_cycles / real'(span);
+        decoded_cw = real'(busy_cw) * symbol_cycles / real'(span);
+        $display("pace: burst %0d delivered %6.2f groups/symbol, decoded %6.2f groups/symbol (%6.2f codewords/symbol), %0d groups in %0d cycles, symbol %0.1f cycles",
+                 seq, delivered, decoded, decoded_cw, busy_groups, span, symbol_cycles);
+        if (decoded / delivered < worst_margin) worst_margin = decoded / delivered;
+        check(decoded >= delivered, $sformatf(
+              "pace: burst %0d decoded %0.2f groups per symbol time, below the %0.2f its symbols deliver",
+              seq, decoded, delivered));
+      end
+      if (worst_margin < 1.0e9)
+        $display("pace: worst ratio of decoded to delivered groups %0.2f", worst_margin);
+      else fail("pace: no burst measured");
+    endfunction
+  endclass
+
   // Collects payload packets under random back-pressure
   class payload_monitor;
     virtual ssn_top_tb_if vif;
     top_scoreboard sb;
+    pace_monitor pace;
     int ready_percent = 70;
     int stall = 0;
     obs_packet current;
@@ -1020,6 +1123,7 @@ package ssn_top_tb_pkg;
             drop_seq = -1;
           end
           if (vif.m_tlast) begin
+            if (pace != null) pace.packet(current.tuser, longint'(vif.cycle));
             sb.packet(current);
             current = null;
           end
@@ -1223,6 +1327,7 @@ package ssn_top_tb_pkg;
     axil_driver axil;
     sample_driver drivers[];
     payload_monitor pmon;
+    pace_monitor pace;
     status_monitor smon;
     top_scoreboard sb;
     top_coverage cov;
@@ -1270,6 +1375,10 @@ package ssn_top_tb_pkg;
       cov = new();
       pmon = new(vif, sb);
       void'($value$plusargs("ready_percent=%d", pmon.ready_percent));
+      if ($test$plusargs("pace")) begin
+        pace = new(vif, lanes);
+        pmon.pace = pace;
+      end
       smon = new(vif, axil, sb);
       descs = new(nant, lanes);
       descs.add_directed(plan);
@@ -1375,6 +1484,7 @@ package ssn_top_tb_pkg;
         timing_by_seq[eb.dut_seq] = t;
       end
       sb.posted(eb);
+      if (pace != null && eb.preamble >= 0) pace.watch(eb);
       all.push_back(eb);
     endtask
 
@@ -1613,6 +1723,7 @@ package ssn_top_tb_pkg;
       else $display("latency and EVM: not checked, a netlist has no internal monitors");
       $display("traffic: %0d writes, %0d reads, %0d packets, %0d completions, %0d samples per port",
                axil.writes, axil.reads, sb.packets_seen, sb.completions, drivers[0].index);
+      if (pace != null) pace.report();
       cov.report();
       if (tb_errors == 0 && sb.finished()) $display("TEST PASSED: %0d checks", tb_checks);
       else begin
@@ -1665,6 +1776,11 @@ package ssn_top_tb_pkg;
         automatic int ant = a;
         fork
           drivers[ant].run();
+        join_none
+      end
+      if (pace != null) begin
+        fork
+          pace.run(drivers[0]);
         join_none
       end
 
