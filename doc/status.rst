@@ -227,6 +227,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   but its unit's layout (``make pnr PNR_UNITS=ssn_deint``) missed setup at
   WC by 356 ps on the 16-way pick of ``u_rows``, where the layout of the
   release RTL has 13.1 ps to spare, so it is not in this release.
+  The deinterleaver's group path depth case (``deint_l96`` seed 11,
+  ``deint_l384`` seed 6) fails for the same reason. With the decoder taking
+  no DATA beat, the demapper is held a few symbols into group 5, where a
+  queue of ``SYMBOL_GROUPS`` beats would hold it from group 12 at 96 lanes
+  and group 6 at 384 (see the Deinterleaver page).
 * Synthesized alone by the same script (``make synth-units``), every unit's
   own estimate meets the clock between its registers and at its ports, by
   4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole

@@ -537,6 +537,9 @@ calls.
    * - ``top_coverage``
      - Covergroup and hit table over QAM order, ``kb``, lifting size, prefix,
        FFT size, channel, status, stream wrap, abort and antenna count
+   * - ``pace_monitor``
+     - With ``+pace``, measures the decoder's pace from the packets (see
+       `Decoder pace`_)
    * - ``top_env``
      - Reset, first access, configuration, coefficient loads, posts, aborts,
        the reset in mid-burst, the watchdog and the verdict
@@ -653,6 +656,51 @@ it carries the block's timing error. We accept two samples (38 cycles) of it.
 A larger gap points to a fine-timing error or to ``t_done`` counting from the
 wrong cycle. The worst figures of each test are printed at its end.
 
+Decoder pace
+~~~~~~~~~~~~
+
+With ``+pace`` the testbench checks that the decoder keeps up with a stream
+of symbols, using only the ports. A group of codewords counts as decoded at
+the accepted ``tlast`` of its last codeword's packet (``cw`` in ``tuser``,
+with the short group first as the interface specification gives). The symbol
+time is the symbol length in samples at 575/30.72 cycles per sample, 21,562.5
+cycles for 1,152 samples.
+
+A decoder that is waiting for data only shows how fast the data came, so we
+measure it while it has a backlog. The groups of a burst's last symbol cannot
+be decoded before its last sample and then reach the decoder at the
+demapper's rate, far faster than a group decodes. From the first group that
+completes after the burst's last sample to the burst's last group, the
+decoder's rate is
+
+.. math::
+
+   R_{dec} = \frac{(n - 1)\, T_{sym}}{t_n - t_1}
+
+groups per symbol time, with ``n`` the groups in that span and ``t`` their
+completion cycles. The burst's symbols deliver ``R_in = groups / nsym``
+groups per symbol time, and the check is ``R_dec >= R_in`` on every burst
+that completes OK. This is the right rule because a decoder that is slower
+than the symbols while it has work falls further behind with every symbol,
+and no buffer in front of it can bound the latency of a long stream, while a
+faster one drains its backlog between symbols. The measure includes the
+stalls of ``m_axis_tready``, and the span can be short by at most one such
+stall when the first group's packet waited for it. A burst with fewer than
+two groups after its last sample fails, because its rate cannot be measured.
+Each burst prints one line:
+
+.. code-block:: text
+
+   pace: burst 0 delivered   8.00 groups/symbol, decoded  30.75 groups/symbol ( 61.51 codewords/symbol), 7 groups in 4908 cycles, symbol 21562.5 cycles
+
+``build_lanes96_small`` and ``build_lanes192_small`` run with ``+pace``. On
+the release RTL the decoder finishes a group of the smallest codewords with
+every iteration run in about 700 cycles at both widths. That is 29.7 to 31.4
+groups per symbol time at 96 lanes (59 to 62 codewords) and 30.0 to 32.1 at
+192 lanes (120 codewords at Z=48), against 8 and 4 groups delivered, so the
+decoder keeps pace with a margin of 3.7 and 7.5. The 96-lane LLR bound is
+missed for another reason (see `Known failures`_).
+
 Assertions
 ~~~~~~~~~~
 
@@ -716,6 +764,8 @@ Plus arguments
        the same way
    * - ``+bound_every_burst``
      - Completion bound on every burst with a cap of 10 or less
+   * - ``+pace``
+     - Decoder pace check (see `Decoder pace`_)
    * - ``+slot_len=<s>``
      - ``SLOT_LEN`` other than the summary's
    * - ``+timeout=<c>``
@@ -1660,7 +1710,7 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today four tests are
+crash or a new error among them, fails as usual. Today six tests are
 listed, and no coverage figure or bin:
 
 .. list-table::
@@ -1687,6 +1737,12 @@ listed, and no coverage figure or bin:
        symbol, the LLRs of data symbol 0 wait for a whole decode: 3,160
        cycles after the last sample of symbol 3 with eight groups in the
        symbol and 3,826 with nine, against the bound of 3,000.
+   * - ``deint_l96`` seed 11, ``deint_l384`` seed 6, both simulators
+     - CI
+     - The deinterleaver holds the demapper a few symbols into group 5,
+       where the group path depth case expects the hold from the claim of
+       group 12 at 96 lanes and group 6 at 384, because its output is a
+       two-entry slice.
 
 Coverage
 --------

@@ -227,11 +227,41 @@ interleaver and rate matching equations of the interface specification.
      - ``deint_l384`` 5
      - Wrapped bursts whose interleaver rows start inside a chunk, at 64-QAM,
        QPSK and 256-QAM, the last one in two groups
+   * - depth
+     - ``deint_l96`` 11 and ``deint_l384`` 6
+     - Group path depth, below
 
 The generator picks the scenario from the seed and writes the testbench
-settings (decoder hold, expected back-pressure or kill) beside the stimulus.
+settings (decoder hold, expected back-pressure or kill, and the group of the
+depth case) beside the stimulus.
 ``deint_l384`` runs 384 lanes with 6-bit LLRs, ``deint_l96`` 96 lanes with
 5-bit LLRs.
+
+The depth case checks that the demapper is never held for a decode while
+the pool has free columns. On the 96-lane build a 256-QAM symbol full of the
+smallest codewords (Z=48, ``kb`` 6, E=384, two to a group) finishes up to
+nine groups, so the output must queue
+
+.. math::
+
+   \mathit{SYMBOL\_GROUPS} = 1 + \left\lceil \frac{770 \cdot 8 - 8 \cdot 48}{8 \cdot LANES} \right\rceil
+
+DATA beats (9 at 96 lanes, 5 at 192, 3 at 384) besides the two open groups.
+The first burst has ``SYMBOL_GROUPS + 4`` groups of these codewords, and the
+decoder takes its header but no DATA beat until the demapper has been held
+for 500 cycles. The held beat must carry a symbol of group
+``SYMBOL_GROUPS + 3`` (12 at 96 lanes, 6 at 384), the first that finds no
+open group, so a hold in an earlier group means a shallower path and a hold
+in a later one, or none, a deeper path. A DATA beat must be on offer at that
+moment. Every group has 8 columns, so the groups up to the hold take at most
+96 of the 104 columns and the pool is not what holds the demapper. A few
+symbols of that group may be taken before the hold, because the ports cannot
+tell an input register from a claim. The decoder then takes the queued beats
+with the usual reads, hold and free, the beats must come out in order with
+every field and lane as the model gives, and a second burst follows.
+``+depth_group=<g>`` sets another group for a trial. The release RTL holds a
+few symbols into group 5 at both widths, because its output is a two-entry
+slice, and the case is a known failure.
 
 In these tests the demapper was held for about 54 cycles after each header
 (the setup) and, apart from that and the pool-full case, for under 40 cycles
