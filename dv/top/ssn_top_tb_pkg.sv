@@ -956,6 +956,8 @@ package ssn_top_tb_pkg;
                     t_done <= t.cpl_latency + longint'(T_DONE_SLACK + T_DONE_TIMING),
                 $sformatf("burst %0d t_done %0d, the trailer reached ssn_ctl %0d cycles after the last sample",
                           eb.model_seq, t_done, t.cpl_latency));
+        $display("latency: burst %0d worst LLR %0d cycles over %0d symbols, trailer %0d cycles after the last sample",
+                 eb.model_seq, t.llr_worst, t.llr_seen, t.cpl_latency);
         if (eb.status == 0) begin
           int want = (t.nsym > 3) ? t.nsym - 3 : 0;
           check(t.llr_seen == want, $sformatf("burst %0d: %0d symbols with a measured LLR latency, expected %0d",

@@ -9,9 +9,14 @@ import sys
 
 DV = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(DV, "model"))
-from ssn_model import regs  # noqa: E402
+from ssn_model import ldpc, regs  # noqa: E402
 
 COMMON = "win=256 nfft=1024 cp=1/8"
+
+# Steady-state cycles per iteration by layers run, from the Scheduling table of
+# the Decoder page, and the load, copy and drain cycles a group adds
+ITERATION_CYCLES = ((4, 68), (10, 136), (20, 236), (30, 295), (35, 322), (40, 346), (42, 353))
+GROUP_OVERHEAD = 55 + 10 + 13
 
 # Each stimulus: descriptors in firmware notation, bursts sent as random bits
 # (so that they never converge), guard symbols between bursts, and the build's
@@ -99,6 +104,30 @@ STIMULI = {
         "corrupt": [0, 1, 2],
         "lanes": 96,
     },
+    # Nine groups end in data symbol 23, the most one symbol can finish at 96
+    # lanes: a short group of one codeword ends on carrier 47 and groups of two
+    # (96 carriers) follow, so one ends on carrier 1 of symbol 23 and eight more
+    # in the same symbol. With lookahead 3 that symbol leaves the estimator
+    # together with the last three, after the burst's last sample. The last
+    # three carry no codeword, because 24 more groups after the last sample
+    # would take the completion past the 12,000 cycles of +bound_every_burst.
+    "nine_groups": {
+        "desc": ["nsym=27 qam=256 z=48 kb=6 ncw=385 e=384 iters=10"],
+        "corrupt": [0],
+        "lanes": 96,
+        "lookahead": 3,
+        "groups": 9,
+    },
+    # With lookahead 3 the last four data symbols leave the estimator after the
+    # last sample, so every codeword that ends in them is decoded after it. Four
+    # codewords of 18 layers (kb 6, E up to 8,208) end there in the shortest
+    # such burst, the most decode work of any 256-QAM format at Z=384.
+    "worst_cpl_lookahead3": {
+        "desc": ["nsym=21 qam=256 z=384 kb=6 ncw=16 e=8080 iters=10"],
+        "corrupt": [0],
+        "lookahead": 3,
+        "search": True,
+    },
     "lanes192": {
         "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=10",
                  "nsym=4 qam=16 z=96 kb=6 ncw=3 e=768 iters=10",
@@ -122,6 +151,66 @@ STIMULI = {
         "llr_w": 7,
     },
 }
+
+
+def iteration_cycles(layers):
+    for (low, low_cycles), (high, high_cycles) in zip(ITERATION_CYCLES, ITERATION_CYCLES[1:]):
+        if low <= layers <= high:
+            return low_cycles + (high_cycles - low_cycles) * (layers - low) / (high - low)
+    raise ValueError(f"{layers} layers")
+
+
+def group_cycles(d):
+    return d.iters * iteration_cycles(ldpc.layers_run(d.z, d.kb, d.e)) + GROUP_OVERHEAD
+
+
+def group_ends(d, lanes):
+    """Data symbol of the last QAM symbol of each codeword group, with the
+    short group first as the interface specification's Decoder section gives."""
+    per_group = max(1, lanes // d.z)
+    short = d.ncw % per_group
+    sizes = ([short] if short else []) + [per_group] * (d.ncw // per_group)
+    per_codeword = d.e // d.qm
+    ends = []
+    done = 0
+    for size in sizes:
+        done += size
+        ends.append((done * per_codeword - 1) // d.data_carriers)
+    return ends
+
+
+def groups_per_symbol(d, lanes):
+    counts = [0] * d.nsym
+    for symbol in group_ends(d, lanes):
+        counts[symbol] += 1
+    return counts
+
+
+def release_symbol(d, n, lookahead):
+    """Data symbol whose pilots the time filter waits for before symbol n."""
+    return min(d.nsym - 1, max(n + lookahead, 3))
+
+
+def late_groups(d, lanes, lookahead):
+    """Groups that cannot be decoded before the burst's last sample."""
+    return sum(1 for n in group_ends(d, lanes) if release_symbol(d, n, lookahead) == d.nsym - 1)
+
+
+def completion_search(lanes, lookahead, max_nsym=40):
+    """256-QAM bursts at Z=384 with the most decode work after their last sample:
+    every legal kb and E, the most codewords that fit, nsym up to max_nsym."""
+    found = []
+    for kb in regs.KB_LEGAL:
+        for e in range((kb + 2) * 384, 18432 + 1, 8):
+            for nsym in range(4, max_nsym + 1):
+                ncw = min(4095, nsym * 770 // (e // 8))
+                if ncw < 1:
+                    continue
+                d = regs.parse_descriptor(f"{COMMON} nsym={nsym} qam=256 z=384 kb={kb} ncw={ncw} e={e} iters=10")
+                late = late_groups(d, lanes, lookahead)
+                found.append((late * group_cycles(d), -nsym, e, d, late))
+    found.sort(key=lambda item: item[:3], reverse=True)
+    return found
 
 
 def main():
@@ -150,6 +239,40 @@ def main():
         cmd += ["--corrupt", str(seq)]
     for seq, snr in undecodable.items():
         cmd += ["--undecodable", str(seq), "--burst-snr", f"{seq}:{snr}"]
+    lookahead = stimulus.get("lookahead", 0)
+    if lookahead:
+        cmd += ["--lookahead", str(lookahead)]
+
+    # Groups per data symbol and decode work after the last sample, from the
+    # grouping, data and time filter rules
+    descs = [regs.parse_descriptor(text) for text in texts]
+    for seq, d in enumerate(descs):
+        counts = groups_per_symbol(d, lanes)
+        late = late_groups(d, lanes, lookahead)
+        print(f"burst {seq}: groups per data symbol " + " ".join(str(c) for c in counts))
+        print(f"burst {seq}: {late} groups of {ldpc.layers_run(d.z, d.kb, d.e)} layers decoded after the last "
+              f"sample, about {late * group_cycles(d):.0f} cycles at {d.iters} iterations")
+    wanted = stimulus.get("groups")
+    if wanted is not None:
+        d = descs[0]
+        bounded = groups_per_symbol(d, lanes)[:d.nsym - 3]
+        if max(bounded) != wanted:
+            raise SystemExit(f"{opts.name}: at most {max(bounded)} groups end in a data symbol with an "
+                             f"LLR bound, expected {wanted}")
+        print(f"{opts.name}: {wanted} groups end in data symbol {bounded.index(wanted)}")
+    if stimulus.get("search"):
+        found = completion_search(lanes, lookahead)
+        shown = set()
+        for work, _, _, d, late in found:
+            if (d.kb, late) in shown:
+                continue
+            shown.add((d.kb, late))
+            print(f"candidate: kb={d.kb} e={d.e} nsym={d.nsym} ncw={d.ncw}: {late} codewords of "
+                  f"{ldpc.layers_run(d.z, d.kb, d.e)} layers after the last sample, about {work:.0f} cycles")
+        chosen = late_groups(descs[0], lanes, lookahead) * group_cycles(descs[0])
+        if chosen < found[0][0]:
+            raise SystemExit(f"{opts.name}: the burst decodes {chosen:.0f} cycles after its last sample, "
+                             f"the search found {found[0][0]:.0f}")
     subprocess.run(cmd, check=True)
 
     # The model's own receiver must decode every burst sent as a codeword and
