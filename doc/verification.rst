@@ -654,7 +654,9 @@ sample of data symbol ``m`` is ``P + (m + 2)·L - 1``.
 ``t_done`` starts at the block's own estimate of the burst's last sample, so
 it carries the block's timing error. We accept two samples (38 cycles) of it.
 A larger gap points to a fine-timing error or to ``t_done`` counting from the
-wrong cycle. The worst figures of each test are printed at its end.
+wrong cycle. Each burst's worst LLR latency and its trailer latency are
+printed when its completion is checked, and the worst figures of the test at
+its end. ``+llr_trace`` prints the LLR latency of every symbol.
 
 Decoder pace
 ~~~~~~~~~~~~
@@ -693,13 +695,14 @@ Each burst prints one line:
 
    pace: burst 0 delivered   8.00 groups/symbol, decoded  30.75 groups/symbol ( 61.51 codewords/symbol), 7 groups in 4908 cycles, symbol 21562.5 cycles
 
-``build_lanes96_small`` and ``build_lanes192_small`` run with ``+pace``. On
-the release RTL the decoder finishes a group of the smallest codewords with
+``build_lanes96_small``, ``build_lanes192_small`` and
+``build_lanes96_nine_groups`` run with ``+pace``. On the release RTL the decoder finishes a group of the smallest codewords with
 every iteration run in about 700 cycles at both widths. That is 29.7 to 31.4
 groups per symbol time at 96 lanes (59 to 62 codewords) and 30.0 to 32.1 at
 192 lanes (120 codewords at Z=48), against 8 and 4 groups delivered, so the
-decoder keeps pace with a margin of 3.7 and 7.5. The 96-lane LLR bound is
-missed for another reason (see `Known failures`_).
+decoder keeps pace with a margin of 3.7 and 7.5. In
+``build_lanes96_nine_groups`` it decodes 30.0 groups per symbol time against
+7.15 delivered (4.2).
 
 Assertions
 ~~~~~~~~~~
@@ -766,6 +769,8 @@ Plus arguments
      - Completion bound on every burst with a cap of 10 or less
    * - ``+pace``
      - Decoder pace check (see `Decoder pace`_)
+   * - ``+llr_trace``
+     - LLR latency of every symbol in the log
    * - ``+slot_len=<s>``
      - ``SLOT_LEN`` other than the summary's
    * - ``+timeout=<c>``
@@ -1097,6 +1102,11 @@ converge: their packets are checked for framing and flags, not data, and their
      - 17 codewords at Z=48 (groups of 1, 8 and 8), then 96 of the smallest
        codewords (Z=48, ``kb`` 6, E=384), every symbol full, both as random
        bits at cap 10
+   * - ``dec_worst_cpl_lookahead3``
+     - ``worst_cpl_lookahead3``: 16 codewords at Z=384 (``kb`` 6, E=8,080,
+       18 layers) in 21 symbols as random bits with a lookahead 3 set, so
+       the four that end in the last four symbols decode after the last
+       sample, the most decode work there of any 256-QAM burst
    * - ``dec_nonconv_switch``
      - A Z=384 codeword as random bits at cap 16, at once 11 codewords at
        Z=48, then a Z=96 burst as random bits at cap 16, at once Z=192, no
@@ -1128,7 +1138,14 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
      - ``LANES`` = 96 or 192
      - ``small_full``: the smallest 256-QAM codewords in all six symbols
        as random bits, 96 at Z=48 (E=384), 48 at Z=96 (E=768) and 95 at
-       Z=48, whose odd count gives symbol 0 nine groups at 96 lanes
+       Z=48, whose odd count puts a one-codeword group first (symbol 0
+       still ends eight groups at 96 lanes)
+   * - ``build_lanes96_nine_groups``
+     - ``LANES`` = 96
+     - ``nine_groups``: 385 of the smallest codewords at Z=48 in 27 symbols
+       as random bits with a lookahead 3 set and ``+pace``, so that data
+       symbol 23 ends nine groups, the most at 96 lanes, and leaves the
+       estimator after the last sample
    * - ``build_llr5``, ``build_llr7``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
@@ -1380,7 +1397,7 @@ Tiers and simulators of the other tests:
        ``top_rayleigh`` tests, ``top_evm``, ``top_qam256_rayleigh``,
        ``top_formats``, ``top_snr``, ``top_missed``, ``top_reset``,
        ``top_late``, ``dec_groups``, ``dec_lift_cross``, ``dec_worst_z384``,
-       ``dec_worst_z48``, ``dec_nonconv_switch``, ``rand_default``,
+       ``dec_worst_z48``, ``dec_worst_cpl_lookahead3``, ``dec_nonconv_switch``, ``rand_default``,
        ``rand_timeout``, ``top_ctl_abort_head`` and ``top_ctl_reset`` go the
        same way, because their Verilator runs add no coverage (see
        `Verilator runs in CI`_)
@@ -1399,7 +1416,7 @@ Tiers and simulators of the other tests:
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
        ``build_lanes96_small``, ``build_lanes192_small`` (the smallest
-       codewords in every symbol), ``build_llr5`` and ``build_llr7``, the
+       codewords in every symbol), ``build_lanes96_nine_groups``, ``build_llr5`` and ``build_llr7``, the
        ``top_ctl_*_long`` lines on
        seeds 2 to 5 (1 to 5 for credit), ``rand_long_*``,
        ``rand_kill_ant4``, ``rand_depth4_queue_abort``,

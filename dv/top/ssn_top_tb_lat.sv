@@ -17,9 +17,12 @@ module ssn_top_tb_lat
 );
 
   longint cycle = 0;
+  bit llr_trace;
   longint sample_cycle[$];
   logic irq_q = 1'b0;
   burst_timing awaiting_record[$];
+
+  initial llr_trace = $test$plusargs("llr_trace");
 
   // The drivers present a sample set on every port at once, in reset too,
   // so the count of beats on port 0 is the index into the model's files.
@@ -57,6 +60,9 @@ module ssn_top_tb_lat
     // A sample not driven yet means the LLRs came first: count that as -1
     latency = cycle - cycle_of(index);
     t.llr_seen++;
+    if (llr_trace)
+      $display("latency: burst seq %0d data symbol %0d: LLRs %0d cycles after the last sample of symbol %0d",
+               seq, sym, latency, sym + 3);
     if (latency > t.llr_worst) t.llr_worst = int'(latency);
     if (!t.llr_bounded) return;
     if (latency > llr_worst_all) llr_worst_all = int'(latency);
