@@ -1727,7 +1727,7 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today six tests are
+crash or a new error among them, fails as usual. Today three tests are
 listed, and no coverage figure or bin:
 
 .. list-table::
@@ -1748,18 +1748,6 @@ listed, and no coverage figure or bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
-   * - ``build_lanes96_small``, seed 1, both simulators
-     - long
-     - On the 96-lane build with the smallest 256-QAM codewords in every
-       symbol, the LLRs of data symbol 0 wait for a whole decode: 3,160
-       cycles after the last sample of symbol 3 with eight groups in the
-       symbol and 3,826 with nine, against the bound of 3,000.
-   * - ``deint_l96`` seed 11, ``deint_l384`` seed 6, both simulators
-     - CI
-     - The deinterleaver holds the demapper a few symbols into group 5,
-       where the group path depth case expects the hold from the claim of
-       group 12 at 96 lanes and group 6 at 384, because its output is a
-       two-entry slice.
 
 Coverage
 --------

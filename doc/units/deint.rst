@@ -259,9 +259,9 @@ symbols of that group may be taken before the hold, because the ports cannot
 tell an input register from a claim. The decoder then takes the queued beats
 with the usual reads, hold and free, the beats must come out in order with
 every field and lane as the model gives, and a second burst follows.
-``+depth_group=<g>`` sets another group for a trial. The release RTL holds a
-few symbols into group 5 at both widths, because its output is a two-entry
-slice, and the case is a known failure.
+``+depth_group=<g>`` sets another group for a trial. With the output queue
+the demapper is held 4 symbols into group 12 at 96 lanes and 2 symbols into
+group 6 at 384, in both simulators.
 
 In these tests the demapper was held for about 54 cycles after each header
 (the setup) and, apart from that and the pool-full case, for under 40 cycles
