@@ -10,7 +10,9 @@ module ssn_deint_chk
     localparam int unsigned RANK_W = ssn_deint_pkg::STAMP_W + ssn_deint_pkg::LANE_W + 1,
     localparam int unsigned BANK_W = ssn_deint_pkg::BANK_W,
     localparam int unsigned CWSLOT_W = ssn_deint_pkg::CWSLOT_W,
-    localparam int unsigned CHUNK_W = ssn_deint_pkg::CHUNK_W
+    localparam int unsigned CHUNK_W = ssn_deint_pkg::CHUNK_W,
+    localparam int unsigned SIDE_W = ssn_deint_pkg::SIDE_W,
+    localparam int unsigned SIDE_ENTRIES = ssn_deint_pkg::SIDE_ENTRIES
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -56,6 +58,15 @@ module ssn_deint_chk
     input logic                        main_valid             [      ROWS],
     input logic                        start_valid            [      ROWS],
     input logic                        pool_stages_busy,
+    input logic                        side_we,
+    input logic       [    SIDE_W-1:0] side_waddr,
+    input logic       [SIDE_ENTRIES-1:0] side_valid,
+    input logic                        spare_valid,
+    input logic                        spare_merge,
+    input logic       [    SIDE_W-1:0] spare_side,
+    input logic                        issue_valid,
+    input logic                        issue_merge,
+    input logic       [    SIDE_W-1:0] issue_side,
     input logic                        out_push,
     input logic                        out_ready,
     input ssn_group_t                  out_beat,
@@ -310,6 +321,17 @@ module ssn_deint_chk
   a_read_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ldpc_deint_rd_ready_o |-> !pool_stages_busy);
+
+  // The side part of a split chunk stays in its side entry until the pool
+  // has read it. A merge chunk frees its entry when it moves to the issue
+  // stage, before the pool reads the entry, so a new side part of the same
+  // codeword parity and row must not land while the chunk is still pending,
+  // in the spare or in the issue register.
+  a_side_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      side_we |-> !side_valid[side_waddr]
+          && !(spare_valid && spare_merge && (spare_side == side_waddr))
+          && !(issue_valid && issue_merge && (issue_side == side_waddr)));
 
   // Beat order: HDR, DATA per group, TRL
   a_beat_order :
