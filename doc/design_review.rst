@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added the cases
 from R11 on, and faults that later top-level tests and synthesis showed in the
 design itself are entered from R17 on. The redesign of the noise report
-(R32) was reviewed in the same way, and its findings are R33 to R39. Each row
+(R32) was reviewed in the same way, and its findings are R33 to R39. So was
+the deinterleaver's output queue (R44), and its finding is R45. Each row
 gives the failing case, its severity, what was changed, and the test or run
 that covers it. A row that no test covers says so and gives the reason.
 
@@ -51,12 +52,11 @@ that covers it. A row that no test covers says so and gives the reason.
        iteration runs, and holds every symbol to the LLR bound at cap 10.
        ``dec_worst_small_cap16`` (long tier) does the same at cap 16. On the
        96-lane build ``build_lanes96_small`` (long tier) fills every symbol
-       with the smallest codewords at Z=48 and at Z=96, and with 95
-       codewords at Z=48 so that symbol 0 reaches nine groups. It fails: the
-       LLRs of data symbol 0 wait for a whole decode (listed in the known
-       failures and on the Status page). On the 192-lane build
-       ``build_lanes192_small`` (long tier) runs the same bursts and passes,
-       with 2,737 cycles at most.
+       with the smallest codewords at Z=48 and at Z=96, and
+       ``build_lanes96_nine_groups`` (long tier) gives one data symbol nine
+       completed groups (row R44). On the 192-lane build
+       ``build_lanes192_small`` (long tier) runs the same bursts as the
+       96-lane one.
    * - R4
      - A coefficient load met a window that bound the same bank part way
        through the load. A reload of a set in use left two valid banks with
@@ -530,3 +530,51 @@ that covers it. A row that no test covers says so and gives the reason.
        and ``pilot_slope`` in both simulators and ``top_qpsk``, ``top_rayleigh``,
        ``top_evm``, ``top_snr``, ``top_qam256_rayleigh``, ``top_qam64`` and
        ``top_nant4`` in the simulator, run after the fix.
+   * - R44
+     - On the 96-lane build a 256-QAM data symbol of the smallest codewords
+       (Z=48, ``kb`` 6, E=384, two codewords per group) completes up to nine
+       groups, but only seven places stood between the deinterleaver and
+       the decoder (two open groups, the two-entry output slice, the
+       decoder's two-entry input slice and the group in decode). The last
+       groups of a symbol then waited for whole decodes, and the LLRs of
+       data symbol 0 left the demapper 3,160 to 3,826 cycles after the last
+       sample of symbol 3, against 3,000. A two-entry spill slice met the
+       bound, but the unit's layout then missed setup by 356 ps on the
+       issue path behind the chunk pick, which had 13.1 ps in the release
+       layout.
+     - high
+     - The deinterleaver's output is a queue in flops (``ssn_queue``) of
+       ``SYMBOL_GROUPS`` beats, the most groups one data symbol can complete
+       (9, 5 and 3 at 96, 192 and 384 lanes), besides the two open groups.
+       The 104-column pool was checked against every legal format and
+       holds the columns in flight. The issue path was rebuilt: the pool's
+       written-flag lookup is an OR of decoded matches (it had been built
+       as a priority chain through every flag), each pick level compares
+       all pairs at once, every pending chunk keeps its pool column beside
+       it, and a spare behind the issue register keeps the pool's ready
+       away from the pick.
+     - ``build_lanes96_small`` and ``build_lanes96_nine_groups`` (long tier,
+       both simulators) with the LLR latency monitor and the decoder pace
+       check (``+pace``), the held-decoder case of ``deint_l96`` (seed 11)
+       and ``deint_l384`` (seed 6), ``deint_pool_budget``, the
+       ``a_side_write_free`` and ``a_issue_place`` assertions, and the
+       layout of ``ssn_deint`` (``make pnr``, Synthesis page).
+   * - R45
+     - No test reached the worst cases of the two latency bounds. The bursts
+       of ``build_lanes96_small`` complete at most eight groups in any data
+       symbol, although nine are possible at 96 lanes (256-QAM, Z=48,
+       ``kb`` 6, E=384, a group ending on carrier 0 or 1). The completion
+       bound at Z=384 was tested with four 18,432-bit codewords, but with a
+       lookahead of 3 symbols the last four data symbols are released
+       together after the last sample, and four 18-layer codewords ending
+       there leave more decoding after it (about 11,800 cycles estimated,
+       against 12,000).
+     - medium
+     - Two tests from the specification's grouping and time-filter rules,
+       whose generators assert that the burst has the case: nine completed
+       groups in data symbol 23 (nsym 27, 385 codewords, lookahead 3), and
+       the burst with the most decode work after its last sample at Z=384
+       (``kb`` 6, E=8,080, nsym 21, lookahead 3). No RTL change.
+     - ``build_lanes96_nine_groups`` (long tier, both simulators),
+       ``dec_worst_cpl_lookahead3`` (CI in the simulator, long tier in
+       Verilator).
