@@ -23,19 +23,33 @@ Measured
        symbol n+3 of the same burst
      - within 3,000 cycles (specification)
      - 2,756 cycles at most on two antennas at every format, 2,876 on four
-       antennas, 1,642 on one, 2,737 on the 192-lane build with the smallest
-       codewords in every symbol. Missed on the 96-lane build with the
-       smallest codewords in every symbol, 3,160 cycles with eight groups in
-       symbol 0 and 3,826 with nine, in both simulators on commit ``46b84cb``
-       (known issues)
+       antennas, 1,642 on one. 2,737 on the 96-lane build with the smallest
+       codewords in every symbol and with nine groups completed in one
+       symbol, and on the 192-lane build with the smallest codewords, in
+       both simulators on commit ``1201f42``
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
-       ``build_lanes96_small`` and ``build_lanes192_small`` in the long tier
+       ``build_lanes96_small``, ``build_lanes96_nine_groups`` and
+       ``build_lanes192_small`` in the long tier
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
      - 6,368 cycles on commit ``7dfc09c`` (seed 1 in the simulator, as CI runs it;
        6,462 in Verilator on commit ``d5dd336``, before the shared multiplier)
      - ``make test`` (``dec_worst_z384``)
+   * - Last sample to completion, 256-QAM, Z=384, four 18-layer codewords
+       (E=8,080) in the last four data symbols with a lookahead of 3, every
+       one of 10 iterations run
+     - 12,000 cycles (specification)
+     - 11,537 cycles in the simulator, 11,541 in Verilator, on commit
+       ``1201f42``
+     - ``make test`` (``dec_worst_cpl_lookahead3``)
+   * - Decoder pace with every iteration run, the smallest codewords in every
+       symbol
+     - at least the groups per symbol time that the symbols deliver
+     - 3.71 times as many at 96 lanes, 7.50 at 192, 4.20 with nine groups in
+       one symbol, on commit ``1201f42``
+     - ``build_lanes96_small``, ``build_lanes192_small``,
+       ``build_lanes96_nine_groups`` in the long tier (``+pace``)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
      - 12,000 cycles (budget, the specification's figure at Z=384)
@@ -113,21 +127,27 @@ Measured
        QPSK burst
      - payload and completion as the model, every control output known
        after reset
-     - passed on commit ``99a248d``: 877,292 cells, 1,318 checks, payload and
-       completion record exact, no assertion fired
+     - passed on commit ``1201f42``: 884,809 cells, 1,320 checks, payload and
+       completion record exact, ``noise`` and ``sat_count`` in the model's
+       ranges, no assertion fired
      - ``make gls``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more (specification)
-     - -172 ps for the whole design. Alone, every unit's own estimate meets
-       the clock (4.3 ps to 76.9 ps between registers), and the timing of the
-       whole unit misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
-     - ``make synth``, ``make synth-units``
+     - -177 ps for the whole design at medium effort, -100 ps at high effort
+       (the best figure), on commit ``1201f42``. Alone, every unit's own
+       estimate meets the clock (0.8 ps to 76.9 ps between registers), and
+       the timing of the whole unit misses in ``ssn_chest`` (-101 ps) and
+       ``ssn_eq`` (-85 ps)
+     - ``make synth``, ``make synth SYNTH_EFFORT=high``,
+       ``make synth-units``
    * - Layout of every unit at the 96-lane build: setup at WC, hold at BC,
        router DRC, unrouted nets, routed netlist equal to the RTL
      - 0 ps or more, 0 ps or more, none, none, proved (specification)
-     - met by all eleven units in one run on commit ``86172f5``: setup slack
-       13.1 ps (``ssn_deint``) to 241.0 ps, hold 0.9 ps (``ssn_pilot``) to
-       12.4 ps, every proof complete
+     - met by all eleven units: nine in one run on commit ``86172f5``, whose
+       RTL they still have, ``ssn_deint`` on commit ``1201f42`` and
+       ``ssn_ldpc`` on a tree with the same decoder RTL. Setup slack 68.3 ps
+       (``ssn_chest``) to 383.2 ps, hold 0.9 ps (``ssn_pilot``) to 12.4 ps,
+       every proof complete
      - ``make pnr``
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
@@ -147,9 +167,8 @@ Long runs on the current RTL
 
 The runs below are outside CI. Each ran on the commit named, and
 ``git diff`` of that commit against the current tree is empty under ``rtl/``,
-``syn/`` and ``pnr/``, so each stands for the current RTL. The scripts that
-each run reads are unchanged too, but for the testbench of ``make gls`` and
-the signatures of ``dv/known_failures.txt``, as the rows say.
+``syn/`` and ``pnr/``, unless the row says which units changed after it. A
+unit's layout depends on that unit's RTL alone.
 
 .. list-table::
    :header-rows: 1
@@ -158,38 +177,48 @@ the signatures of ``dv/known_failures.txt``, as the rows say.
      - Commit
      - Result
    * - ``make synth``
-     - ``17a7f7b``
-     - -172 ps for the whole design (known issues), the table on the
+     - ``1201f42``
+     - -177 ps for the whole design (known issues), the table on the
        Synthesis page
+   * - ``make synth SYNTH_EFFORT=high``
+     - ``1201f42``
+     - -100 ps for the whole design, 7.6 minutes (Synthesis page)
+   * - ``make synth-units``
+     - ``1201f42``
+     - every unit's own estimate met, the whole unit missed in ``ssn_chest``
+       and ``ssn_eq`` (Synthesis page)
    * - ``make pnr PNR_JOBS=3 PNR_CORES=2``, all eleven units
      - ``86172f5``
-     - every unit passed all five criteria (Synthesis page)
+     - every unit passed all five criteria. ``ssn_deint`` and ``ssn_ldpc``
+       changed after it, and their rows are from the two runs below
+   * - ``make pnr PNR_UNITS=ssn_deint PNR_CORES=2``
+     - ``1201f42``
+     - passed, setup slack 339.3 ps at WC
+   * - ``make pnr PNR_UNITS=ssn_ldpc PNR_CORES=2``
+     - a branch commit whose decoder RTL is that of ``1201f42``
+     - passed, setup slack 383.2 ps at WC
+   * - ``make gls``
+     - ``1201f42``
+     - passed, 17 minutes
    * - ``make fer``
      - ``17a7f7b``
      - passed at ``LLR_W`` 5, 6 and 7, the RTL equal to the model on all
-       7,800 frames
-   * - ``make gls``
-     - ``99a248d``
-     - passed, with that commit's testbench, which did not yet check
-       ``noise`` and ``sat_count``
+       7,800 frames. The decoder changed after it only in the reset of its
+       lift-size selects, and the deinterleaver, which ``make fer`` does not
+       include, in its issue path and output queue. Not run again
    * - ``make regress``
-     - ``a43e0be``
-     - 70 of 72 runs passed (36 seeds in each simulator), the two failures
-       seed 603 of ``rand_long_llr5`` in both (known issues, whose log
-       signatures were written after the run and match both logs), 76
-       minutes on 8 cores shared with other runs
+     - REGRESS_RESULT
+   * - ``build_lanes96_small``, ``build_lanes96_nine_groups``,
+       ``build_lanes192_small``, ``dec_worst_cpl_lookahead3_verilator``
+     - ``1201f42``
+     - passed in both simulators (long tier)
    * - The long-tier lines of the tests added for the one- and four-antenna
        builds, the queue aborts, ``top_ctl_races`` and ``top_sat_step``
-     - branch trees of the current RTL before ``eeb91e8``
+     - branch trees before ``eeb91e8``
      - each passed once in both simulators, the one- and four-antenna lines
        and the queue aborts before the checks of ``noise`` and
-       ``sat_count`` were added, so not yet with those checks
-   * - ``build_lanes96_small`` and ``build_lanes192_small``
-     - ``46b84cb``
-     - ``build_lanes192_small`` passed in both simulators (commit
-       ``d9b58c1``, whose only RTL difference is a spill slice at 96 lanes
-       that is not built at 192), ``build_lanes96_small`` failed as listed
-       in both simulators, with the same figures
+       ``sat_count`` were added, so not yet with those checks, and not yet
+       on the current RTL
 
 Known issues
 ------------
@@ -197,46 +226,47 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 172 ps for the whole
-  design (``make synth``, commit ``99a248d``, and the same again on
-  ``17a7f7b``, the current RTL), on the first stage of the
-  equalizer's product of the numerator with the reciprocal inside
-  ``ssn_mul``. Every product of two variable operands now goes through that
+* The default build misses 575 MHz in synthesis by 177 ps for the whole
+  design at medium effort (``make synth``, commit ``1201f42``; 172 ps on the
+  tree before the deinterleaver and decoder changes), on the first stage of
+  the equalizer's product of the numerator with the reciprocal inside
+  ``ssn_mul``, and by 100 ps at high effort (``make synth
+  SYNTH_EFFORT=high``, same commit, the best figure), on the pilot unit's
+  turn product. Every product of two variable operands goes through that
   two-stage multiplier. The timing of the whole repeats every path with the
   whole die's wires and less repair, and synthesis builds each unit to just
   meet its own estimate, so a path with a few ps to spare in its unit misses
-  there. In the same run the module estimates of ``ssn_ingress`` (-4.4 ps)
-  and ``ssn_ldpc`` (-15.6 ps) also miss between registers. Two attempts were
-  made with the new structure on commit ``2a3066d``, at the default settings
-  and with a tenth of the period kept for the die's wires, and both missed
-  by 167 ps. The best figure before the structure was -92 ps. The miss stays
-  listed after these attempts (Synthesis page). Slacks are the synthesis
-  estimate, not routed timing.
-* On the 96-lane build the LLRs of data symbol 0 miss the 3,000-cycle bound
-  when its symbols are full of the smallest codewords with every iteration
-  run (``build_lanes96_small``, long tier): 3,160 cycles with eight groups
-  in symbol 0 and 3,826 with nine (95 codewords at Z=48). Only seven groups fit
-  between the deinterleaver and the decoder (two open groups, the output
-  slice, the decoder's input slice and the group in decode), and a symbol of
-  such codewords reaches eight or nine groups at 96 lanes, so its last groups
-  wait for a whole decode. Symbols 1 and 2, the payload and the completions
-  are right, the 192- and 384-lane builds reach at most five and three
-  groups, and ``build_lanes192_small`` meets the bound at 2,737 cycles. One
-  fix was tried: a two-entry spill slice beside the 96-lane deinterleaver's
-  output slice (697 flops) met the bound at 2,737 cycles in both simulators,
-  but its unit's layout (``make pnr PNR_UNITS=ssn_deint``) missed setup at
-  WC by 356 ps on the 16-way pick of ``u_rows``, where the layout of the
-  release RTL has 13.1 ps to spare, so it is not in this release.
-  The deinterleaver's group path depth case (``deint_l96`` seed 11,
-  ``deint_l384`` seed 6) fails for the same reason. With the decoder taking
-  no DATA beat, the demapper is held a few symbols into group 5, where a
-  queue of ``SYMBOL_GROUPS`` beats would hold it from group 12 at 96 lanes
-  and group 6 at 384 (see the Deinterleaver page).
+  there. In the medium run the module estimate of ``ssn_ingress`` (-4.4 ps)
+  also misses between registers, and in the high-effort run those of
+  ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps) and ``ssn_ingress``
+  (-4.4 ps). Two attempts were made with the shared multiplier on commit
+  ``2a3066d``, at the default settings and with a tenth of the period kept
+  for the die's wires, and both missed by 167 ps. The best figure before it
+  was -92 ps. The miss stays listed after these attempts (Synthesis page).
+  Slacks are the synthesis estimate, not routed timing.
+* When four data symbols are released together, the decoder is still busy
+  as the later symbols arrive: at the end of a burst with a lookahead of 3
+  and at the start of a burst with a lookahead of 0. The deinterleaver then
+  holds the demapper for free pool columns, for up to 33 groups at 96 lanes.
+  No LLR bound applies to those symbols, or they have at least one symbol
+  time to spare, and the next burst's first symbol finds the decoder idle
+  (independent paper review, not a test). At 96 lanes with the smallest
+  codewords filling the last four symbols and a lookahead of 3, the time
+  from the last sample to the completion is estimated at about 25,000
+  cycles. The specification's 12,000 cycles are stated at Z=384, where the
+  worst case measured is 11,537 (``dec_worst_cpl_lookahead3``), but the
+  testbench's ``+bound_every_burst`` holds every burst to 12,000, so no
+  test runs that 96-lane case.
+* The pool's 104 columns hold every group in flight while the decoder keeps
+  pace, 100 at most (``deint_pool_budget``). If the first group of a symbol
+  had to wait for a decode, 150 would be needed at 96 lanes, and the
+  demapper then waits for free columns. That happens only in the
+  four-symbol releases of the item above.
 * Synthesized alone by the same script (``make synth-units``), every unit's
   own estimate meets the clock between its registers and at its ports, by
-  4.3 ps (``ssn_deint``) to 76.9 ps (``ssn_out``), but the timing of the whole
-  unit misses in two of them: ``ssn_chest`` by 101 ps and ``ssn_eq`` by
-  85 ps, each on the first stage of an ``ssn_mul``. We aim for about 100 ps
+  0.8 ps (``ssn_deint``, its symbol walk) to 76.9 ps (``ssn_out``), but the
+  timing of the whole unit misses in two of them: ``ssn_chest`` by 101 ps
+  and ``ssn_eq`` by 85 ps, each on the first stage of an ``ssn_mul``. We aim for about 100 ps
   between registers as our own margin, beyond the requirement of 0 ps. No
   unit reaches it, because at medium effort synthesis spends the spare time
   of every path on area.
@@ -270,9 +300,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas when it
   was added (commit ``4a0bee9``). On commit ``99a248d`` it has 99,056 cells in
   the whole design and 98,230 alone.
-* The deinterleaver's assembly and pending-chunk arrays (2,304 flops each) and
-  the decoder's two-entry output queue (1,368) stay in flops, for the reasons
-  on the Synthesis page. The FFT's margins are now on arithmetic paths, 16.4 ps
+* The deinterleaver's assembly and pending-chunk arrays (2,304 flops each),
+  its output queue (3,135 flops at 96 lanes, 1,047 at 384) and the decoder's
+  two-entry output queue (1,368) stay in flops, for the reasons on the
+  Synthesis page. The FFT's margins are now on arithmetic paths, 16.4 ps
   between registers when the unit is synthesized alone and 0.1 ps in the
   whole-design run (commit ``99a248d``). The routed unit meets the clock by
   126.6 ps (``make pnr``).
@@ -336,5 +367,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   case`` on a lift size matched no item, all from time zero, before the
   testbench's first reset reaches the flops. Every lift-size select is reset,
   so none is unknown afterwards, and the runner fails a run with such a
-  violation after reset (Verification, section Top-level tests). The
-  gate-level run has not been repeated on this RTL.
+  violation after reset (Verification, section Top-level tests). The other
+  units' testbenches print no reset mark, so there the runner finds such a
+  violation in Verilator only, which stops at it.

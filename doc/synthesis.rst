@@ -49,10 +49,10 @@ Results
 
 The figures below are from one run of ``make synth`` at its default settings
 (medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
-on commit ``99a248d``, the tree with every product on ``ssn_mul`` and the
-pilot unit's bin fix. The machine was loaded by a test run and a gate-level
-run at the same time. A later run on commit ``17a7f7b``, whose RTL is the same, gave the
-same table to the last digit. Slacks are
+on commit ``1201f42``, the tree with the deinterleaver's output queue and
+rebuilt issue path and the decoder's reset lift sizes. The other units' RTL
+is that of commit ``99a248d``, and their rows are the same as in the runs
+on that tree to the last digit. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
@@ -72,11 +72,11 @@ together, including the paths between them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,349
+     - 28,344
      - 4,244
      - 7,410
      - 0
-     - 9.5
+     - 8.4
      - 1.6
    * - ``ssn_ingress``
      - 18,776
@@ -128,19 +128,19 @@ together, including the paths between them.
      - 12.7
      - 10.9
    * - ``ssn_deint``
-     - 75,770
-     - 23,712
-     - 14,659
+     - 79,251
+     - 24,161
+     - 15,476
      - 231
-     - 10.8
-     - -26.7
+     - 1.0
+     - -14.9
    * - ``ssn_ldpc``
-     - 358,089
-     - 112,554
-     - 63,110
+     - 357,322
+     - 112,513
+     - 63,112
      - 670
-     - -15.6
-     - -18.3
+     - 4.1
+     - -15.5
    * - ``ssn_out``
      - 11,728
      - 2,551
@@ -149,21 +149,22 @@ together, including the paths between them.
      - 21.7
      - -10.1
    * - Whole design
-     - 1,128,793
-     - 282,151
-     - 207,352
+     - 1,131,502
+     - 282,559
+     - 208,171
      -
-     - -172
+     - -177
      -
 
-The whole design misses the clock by 172 ps, on the first stage of the
+The whole design misses the clock by 177 ps, on the first stage of the
 equalizer's product of the numerator with the reciprocal
 (``u_eq/g_lane[1].u_lane.q_i_s12`` to ``u_scale_i.hi_q``, a 16 x 10 partial
 product inside ``ssn_mul``). The equalizer's own estimate of that unit has
-4.1 ps to spare. In the same run the module estimates of ``ssn_ingress``
-(-4.4 ps, the feeder rotator's gain multiply) and ``ssn_ldpc`` (-15.6 ps,
-the check node's result register) miss between registers, which they meet
-when each is synthesized alone. The whole-design timing repeats every path with the wires of
+4.1 ps to spare. In the same run the module estimate of ``ssn_ingress``
+(-4.4 ps, the feeder rotator's gain multiply) misses between registers,
+which it meets when synthesized alone. On the earlier tree the whole design
+missed by 172 ps on the same path, and the decoder's estimate missed by
+15.6 ps, which it now meets by 4.1 ps. The whole-design timing repeats every path with the wires of
 the whole die and less repair, and every unit was built to just meet its own
 estimate, so a path that a unit meets by a few ps can miss by over 100 ps
 there.
@@ -178,10 +179,49 @@ the whole design missed by 92 to 145 ps over the runs of the unit boundary
 work (-117 ps in the last one), so the new structure has not closed the
 clock by this figure, and the miss stays listed on the Status page.
 
+One run at high effort was made on the same tree,
+``make synth SYNTH_EFFORT=high`` with ``SYNTH_THREADS=3``. It took 7.6
+minutes of wall time (836 CPU seconds, 3.9 GB), against 1.9 minutes for the
+medium run above, both on a machine that also ran a unit's layout and other
+syntheses. At high effort synthesis builds each unit at both of its top
+efforts and keeps the better one by its own rating. The whole design missed
+the clock by 100 ps, on the pilot unit's turn product
+(``u_pilot/out_pilot_q`` to ``u_out_turn.lo_q``), and three module estimates
+missed between registers: ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps)
+and ``ssn_ingress`` (-4.4 ps). It has 25,701 fewer cells than the medium
+run, most of them in ``ssn_chest`` (266,337 against 278,482).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth``
+     - Cells
+     - Area (um²)
+     - Whole design (ps)
+     - Latest path of the whole design
+     - Wall time
+   * - medium effort (default)
+     - 1,131,502
+     - 282,559
+     - -177
+     - equalizer, numerator into its product with the reciprocal
+     - 1.9 min
+   * - high effort
+     - 1,105,801
+     - 281,051
+     - -100
+     - pilot unit, turn product
+     - 7.6 min
+
+Neither run meets the clock, so the whole-design miss stays listed on the
+Status page, with -100 ps at high effort as its best figure.
+
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
-table below is from one such run with ``SYNTH_UNIT_JOBS=3`` and
-``SYNTH_THREADS=2``, on the units' RTL as in commit ``99a248d``. The inner and
+table below is from one such run with ``SYNTH_UNIT_JOBS=2`` and
+``SYNTH_THREADS=2``, on commit ``1201f42``. The rows of the nine units whose
+RTL has not changed since commit ``99a248d`` are the same as on that tree to
+the last digit. The inner and
 port columns are the unit's own estimate as above, and the last column is the
 timing of the whole unit, with its wires and repair taken as in the
 whole-design row.
@@ -253,18 +293,18 @@ whole-design row.
      - 168.2
      - 12
    * - ``ssn_deint``
-     - 75,929
-     - 23,648
-     - 14,659
-     - 4.3
-     - 737.8
-     - 4
+     - 77,679
+     - 24,038
+     - 15,476
+     - 0.8
+     - 551.7
+     - 1
    * - ``ssn_ldpc``
-     - 358,399
-     - 112,418
-     - 63,110
-     - 4.4
-     - 382.8
+     - 356,622
+     - 112,338
+     - 63,112
+     - 4.5
+     - 390.8
      - 4
    * - ``ssn_out``
      - 11,716
@@ -273,6 +313,12 @@ whole-design row.
      - 76.9
      - 525.8
      - 77
+
+The deinterleaver's own estimate now has 0.8 ps, on its symbol walk
+(``j_q`` into the group context ``ctx_q``), not on the chunk pick. A timing
+of the pick by hand (``report_checks`` on the same netlist, not a make
+target) gave 266.6 ps or more into the pick's registers and 322.6 ps or more
+from the issue stage into the rows' registers.
 
 Every unit meets the clock by its own estimate. The timing of the whole unit
 misses in ``ssn_chest`` (-101 ps, a window register into the first stage of a
@@ -616,6 +662,19 @@ and ``ssn_ldpc``, are still not closed, as their rows say.
        and then the pick among the four winners, with the same order and one
        chunk per cycle. A chunk takes three cycles instead of two from its
        pending register to the issue register. Alone 4.3 ps after.
+   * - ``ssn_deint``
+     - ``u_rows.issue_col_q`` through the pool's written-flag lookup and
+       ready to the enables of ``u_rows.issue_data_q``, the issue path
+     - -421.4 ps (synthesis for layout at 96 lanes); 13.1 ps in the routed
+       unit, -356 ps routed with a spill slice on the output
+     - The flag lookup is an OR of decoded column and bank matches, where a
+       chain of overriding assignments had been built as a priority chain
+       through all 208 flags. Each pick level compares every pair of its
+       four candidates at once and gives a one-hot winner. Every pending
+       chunk keeps its pool column and bank in registers beside it, and a
+       spare behind the issue register keeps the pool's ready away from the
+       pick, with the same order and one chunk per cycle. Routed at 96 lanes
+       with the output queue, 339.3 ps for the whole unit.
    * - ``ssn_ctl``
      - ``u_regs.desc_q`` to ``u_check.lhs_s1_q``, the descriptor's ncw·E
      - 23.9 ps (alone)
@@ -778,10 +837,15 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The figures below come from one call of ``make pnr`` over all eleven units,
-``make pnr PNR_JOBS=3 PNR_CORES=2``, on the RTL of commit ``86172f5``, the
-tree with every product on ``ssn_mul`` and the pilot unit's bin fix. The RTL
-has not changed since. Every unit met all five criteria, so the call passed.
+The figures of nine units come from one call of ``make pnr`` over all
+eleven units, ``make pnr PNR_JOBS=3 PNR_CORES=2``, on the RTL of commit
+``86172f5``, the tree with every product on ``ssn_mul`` and the pilot unit's
+bin fix. Their RTL has not changed since. The deinterleaver and the decoder
+changed after it (the output queue and the issue path of ``ssn_deint``, the
+reset lift sizes of ``ssn_ldpc``), and their rows come from
+``make pnr PNR_UNITS=ssn_deint PNR_CORES=2`` on commit ``1201f42`` and
+``make pnr PNR_UNITS=ssn_ldpc PNR_CORES=2`` on a tree whose decoder RTL is
+that of ``1201f42``. Every unit met all five criteria in its run.
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
 are in ps, from the extracted parasitics of the routed layout. Layout time is
@@ -889,17 +953,17 @@ gives the wall time of the proof.
      - 18.6
      - 1.66
    * - ``ssn_deint``
-     - 82,652
-     - 14,500
+     - 90,730
+     - 15,986
      - 63
-     - 13.1
+     - 339.3
      - 0
-     - 5.2
+     - 10.8
      - 0
      - 0
-     - proved (49 s)
-     - 7.2
-     - 1.32
+     - proved (75 s)
+     - 5.0
+     - 1.46
    * - ``ssn_sync``
      - 120,125
      - 22,242
@@ -913,17 +977,17 @@ gives the wall time of the proof.
      - 7.8
      - 1.72
    * - ``ssn_ldpc``
-     - 162,063
-     - 38,790
+     - 161,509
+     - 38,825
      - 191
-     - 236.3
+     - 383.2
      - 0
-     - 2.7
+     - 5.0
      - 0
      - 0
-     - proved (195 s)
-     - 22.2
-     - 2.80
+     - proved (54 s)
+     - 7.0
+     - 2.83
    * - ``ssn_chest``
      - 336,281
      - 63,557
@@ -938,8 +1002,9 @@ gives the wall time of the proof.
      - 4.80
 
 The latest setup path of each unit is listed below, for the margin it leaves.
-The deinterleaver's is the thinnest, the 16-way pick's column into the issue
-register.
+The chest's input slice is now the thinnest. The deinterleaver's issue path
+(``u_rows.issue_col_q`` to ``u_rows.issue_data_q``), the thinnest at
+13.1 ps before its rebuild, no longer appears among its latest paths.
 
 .. list-table::
    :header-rows: 1
@@ -947,9 +1012,6 @@ register.
    * - Unit
      - Latest setup path at WC
      - Slack (ps)
-   * - ``ssn_deint``
-     - ``u_rows.issue_col_q`` to ``u_rows.issue_data_q``
-     - 13.1
    * - ``ssn_chest``
      - ``pilot_chest_valid_i`` to ``u_in.spare_q``, the input slice
      - 68.3
@@ -975,12 +1037,15 @@ register.
    * - ``ssn_demap``
      - ``xp_s3`` to the scale's partial product (``u_y.hi_q``)
      - 203.1
-   * - ``ssn_ldpc``
-     - ``ldpc_out_ready_i`` to ``u_out.u_out.head_q``, port to register
-     - 236.3
    * - ``ssn_ingress``
      - The feeder's rotation, ``step_q`` to ``prod_y_q``
      - 241.0
+   * - ``ssn_deint``
+     - ``j_q`` to ``u_in.main_q``, the symbol walk into the input slice
+     - 339.3
+   * - ``ssn_ldpc``
+     - ``u_core.edge_q[36]`` to ``u_core.edge_q[35]``
+     - 383.2
 
 Note that layout takes the 96-lane build unit by unit, each on a die of its
 own, so these figures say nothing of the whole-design miss that synthesis

@@ -696,7 +696,8 @@ Each burst prints one line:
    pace: burst 0 delivered   8.00 groups/symbol, decoded  30.75 groups/symbol ( 61.51 codewords/symbol), 7 groups in 4908 cycles, symbol 21562.5 cycles
 
 ``build_lanes96_small``, ``build_lanes192_small`` and
-``build_lanes96_nine_groups`` run with ``+pace``. On the release RTL the decoder finishes a group of the smallest codewords with
+``build_lanes96_nine_groups`` run with ``+pace``. On the current RTL (commit
+``1201f42``) the decoder finishes a group of the smallest codewords with
 every iteration run in about 700 cycles at both widths. That is 29.7 to 31.4
 groups per symbol time at 96 lanes (59 to 62 codewords) and 30.0 to 32.1 at
 192 lanes (120 codewords at Z=48), against 8 and 4 groups delivered, so the

@@ -338,13 +338,12 @@ Timing
 Every stage of the table above holds one operation: the rotator's two halves,
 the subtraction, the magnitude and minimum search, and the addition with its
 saturation each have their own register. Synthesized alone at the slow
-corner (``make synth-units``, 384 lanes, ``LLR_W = 6``, RTL of commit
-``99a248d``), the unit has 358,399 cells, 63,110 of them flops, and its own
-estimate meets the 1,739 ps period by 4.4 ps between registers. In the
-whole-design run of ``make synth`` its estimate misses by 15.6 ps at the
-check node's result register (Synthesis, section Results). The 96-lane build
-of ``make pnr`` (commit ``86172f5``) is routed with 236.3 ps of setup slack
-at the slow corner. The 5-bit and 7-bit builds have not been synthesized
+corner (``make synth-units``, 384 lanes, ``LLR_W = 6``, commit
+``1201f42``), the unit has 356,622 cells, 63,112 of them flops, and its own
+estimate meets the 1,739 ps period by 4.5 ps between registers. In the
+whole-design run of ``make synth`` on the same commit its estimate meets it
+by 4.1 ps (Synthesis, section Results). The 96-lane build of ``make pnr``
+is routed with 383.2 ps of setup slack at the slow corner. The 5-bit and 7-bit builds have not been synthesized
 on the current RTL.
 
 Convergence
