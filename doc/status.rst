@@ -33,8 +33,9 @@ Measured
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
-     - 6,368 cycles on commit ``7dfc09c`` (seed 1 in the simulator, as CI runs it;
-       6,462 in Verilator on commit ``d5dd336``, before the shared multiplier)
+     - 6,435 cycles on commit ``48b71ef`` (seed 1 in the simulator, as CI
+       runs it; 6,368 on commit ``7dfc09c``, before the deinterleaver's
+       output queue and issue stage)
      - ``make test`` (``dec_worst_z384``)
    * - Last sample to completion, 256-QAM, Z=384, four 18-layer codewords
        (E=8,080) in the last four data symbols with a lookahead of 3, every
@@ -53,7 +54,7 @@ Measured
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
      - 12,000 cycles (budget, the specification's figure at Z=384)
-     - 6,306 cycles on commit ``7dfc09c``
+     - 6,304 cycles on commit ``48b71ef``
      - ``make test`` (``dec_worst_z48``)
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
@@ -70,7 +71,7 @@ Measured
        (19.41 dB), -0.01 dB at 7 (19.35 dB). The figures are the bit-exact
        model's on every frame, and the RTL gave the model's decisions,
        iteration counts and flags on the first 200 frames of every point, on
-       commit ``17a7f7b``, the current RTL
+       commit ``1201f42``, the current RTL
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles (budget)
@@ -117,12 +118,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.7 % and 97.4 %, from 82 Verilator runs, unit
+       to 100 %, whole RTL 98.7 % and 97.4 %, from 84 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
-       statement or branch. Every cover point of the test plan hit in 70
+       statement or branch. Every cover point of the test plan hit in 71
        top-level runs.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``eeb91e8``
+       ``48b71ef``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -152,11 +153,13 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 26.9 minutes on commit ``eeb91e8`` (lint 2.2, elaboration 0.2,
-       ``make test`` 23.0 with 258 runs passed and the 2 listed failures,
+     - 36.8 minutes on commit ``48b71ef`` (lint 6.8, elaboration 0.4,
+       ``make test`` 25.4 with 264 runs passed and the 2 listed failures,
        coverage 0.1, the proofs and the mutants beside the tests, the
-       mutants last), with long-tier runs at the lowest priority beside it.
-       24.3 minutes in the CI pass of commit ``3982a60``
+       mutants last), with ``make regress`` and ``make fer`` at the lowest
+       priority beside it, at a load of 40 to 50. Not measured on an idle
+       machine on this tree. 26.9 minutes on commit ``eeb91e8`` with
+       lighter runs beside it
      - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -201,13 +204,14 @@ unit's layout depends on that unit's RTL alone.
      - ``1201f42``
      - passed, 17 minutes
    * - ``make fer``
-     - ``17a7f7b``
-     - passed at ``LLR_W`` 5, 6 and 7, the RTL equal to the model on all
-       7,800 frames. The decoder changed after it only in the reset of its
-       lift-size selects, and the deinterleaver, which ``make fer`` does not
-       include, in its issue path and output queue. Not run again
+     - ``1201f42``
+     - passed at ``LLR_W`` 5, 6 and 7 with the same crossings as before, the
+       RTL equal to the model on all 7,800 frames
    * - ``make regress``
-     - REGRESS_RESULT
+     - ``1201f42``
+     - 70 of 72 runs passed (36 seeds in each simulator), the two failures
+       seed 603 of ``rand_long_llr5`` in both (known issues), 53 minutes at
+       the lowest priority beside a CI run
    * - ``build_lanes96_small``, ``build_lanes96_nine_groups``,
        ``build_lanes192_small``, ``dec_worst_cpl_lookahead3_verilator``
      - ``1201f42``
@@ -315,8 +319,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   arithmetic is the same at both widths.
 * ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
   frames over the three widths) and takes the frame error rates from the
-  bit-exact model. On commit ``17a7f7b``, the current RTL, the RTL matched
-  the model on every one of those frames (``make fer``, 457 s of simulation).
+  bit-exact model. On commit ``1201f42``, the current RTL, the RTL matched
+  the model on every one of those frames (``make fer``, 567 s of simulation
+  at the lowest priority beside other runs).
 * On a 64-QAM burst at 30 dB (``top_qam64``, seed 1) a codeword whose hard
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
@@ -333,8 +338,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in the ``.ci/run`` on commits ``6fd6781``,
-  ``7dfc09c`` and ``eeb91e8``, all with the current RTL). The proofs of mutants 27 (an extra
+  reasons (``make mutants`` in the ``.ci/run`` on commit ``48b71ef``, the
+  current RTL, as on the earlier trees). Mutant 17's line moved when the
+  rows changed, and the runner applies it to the nearest copy of its text,
+  which its equivalence proof still covers. The proofs of mutants 27 (an extra
   loop pass that writes past the end of a 12-tap array) and 32 (an extra pass
   of the demapper's component loop) take ``ssn_mul`` as a black box, so its
   operands and products meet at its pins on both sides, and the proof of 27

@@ -466,7 +466,7 @@ start when the decoder is empty, and the pool and the output never stall.
 The testbench prints the cycles from the first pool column of the first group
 arriving to the burst's last hard decision leaving the decoder, and the
 decode cycles of each group. The figures below are the simulator's in the
-``make test`` of a ``.ci/run`` on commit ``eeb91e8``, the current RTL.
+``make test`` of a ``.ci/run`` on commit ``48b71ef``, the current RTL.
 
 .. list-table::
    :header-rows: 1
