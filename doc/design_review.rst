@@ -94,7 +94,7 @@ that covers it. A row that no test covers says so and gives the reason.
        waited 2,048 cycles and the LLR chain took about 3,870 cycles.
      - high
      - One feeder and CORDIC per FFT pipeline.
-     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. ``top_nant4`` measures both latency figures on the four-antenna build (figures on the Status page).
+     - ``ingress_4ant`` and ``fft_nant4`` check one feeder and pipeline per antenna pair. ``top_nant4`` holds the four-antenna build to the LLR bound (figure on the Status page).
    * - R9
      - The decoder's worst case is 42 layers with 197 circulants, which at five
        stall cycles per layer takes 407 cycles per iteration.
@@ -106,7 +106,7 @@ that covers it. A row that no test covers says so and gives the reason.
      - The FFT figure was 2·N + 100 in one place and 2,100 in the budget.
      - low
      - 2,148 cycles carried through the budget.
-     - ``fft`` checks 2·N + 100 on every symbol, and the top-level monitor measures the LLR latency on every burst.
+     - ``fft`` and ``fft_nant4`` check 2·N + 100 on every symbol of their port-rate run (seed 2), and the top-level monitor measures the LLR latency on every burst.
    * - R11
      - Lanes of the column pool that a codeword never writes (the rest of a
        partly filled column, or a repetition target reached before its first
@@ -366,7 +366,8 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``model_snr_accuracy`` (22 of 23 scenarios, ``doppler_sfo`` in R33),
        ``top_snr`` (0 to 30 dB on AWGN, two-path Rayleigh and a 100 Hz
        channel against the true SNR), ``fft``, ``eq_ant1``, ``eq_ant2``,
-       ``eq_ant4``, and the true SNR in every top-level test.
+       ``eq_ant4``, and the true SNR in every top-level burst from 0 to 30 dB
+       within the leakage margin of R33.
    * - R33
      - Doppler and sampling-offset leakage into the empty bins counts as
        noise. At 300 Hz and 40 ppm it stands about 30 dB below the signal, so
@@ -402,7 +403,7 @@ that covers it. A row that no test covers says so and gives the reason.
        on the miss, it is listed on the Status page and not among the known
        failures.
    * - R35
-     - ``noise`` in units of 256 saturates at 65535 below about 6 dB SNR at
+     - ``noise`` in units of 256 saturates at 65535 below about 4.4 dB SNR at
        the FFT output level.
      - medium
      - None in the design. The unit and the saturation are part of the
@@ -486,10 +487,10 @@ that covers it. A row that no test covers says so and gives the reason.
        register goes unknown. The testbench's schedule checks read internal
        signals that a netlist lacks, so that run is not scripted. The scripted
        run is ``make gls`` (outside CI), whose 96-lane netlist of the whole
-       block went unknown in this way before the fix. It passed as one run on
-       the RTL that is current, with every control output known from reset
-       on (Verification, section Gate-level run). No scripted run covers the
-       decoder's own testbench at gate level.
+       block went unknown in this way before the fix. It passed on the
+       current RTL, with every control output known from reset on (Status
+       page). No scripted run covers the decoder's own testbench at gate
+       level.
    * - R42
      - A stage that holds a whole product together with its operand select,
        a rounding add or a sum, at the full period. At the slow corner a
