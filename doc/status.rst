@@ -326,9 +326,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
   within 1.5 dB of LLR scale, so the testbench leaves that bit unchecked where
-  the model's answer depends on the scale. For the same reason, codewords under
-  an iteration cap of 1 to 3 are checked for framing and ``converged`` only
-  where the model's count depends on the scale.
+  the model's answer depends on the scale. For the same reason, a codeword
+  that runs to an iteration cap of 1 to 3 is checked for framing and
+  ``converged`` but not for its data or ``crc_ok``.
 * The proof of ``ssn_mul`` is bounded: 6 cycles at 6 x 6 signed and 7 x 5
   signed by unsigned. Its induction fails at any depth, because a run of
   stalls leaves the first stage's value unconstrained, and wider widths did
@@ -347,7 +347,7 @@ Each line is one open item and its reason. Tests that fail today are listed in
   operands and products meet at its pins on both sides, and the proof of 27
   also leaves out the frequency filter behind the mutated array, being the
   same source on both sides. Mutants 4, 21, 22, 24, 29 and 31 left the
-  table when their lines were rewritten or removed, and 32, 33, 35, 36 and 37
+  table when their lines were rewritten or removed, and 31 to 33 and 35 to 37
   were drawn in their place (34 was drawn and left at once, because slang
   refuses its out-of-range generate loop).
 * Seed 603 of ``rand_long_llr5`` fails in both simulators (``make
@@ -367,9 +367,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   on ``7d1236c``), and the lines of the tests added since in the runs listed
   under Long runs on the current RTL.
 * A preamble that starts before the window but whose plateau reaches into it
-  gives ``MISSED``, and a later preamble in the same window is not searched.
+  opens the window's detection run and is rejected as ``MISSED``, so a later
+  preamble in the same window is not searched for.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
-  previous group's output, not its decode (about 78 cycles per group).
+  previous group's output, not its decode. Each group then adds about 78 cycles
+  of load, copy and drain, which the measured latencies include.
 * The simulator's logs of the decoder still carry warnings that a ``unique
   case`` on a lift size matched no item, all from time zero, before the
   testbench's first reset reaches the flops. Every lift-size select is reset,
