@@ -346,10 +346,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   of the demapper's component loop) take ``ssn_mul`` as a black box, so its
   operands and products meet at its pins on both sides, and the proof of 27
   also leaves out the frequency filter behind the mutated array, being the
-  same source on both sides. Mutants 4, 21, 22, 24, 29 and 31 left the
-  table when their lines were rewritten or removed, and 31 to 33 and 35 to 37
-  were drawn in their place (34 was drawn and left at once, because slang
-  refuses its out-of-range generate loop).
+  same source on both sides. Rows 31 to 37 were drawn as earlier rows left
+  the table. Rows 4, 21, 22, 24, 29 and 31 left it when their lines were
+  rewritten or removed, and 34 left at once, because slang refuses its
+  out-of-range generate loop.
 * Seed 603 of ``rand_long_llr5`` fails in both simulators (``make
   regress``): the first burst's second codeword (256-QAM, Z=96, 29 dB)
   converges in 2 iterations in the block and in 3 in the model's decoder,
