@@ -1381,8 +1381,8 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table`` and
-       ``regs_header``
+       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table``,
+       ``deint_pool_budget`` and ``regs_header``
    * - CI, both simulators
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
        ``top_ctl_full``
@@ -1397,15 +1397,15 @@ Tiers and simulators of the other tests:
        ``top_lookahead_banks``, ``top_backoff``, ``top_detect``,
        ``top_ctl_regs``, ``top_ctl_races``, ``build_lanes192_refused``,
        ``build_llr5_orders``, ``build_llr7_orders``, ``top_dc_offset_nant1``,
-       ``top_dc_offset_nant4``, ``top_ctl_regs_nant1`` and
-       ``top_ctl_regs_nant4`` run in the simulator in CI and in Verilator in
+       ``top_dc_offset_nant4``, ``top_ctl_regs_nant1``,
+       ``top_ctl_regs_nant4`` and ``dec_worst_cpl_lookahead3`` run in the simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
        names), to keep CI within half an hour. ``top_qpsk``,
        ``top_back_to_back``, ``top_b2b_max``, ``top_qam64``, the three
        ``top_rayleigh`` tests, ``top_evm``, ``top_qam256_rayleigh``,
        ``top_formats``, ``top_snr``, ``top_missed``, ``top_reset``,
        ``top_late``, ``dec_groups``, ``dec_lift_cross``, ``dec_worst_z384``,
-       ``dec_worst_z48``, ``dec_worst_cpl_lookahead3``, ``dec_nonconv_switch``, ``rand_default``,
+       ``dec_worst_z48``, ``dec_nonconv_switch``, ``rand_default``,
        ``rand_timeout``, ``top_ctl_abort_head`` and ``top_ctl_reset`` go the
        same way, because their Verilator runs add no coverage (see
        `Verilator runs in CI`_)
@@ -2063,19 +2063,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 119
+     - 121
      - 36
-     - 76
+     - 77
      - 0
-     - 7
-     - 170 in the simulator, 82 in Verilator, 8 of scripts, 260 in all
+     - 8
+     - 173 in the simulator, 84 in Verilator, 9 of scripts, 266 in all
    * - Long
-     - 127
-     - 63
+     - 129
+     - 64
      - 0
-     - 64 (the ``_verilator`` lines)
+     - 65 (the ``_verilator`` lines)
      - 0
-     - 140 in the simulator, 214 in Verilator, 354 in all
+     - 141 in the simulator, 216 in Verilator, 357 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
