@@ -1914,12 +1914,15 @@ runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
 ``6fd6781``, whose RTL is today's. That pass ran the 101 tests of the CI tier
-of its day. The eleven CI tests added since (``top_dc_offset``,
-``top_level_low``, ``top_level_high``, ``top_lookahead3``,
-``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
-``build_lanes192_refused``, ``build_llr5_orders`` and ``build_llr7_orders``)
-run in the simulator alone in CI and took no part in the choice.
-``ctl_saturate``, added later still, runs in both simulators, because its
+of its day. The 18 top-level tests added to CI since (``top_dc_offset``
+and its ``_nant1`` and ``_nant4`` lines, ``top_level_low``,
+``top_level_high``, ``top_sat_step``, ``top_lookahead3``,
+``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``
+and its ``_nant1`` and ``_nant4`` lines, ``top_ctl_races``,
+``dec_worst_cpl_lookahead3``, ``build_lanes192_refused``,
+``build_llr5_orders`` and ``build_llr7_orders``) run in the simulator alone
+in CI and took no part in the choice, and ``deint_pool_budget`` is a script.
+``ctl_saturate``, also added since, runs in both simulators, because its
 Verilator run takes under a second on the model that ``ctl_default`` builds.
 Each covered run's points were read as ``make coverage`` reads them, and tests
 were moved one at a time, the one that saves the most CPU first, as long as
@@ -2104,10 +2107,8 @@ there:
 * Verilator compiles every generated file as an object of its own, so a
   build spreads over its four compiler jobs, and the models' fast code is
   compiled at ``-O1``. With the files joined into four large units, as
-  Verilator does by default for ``-j 4``, one of them held the top-level
-  build for about 16 minutes. At ``-O1`` the top-level model with coverage
-  took 645 CPU seconds to build against 1,187 at ``-Os``, and ``top_qpsk``
-  ran in 29 CPU seconds against 34, both on a loaded machine.
+  Verilator does by default for ``-j 4``, one of them holds the top-level
+  build long after the other jobs end.
 * ``make mutants`` runs the mutants with an equivalence proof first, then
   the longest. Within a mutant the shortest runs go first and the first
   failure stops the rest, because it already kills the mutant. In
@@ -2120,8 +2121,8 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (38 of its 431 tasks) have no measured time yet, and the
-estimate on this tree, 29.2 minutes, counts each of them at a tenth of its
+the CI tier after it (47 of its 440 tasks) have no measured time yet, and the
+estimate on this tree, 31.2 minutes, counts each of them at a tenth of its
 limit.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
@@ -2161,12 +2162,10 @@ top-level testbench of the default build.
      - 27.8
      - within the half-hour aim
 
-An earlier whole run, before the changes above, took 40 minutes (``make
-test`` 34.3, mutants 4.4, 198 CPU minutes in ``make test``, 111 of them in
-Verilator builds), and two later ones on a loaded machine 39 and 41. The
-simulator now takes two thirds of ``make test``'s CPU time, so the next
-tests added to CI will need the long tier or cheaper simulator runs to keep
-the margin.
+The CI run of commit ``30f3116`` passed on a clean clone in 785 s (13.1
+minutes) of wall time on the CI machine. In the run above the simulator took
+two thirds of ``make test``'s CPU time, so the next tests added to CI will
+need the long tier or cheaper simulator runs to keep the margin.
 
 Corner cases of the requirements
 --------------------------------
