@@ -1842,69 +1842,8 @@ the whole RTL) with the figure and its reason. To see the uncovered lines,
 ``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
 sources with a count on every line.
 
-The figures below merge every Verilator run of the CI tier as it stood
-then, the 24 top-level runs of the default build and every unit testbench,
-114 runs in all. They were run as four filtered passes of
-``dv/run.py --coverage`` and merged by the functions of ``make coverage``,
-with the exclusions above. The simulator's runs, which count only for the
-cover points, were not all repeated. The figures predate the shared
-multiplier, the pilot unit's bin fix and the tests added since, among them
-``top_snr``, ``top_late``, ``top_drop``, ``dec_lift_cross``, ``mul`` and
-``pilot_slope``. The later whole ``.ci/run`` passes give the figures of the
-whole RTL on the Status page, and their figures per unit are not recorded
-here.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``chest``
-     - 100.0 % (71 of 71)
-     - 91.9 % (125 of 136)
-   * - ``common``
-     - 100.0 % (25 of 25)
-     - 100.0 % (62 of 62)
-   * - ``ctl``
-     - 99.1 % (105 of 106)
-     - 98.7 % (156 of 158)
-   * - ``deint``
-     - 99.1 % (110 of 111)
-     - 98.8 % (251 of 254)
-   * - ``demap``
-     - 100.0 % (58 of 58)
-     - 97.1 % (68 of 70)
-   * - ``eq``
-     - 98.0 % (96 of 98)
-     - 98.0 % (192 of 196)
-   * - ``fft``
-     - 100.0 % (76 of 76)
-     - 98.5 % (199 of 202)
-   * - ``ingress``
-     - 100.0 % (51 of 51)
-     - 93.8 % (90 of 96)
-   * - ``ldpc``
-     - 98.8 % (82 of 83)
-     - 98.4 % (185 of 188)
-   * - ``out``
-     - 100.0 % (39 of 39)
-     - 98.9 % (91 of 92)
-   * - ``pilot``
-     - 95.0 % (96 of 101)
-     - 96.7 % (178 of 184)
-   * - ``sync``
-     - 97.6 % (121 of 124)
-     - 96.0 % (261 of 272)
-   * - ``top``
-     - no statement
-     - no branch
-   * - Whole RTL
-     - 98.6 % (930 of 943)
-     - 97.3 % (1,858 of 1,910)
-
-The rotator's own test came after these figures. Its 9 lines and 8 branches,
-all of them counted, are not in the ``ldpc`` row.
+The Status page gives the figures of the last ``make coverage`` in a whole
+``.ci/run``, with the commit it ran on.
 
 Verilator runs in CI
 ~~~~~~~~~~~~~~~~~~~~
