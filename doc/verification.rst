@@ -696,8 +696,9 @@ Each burst prints one line:
    pace: burst 0 delivered   8.00 groups/symbol, decoded  30.75 groups/symbol ( 61.51 codewords/symbol), 7 groups in 4908 cycles, symbol 21562.5 cycles
 
 ``build_lanes96_small``, ``build_lanes192_small`` and
-``build_lanes96_nine_groups`` run with ``+pace``. On the current RTL (commit
-``1201f42``) the decoder finishes a group of the smallest codewords with
+``build_lanes96_nine_groups`` run with ``+pace``. In their long-tier runs
+(``python3 dv/run.py --tier long``) on commit ``1201f42``, the current RTL,
+the decoder finishes a group of the smallest codewords with
 every iteration run in about 700 cycles at both widths. That is 29.7 to 31.4
 groups per symbol time at 96 lanes (59 to 62 codewords) and 30.0 to 32.1 at
 192 lanes (120 codewords at Z=48), against 8 and 4 groups delivered, so the
@@ -1713,17 +1714,15 @@ checked at gate level. ``a_control_known`` and the other X checks of
 valid, ``irq_o`` and the AXI4-Lite responses are known, and they run in the
 RTL tests too.
 
-The first run, on the tree before the unit boundary slices, went unknown
-about 3,000 cycles after the burst's last sample, in the decoder's first
-iteration (review row R41), and the completion never arrived. The scoreboard
-now leaves the latency monitor's checks out when ``SSN_NETLIST`` is defined
-and says so in its report, because a netlist has no internal monitors.
+The scoreboard leaves the latency monitor's checks out when ``SSN_NETLIST``
+is defined and says so in its report, because a netlist has no internal
+monitors.
 
-``make gls`` passed as one run on commit ``99a248d``, the tree with every
-product on ``ssn_mul``, whose RTL is today's. The netlist (low effort, 877,292
-cells) completed the burst with its payload and completion record equal to the
-model's, 1,318 checks passed, every control output was known from reset on,
-and no assertion fired. The run took about 25 minutes on a loaded machine.
+``make gls`` passed as one run on commit ``1201f42``, the current RTL, in 17
+minutes. The netlist (low effort, 884,809 cells) completed the burst with its
+payload and completion record equal to the model's, ``noise`` and
+``sat_count`` in the model's ranges, 1,320 checks passed, every control output
+was known from reset on, and no assertion fired.
 
 Known failures
 --------------
