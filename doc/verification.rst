@@ -1447,9 +1447,14 @@ deinterleaver buffers, the decoder and its codeword groups, and
 such as the coefficient loader (``top_ctl_coef_timeout``), runs on the default
 build only. Every test drives ``m_axis_tready`` with random stalls and checks
 ``BUILD``, so payload backpressure and the build register run on every build.
+Every test also starts with a reset and a read and a write in the first cycle
+after it, but the resets in mid-traffic (``top_reset``, ``top_ctl_reset``) run
+on the default build only.
 
-Tests of the long tier are marked (long). Every test named here has run on the
-current RTL. A random line is named for what its seeds draw. ``gen_rand.py``
+Tests of the long tier are marked (long). The Status page says which of them
+have run on the current RTL. ``build_lanes96_llr5`` runs on a build with 96
+lanes and 5-bit LLRs together, which is not shipped, and is named in both
+columns. A random line is named for what its seeds draw. ``gen_rand.py``
 fixes each burst's format, order, Z, E, channel kind, abort and timeout from
 the seed alone, and draws only the channel again, 4 dB higher, for a burst
 that the model cannot decode. A burst aborted in the queue is not counted.
@@ -1507,11 +1512,13 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_lookahead3_nant4`` (long), ``rand_long_ant4`` (long)
    * - FFT of 512 and 1024 points
      - ``top_formats``
-     - ``top_nant1`` (1024), ``rand_long_ant1`` (both, long)
+     - ``top_nant1`` (1024), ``top_ctl_regs_nant1`` (512),
+       ``rand_long_ant1`` (both, long)
      - ``top_nant4`` (1024), ``top_nant4_ant3`` (512)
    * - Prefixes 1/4, 1/8 and 1/16
      - ``top_formats``, ``top_qpsk``
-     - ``top_nant1`` (1/8), ``rand_long_ant1`` (all three, long)
+     - ``top_nant1`` (1/8), ``top_ctl_regs_nant1`` (1/16),
+       ``rand_long_ant1`` (all three, long)
      - ``rand_ant4`` (1/4), ``top_nant4`` (1/8), ``top_nant4_ant3`` (1/16)
    * - Block scaling at port levels of RMS 100 and 8000
      - ``top_level_low``, ``top_level_high``
@@ -1572,29 +1579,34 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
      - ``build_llr5_orders``
      - ``build_llr7_orders``
-     - ``build_lanes96_llr5`` (16, 64, 256), ``rand_lanes96`` (QPSK)
+     - ``build_lanes96_llr5`` (16, 64, 256), ``rand_lanes96`` (QPSK, 16),
+       ``build_lanes96`` (16, 64, 256, long)
      - ``build_lanes192_refused`` (QPSK), ``rand_lanes192`` (256),
        ``build_lanes192`` (16, 64, long)
    * - Punctured columns, filler (``kb`` below 10) and repetition (E above
        the buffer)
      - ``dec_groups``
-     - ``build_lanes96_llr5``
-     - ``rand_llr7`` (filler), ``rand_long_llr7`` (long)
+     - ``build_llr5_orders`` (repetition), ``build_lanes96_llr5``,
+       ``build_llr5`` (long)
+     - ``rand_llr7`` (filler), ``build_llr7_orders`` (repetition),
+       ``rand_long_llr7`` (long)
      - ``build_lanes96_llr5``, ``rand_lanes96``
-     - ``rand_lanes192`` (filler), ``build_lanes192`` (long)
+     - ``rand_lanes192`` (filler), ``build_lanes192_refused``
+       (repetition), ``build_lanes192`` (long)
    * - Z = 48, 96, 192 and 384
      - ``dec_groups``, ``dec_worst_z384``
-     - ``build_lanes96_llr5`` (48, 96), ``rand_llr5`` (384),
-       ``rand_long_llr5`` (all, long)
+     - ``build_llr5_orders`` (96), ``rand_llr5`` (384),
+       ``build_lanes96_llr5`` (48, 96), ``rand_long_llr5`` (all, long)
      - ``rand_llr7`` (48, 96), ``rand_long_llr7`` (all, long)
-     - ``build_lanes96_llr5`` (48, 96, larger refused)
-     - ``build_lanes192_refused`` (96, 384 refused), ``build_lanes192``
-       (48, 96, 192, long)
+     - ``rand_lanes96`` (48, 96), ``build_lanes96_llr5`` (48, 96, larger
+       refused), ``build_lanes96`` (larger refused, long)
+     - ``rand_lanes192`` (96), ``build_lanes192_refused`` (96, 384 refused),
+       ``build_lanes192`` (48, 96, 192, long)
    * - Several codewords in one group
      - ``dec_groups``, ``dec_worst_z48``
-     - ``build_lanes96_llr5``
+     - ``build_llr5_orders`` (2 at Z=96), ``build_lanes96_llr5``
      - ``rand_llr7`` (3 at Z=48)
-     - ``build_lanes96_llr5`` (5 at Z=48)
+     - ``rand_lanes96`` (2 at Z=48), ``build_lanes96_llr5`` (5 at Z=48)
      - ``rand_lanes192`` (2 at Z=96), ``build_lanes192`` (long)
    * - Early termination
      - ``top_qpsk`` and every decoded burst
@@ -1604,16 +1616,22 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``build_lanes192_refused``
    * - Iteration cap reached
      - ``dec_nonconv_switch``, ``dec_worst_z384``
-     - ``build_lanes96_llr5``
-     - ``rand_llr7`` (cap 1)
-     - ``build_lanes96_llr5``
+     - ``build_lanes96_llr5``, ``build_llr5`` (long)
+     - ``rand_llr7`` (cap 1), ``build_llr7`` (long)
+     - ``build_lanes96_llr5``, ``build_lanes96`` (long)
      - ``build_lanes192`` (long)
    * - CRC failure flagged
      - ``dec_nonconv_switch``
      - Not concerned
      - Not concerned
-     - ``build_lanes96_llr5``
+     - ``build_lanes96_llr5``, ``build_lanes96`` (long)
      - ``build_lanes192`` (long)
+   * - A codeword that never converges, then at once another lifting size
+     - ``dec_nonconv_switch``
+     - None
+     - None
+     - ``build_lanes96_small`` (one symbol apart, long)
+     - ``build_lanes192_small`` (one symbol apart, long)
 
 .. list-table:: Queues on the depth builds
    :header-rows: 1
@@ -1951,8 +1969,8 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
    * - Lifting size
      - Z 48, 96, 192, 384 crossed with ``kb`` 6, 8, 9, 10
      - ``dec_groups``, ``dec_nonconv_switch``, ``dec_lift_cross`` (Z=192
-       with ``kb`` 6, Z=48 with ``kb`` 9), ``build_*`` reach part of the
-       cross, the random tests draw all of it
+       with ``kb`` 6, Z=48 with ``kb`` 9), ``dec_worst_cpl_lookahead3``
+       (Z=384 with ``kb`` 6), and the random tests the rest
    * - Stream
      - E short of the buffer, equal, wrapped once, wrapped more than once
      - ``dec_groups`` (wrapped), the random tests
