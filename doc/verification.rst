@@ -2145,9 +2145,16 @@ Corner cases of the requirements
    * - A codeword that never converges, followed at once by a burst at another
        lifting size
      - ``dec_nonconv_switch`` (CI, Z=384 then Z=48, and Z=96 then Z=192),
-       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long)
+       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long), all on
+       the default build
    * - A coefficient load posted while a burst is in flight
-     - ``top_ctl_coef_timeout`` (CI), ``top_ctl_coef_timeout_long`` (long)
+     - ``top_ctl_coef_timeout`` (CI), ``top_ctl_coef_timeout_long`` (long),
+       both on the default build
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after it ends
+     - Every test for the reset that starts it, on every build.
+       ``top_reset`` and ``top_ctl_reset`` (CI) and ``top_ctl_reset_long``
+       (long) in mid-traffic, on the default build
 
 Decisions in the model
 ----------------------
