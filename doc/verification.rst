@@ -2171,7 +2171,7 @@ The model decides these points, which the specification leaves open:
   autocorrelation plateau starts one prefix length before the useful part, so
   a preamble just past the window still qualifies at coarse detection.
 * With ``DETECT`` at its reset value (T = 0.5) the metric at the plateau needs
-  about 4 dB per carrier (Interface specification, section Burst timing and
+  about 5 dB per carrier (Interface specification, section Burst timing and
   detection). The 0 dB detection of the specification needs a lower
   threshold, and the low-SNR scenario uses T = 0.125.
 * The firmware notation ``qam=4`` is the constellation order (QPSK), and
