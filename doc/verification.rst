@@ -1413,8 +1413,8 @@ Tiers and simulators of the other tests:
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
-       ``top_cp``, ``top_nant4_qam64``, ``top_b2b_max_lookahead3`` (about 3
-       CPU-minutes in the simulator), more seeds (``top_rayleigh_long``,
+       ``top_cp``, ``top_nant4_qam64``, ``top_b2b_max_lookahead3``, more
+       seeds (``top_rayleigh_long``,
        ``top_evm_long``, ``top_qam256_rayleigh_long``, ``top_corners_long``,
        ``top_formats_long``, ``top_nant1_long``, ``top_late_long``,
        ``top_drop_long``), the decoder's
