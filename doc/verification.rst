@@ -1869,7 +1869,7 @@ Most Verilator runs of the CI tier hit no line or branch that the other CI
 runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
-``6fd6781``, whose RTL is today's. That pass ran the 101 tests of the CI tier
+``6fd6781``. The deinterleaver and the decoder have changed since. That pass ran the 101 tests of the CI tier
 of its day. The 18 top-level tests added to CI since (``top_dc_offset``
 and its ``_nant1`` and ``_nant4`` lines, ``top_level_low``,
 ``top_level_high``, ``top_sat_step``, ``top_lookahead3``,
