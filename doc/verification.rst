@@ -1799,9 +1799,7 @@ took 19 CPU minutes against 2 without, so the top-level builds
 (``dv/coverage_top.vlt``) and the decoder's unit builds
 (``dv/ldpc/coverage_ldpc.vlt``, named in their ``vlt=`` field) turn it off.
 Its own testbench ``tb_ldpc_rotate`` builds it alone with coverage and
-measures its lines. The 96-lane build took 2.2 CPU minutes and the 384-lane
-build 8.3, most of it in one compiler job, on a machine at a load of about
-30. Only the 384-lane build reaches Z = 192 and Z = 384, and it alone counts
+measures its lines. Only the 384-lane build reaches Z = 192 and Z = 384, and it alone counts
 every line and branch of the rotator that the 96-lane build counts, so CI
 measures the rotator with ``ldpc_rotate_l384`` (9 of 9 lines and 8 of 8
 branches).
