@@ -1399,7 +1399,8 @@ Tiers and simulators of the other tests:
        ``top_ctl_regs``, ``top_ctl_races``, ``build_lanes192_refused``,
        ``build_llr5_orders``, ``build_llr7_orders``, ``top_dc_offset_nant1``,
        ``top_dc_offset_nant4``, ``top_ctl_regs_nant1``,
-       ``top_ctl_regs_nant4`` and ``dec_worst_cpl_lookahead3`` run in the simulator in CI and in Verilator in
+       ``top_ctl_regs_nant4`` and ``dec_worst_cpl_lookahead3`` run in the
+       simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
        names), to keep CI within half an hour. ``top_qpsk``,
        ``top_back_to_back``, ``top_b2b_max``, ``top_qam64``, the three
@@ -1799,7 +1800,8 @@ took 19 CPU minutes against 2 without, so the top-level builds
 (``dv/coverage_top.vlt``) and the decoder's unit builds
 (``dv/ldpc/coverage_ldpc.vlt``, named in their ``vlt=`` field) turn it off.
 Its own testbench ``tb_ldpc_rotate`` builds it alone with coverage and
-measures its lines. Only the 384-lane build reaches Z = 192 and Z = 384, and it alone counts
+measures its lines. Only the 384-lane build reaches Z = 192 and Z = 384,
+and it alone counts
 every line and branch of the rotator that the 96-lane build counts, so CI
 measures the rotator with ``ldpc_rotate_l384`` (9 of 9 lines and 8 of 8
 branches).
@@ -1867,7 +1869,8 @@ Most Verilator runs of the CI tier hit no line or branch that the other CI
 runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
-``6fd6781``. The deinterleaver and the decoder have changed since. That pass ran the 101 tests of the CI tier
+``6fd6781``. The deinterleaver and the decoder have changed since. That
+pass ran the 101 tests of the CI tier
 of its day. The 18 top-level tests added to CI since (``top_dc_offset``
 and its ``_nant1`` and ``_nant4`` lines, ``top_level_low``,
 ``top_level_high``, ``top_sat_step``, ``top_lookahead3``,
