@@ -696,8 +696,9 @@ Each burst prints one line:
    pace: burst 0 delivered   8.00 groups/symbol, decoded  30.75 groups/symbol ( 61.51 codewords/symbol), 7 groups in 4908 cycles, symbol 21562.5 cycles
 
 ``build_lanes96_small``, ``build_lanes192_small`` and
-``build_lanes96_nine_groups`` run with ``+pace``. On the current RTL (commit
-``1201f42``) the decoder finishes a group of the smallest codewords with
+``build_lanes96_nine_groups`` run with ``+pace``. In their long-tier runs
+(``python3 dv/run.py --tier long``) on commit ``1201f42``, the current RTL,
+the decoder finishes a group of the smallest codewords with
 every iteration run in about 700 cycles at both widths. That is 29.7 to 31.4
 groups per symbol time at 96 lanes (59 to 62 codewords) and 30.0 to 32.1 at
 192 lanes (120 codewords at Z=48), against 8 and 4 groups delivered, so the
@@ -1381,8 +1382,8 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table`` and
-       ``regs_header``
+       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table``,
+       ``deint_pool_budget`` and ``regs_header``
    * - CI, both simulators
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
        ``top_ctl_full``
@@ -1397,23 +1398,24 @@ Tiers and simulators of the other tests:
        ``top_lookahead_banks``, ``top_backoff``, ``top_detect``,
        ``top_ctl_regs``, ``top_ctl_races``, ``build_lanes192_refused``,
        ``build_llr5_orders``, ``build_llr7_orders``, ``top_dc_offset_nant1``,
-       ``top_dc_offset_nant4``, ``top_ctl_regs_nant1`` and
-       ``top_ctl_regs_nant4`` run in the simulator in CI and in Verilator in
+       ``top_dc_offset_nant4``, ``top_ctl_regs_nant1``,
+       ``top_ctl_regs_nant4`` and ``dec_worst_cpl_lookahead3`` run in the
+       simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
        names), to keep CI within half an hour. ``top_qpsk``,
        ``top_back_to_back``, ``top_b2b_max``, ``top_qam64``, the three
        ``top_rayleigh`` tests, ``top_evm``, ``top_qam256_rayleigh``,
        ``top_formats``, ``top_snr``, ``top_missed``, ``top_reset``,
        ``top_late``, ``dec_groups``, ``dec_lift_cross``, ``dec_worst_z384``,
-       ``dec_worst_z48``, ``dec_worst_cpl_lookahead3``, ``dec_nonconv_switch``, ``rand_default``,
+       ``dec_worst_z48``, ``dec_nonconv_switch``, ``rand_default``,
        ``rand_timeout``, ``top_ctl_abort_head`` and ``top_ctl_reset`` go the
        same way, because their Verilator runs add no coverage (see
        `Verilator runs in CI`_)
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
-       ``top_cp``, ``top_nant4_qam64``, ``top_b2b_max_lookahead3`` (about 3
-       CPU-minutes in the simulator), more seeds (``top_rayleigh_long``,
+       ``top_cp``, ``top_nant4_qam64``, ``top_b2b_max_lookahead3``, more
+       seeds (``top_rayleigh_long``,
        ``top_evm_long``, ``top_qam256_rayleigh_long``, ``top_corners_long``,
        ``top_formats_long``, ``top_nant1_long``, ``top_late_long``,
        ``top_drop_long``), the decoder's
@@ -1446,9 +1448,14 @@ deinterleaver buffers, the decoder and its codeword groups, and
 such as the coefficient loader (``top_ctl_coef_timeout``), runs on the default
 build only. Every test drives ``m_axis_tready`` with random stalls and checks
 ``BUILD``, so payload backpressure and the build register run on every build.
+Every test also starts with a reset and a read and a write in the first cycle
+after it, but the resets in mid-traffic (``top_reset``, ``top_ctl_reset``) run
+on the default build only.
 
-Tests of the long tier are marked (long). Every test named here has run on the
-current RTL. A random line is named for what its seeds draw. ``gen_rand.py``
+Tests of the long tier are marked (long). The Status page says which of them
+have run on the current RTL. ``build_lanes96_llr5`` runs on a build with 96
+lanes and 5-bit LLRs together, which is not shipped, and is named in both
+columns. A random line is named for what its seeds draw. ``gen_rand.py``
 fixes each burst's format, order, Z, E, channel kind, abort and timeout from
 the seed alone, and draws only the channel again, 4 dB higher, for a burst
 that the model cannot decode. A burst aborted in the queue is not counted.
@@ -1506,11 +1513,13 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_lookahead3_nant4`` (long), ``rand_long_ant4`` (long)
    * - FFT of 512 and 1024 points
      - ``top_formats``
-     - ``top_nant1`` (1024), ``rand_long_ant1`` (both, long)
+     - ``top_nant1`` (1024), ``top_ctl_regs_nant1`` (512),
+       ``rand_long_ant1`` (both, long)
      - ``top_nant4`` (1024), ``top_nant4_ant3`` (512)
    * - Prefixes 1/4, 1/8 and 1/16
      - ``top_formats``, ``top_qpsk``
-     - ``top_nant1`` (1/8), ``rand_long_ant1`` (all three, long)
+     - ``top_nant1`` (1/8), ``top_ctl_regs_nant1`` (1/16),
+       ``rand_long_ant1`` (all three, long)
      - ``rand_ant4`` (1/4), ``top_nant4`` (1/8), ``top_nant4_ant3`` (1/16)
    * - Block scaling at port levels of RMS 100 and 8000
      - ``top_level_low``, ``top_level_high``
@@ -1571,29 +1580,34 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
      - ``build_llr5_orders``
      - ``build_llr7_orders``
-     - ``build_lanes96_llr5`` (16, 64, 256), ``rand_lanes96`` (QPSK)
+     - ``build_lanes96_llr5`` (16, 64, 256), ``rand_lanes96`` (QPSK, 16),
+       ``build_lanes96`` (16, 64, 256, long)
      - ``build_lanes192_refused`` (QPSK), ``rand_lanes192`` (256),
        ``build_lanes192`` (16, 64, long)
    * - Punctured columns, filler (``kb`` below 10) and repetition (E above
        the buffer)
      - ``dec_groups``
-     - ``build_lanes96_llr5``
-     - ``rand_llr7`` (filler), ``rand_long_llr7`` (long)
+     - ``build_llr5_orders`` (repetition), ``build_lanes96_llr5``,
+       ``build_llr5`` (long)
+     - ``rand_llr7`` (filler), ``build_llr7_orders`` (repetition),
+       ``rand_long_llr7`` (long)
      - ``build_lanes96_llr5``, ``rand_lanes96``
-     - ``rand_lanes192`` (filler), ``build_lanes192`` (long)
+     - ``rand_lanes192`` (filler), ``build_lanes192_refused``
+       (repetition), ``build_lanes192`` (long)
    * - Z = 48, 96, 192 and 384
      - ``dec_groups``, ``dec_worst_z384``
-     - ``build_lanes96_llr5`` (48, 96), ``rand_llr5`` (384),
-       ``rand_long_llr5`` (all, long)
+     - ``build_llr5_orders`` (96), ``rand_llr5`` (384),
+       ``build_lanes96_llr5`` (48, 96), ``rand_long_llr5`` (all, long)
      - ``rand_llr7`` (48, 96), ``rand_long_llr7`` (all, long)
-     - ``build_lanes96_llr5`` (48, 96, larger refused)
-     - ``build_lanes192_refused`` (96, 384 refused), ``build_lanes192``
-       (48, 96, 192, long)
+     - ``rand_lanes96`` (48, 96), ``build_lanes96_llr5`` (48, 96, larger
+       refused), ``build_lanes96`` (larger refused, long)
+     - ``rand_lanes192`` (96), ``build_lanes192_refused`` (96, 384 refused),
+       ``build_lanes192`` (48, 96, 192, long)
    * - Several codewords in one group
      - ``dec_groups``, ``dec_worst_z48``
-     - ``build_lanes96_llr5``
+     - ``build_llr5_orders`` (2 at Z=96), ``build_lanes96_llr5``
      - ``rand_llr7`` (3 at Z=48)
-     - ``build_lanes96_llr5`` (5 at Z=48)
+     - ``rand_lanes96`` (2 at Z=48), ``build_lanes96_llr5`` (5 at Z=48)
      - ``rand_lanes192`` (2 at Z=96), ``build_lanes192`` (long)
    * - Early termination
      - ``top_qpsk`` and every decoded burst
@@ -1603,16 +1617,22 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``build_lanes192_refused``
    * - Iteration cap reached
      - ``dec_nonconv_switch``, ``dec_worst_z384``
-     - ``build_lanes96_llr5``
-     - ``rand_llr7`` (cap 1)
-     - ``build_lanes96_llr5``
+     - ``build_lanes96_llr5``, ``build_llr5`` (long)
+     - ``rand_llr7`` (cap 1), ``build_llr7`` (long)
+     - ``build_lanes96_llr5``, ``build_lanes96`` (long)
      - ``build_lanes192`` (long)
    * - CRC failure flagged
      - ``dec_nonconv_switch``
      - Not concerned
      - Not concerned
-     - ``build_lanes96_llr5``
+     - ``build_lanes96_llr5``, ``build_lanes96`` (long)
      - ``build_lanes192`` (long)
+   * - A codeword that never converges, then at once another lifting size
+     - ``dec_nonconv_switch``
+     - None
+     - None
+     - ``build_lanes96_small`` (one symbol apart, long)
+     - ``build_lanes192_small`` (one symbol apart, long)
 
 .. list-table:: Queues on the depth builds
    :header-rows: 1
@@ -1713,17 +1733,15 @@ checked at gate level. ``a_control_known`` and the other X checks of
 valid, ``irq_o`` and the AXI4-Lite responses are known, and they run in the
 RTL tests too.
 
-The first run, on the tree before the unit boundary slices, went unknown
-about 3,000 cycles after the burst's last sample, in the decoder's first
-iteration (review row R41), and the completion never arrived. The scoreboard
-now leaves the latency monitor's checks out when ``SSN_NETLIST`` is defined
-and says so in its report, because a netlist has no internal monitors.
+The scoreboard leaves the latency monitor's checks out when ``SSN_NETLIST``
+is defined and says so in its report, because a netlist has no internal
+monitors.
 
-``make gls`` passed as one run on commit ``99a248d``, the tree with every
-product on ``ssn_mul``, whose RTL is today's. The netlist (low effort, 877,292
-cells) completed the burst with its payload and completion record equal to the
-model's, 1,318 checks passed, every control output was known from reset on,
-and no assertion fired. The run took about 25 minutes on a loaded machine.
+``make gls`` passed as one run on commit ``1201f42``, the current RTL, in 17
+minutes. The netlist (low effort, 884,809 cells) completed the burst with its
+payload and completion record equal to the model's, ``noise`` and
+``sat_count`` in the model's ranges, 1,320 checks passed, every control output
+was known from reset on, and no assertion fired.
 
 Known failures
 --------------
@@ -1782,9 +1800,8 @@ took 19 CPU minutes against 2 without, so the top-level builds
 (``dv/coverage_top.vlt``) and the decoder's unit builds
 (``dv/ldpc/coverage_ldpc.vlt``, named in their ``vlt=`` field) turn it off.
 Its own testbench ``tb_ldpc_rotate`` builds it alone with coverage and
-measures its lines. The 96-lane build took 2.2 CPU minutes and the 384-lane
-build 8.3, most of it in one compiler job, on a machine at a load of about
-30. Only the 384-lane build reaches Z = 192 and Z = 384, and it alone counts
+measures its lines. Only the 384-lane build reaches Z = 192 and Z = 384,
+and it alone counts
 every line and branch of the rotator that the 96-lane build counts, so CI
 measures the rotator with ``ldpc_rotate_l384`` (9 of 9 lines and 8 of 8
 branches).
@@ -1842,69 +1859,8 @@ the whole RTL) with the figure and its reason. To see the uncovered lines,
 ``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
 sources with a count on every line.
 
-The figures below merge every Verilator run of the CI tier as it stood
-then, the 24 top-level runs of the default build and every unit testbench,
-114 runs in all. They were run as four filtered passes of
-``dv/run.py --coverage`` and merged by the functions of ``make coverage``,
-with the exclusions above. The simulator's runs, which count only for the
-cover points, were not all repeated. The figures predate the shared
-multiplier, the pilot unit's bin fix and the tests added since, among them
-``top_snr``, ``top_late``, ``top_drop``, ``dec_lift_cross``, ``mul`` and
-``pilot_slope``. The later whole ``.ci/run`` passes give the figures of the
-whole RTL on the Status page, and their figures per unit are not recorded
-here.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``chest``
-     - 100.0 % (71 of 71)
-     - 91.9 % (125 of 136)
-   * - ``common``
-     - 100.0 % (25 of 25)
-     - 100.0 % (62 of 62)
-   * - ``ctl``
-     - 99.1 % (105 of 106)
-     - 98.7 % (156 of 158)
-   * - ``deint``
-     - 99.1 % (110 of 111)
-     - 98.8 % (251 of 254)
-   * - ``demap``
-     - 100.0 % (58 of 58)
-     - 97.1 % (68 of 70)
-   * - ``eq``
-     - 98.0 % (96 of 98)
-     - 98.0 % (192 of 196)
-   * - ``fft``
-     - 100.0 % (76 of 76)
-     - 98.5 % (199 of 202)
-   * - ``ingress``
-     - 100.0 % (51 of 51)
-     - 93.8 % (90 of 96)
-   * - ``ldpc``
-     - 98.8 % (82 of 83)
-     - 98.4 % (185 of 188)
-   * - ``out``
-     - 100.0 % (39 of 39)
-     - 98.9 % (91 of 92)
-   * - ``pilot``
-     - 95.0 % (96 of 101)
-     - 96.7 % (178 of 184)
-   * - ``sync``
-     - 97.6 % (121 of 124)
-     - 96.0 % (261 of 272)
-   * - ``top``
-     - no statement
-     - no branch
-   * - Whole RTL
-     - 98.6 % (930 of 943)
-     - 97.3 % (1,858 of 1,910)
-
-The rotator's own test came after these figures. Its 9 lines and 8 branches,
-all of them counted, are not in the ``ldpc`` row.
+The Status page gives the figures of the last ``make coverage`` in a whole
+``.ci/run``, with the commit it ran on.
 
 Verilator runs in CI
 ~~~~~~~~~~~~~~~~~~~~
@@ -1913,13 +1869,17 @@ Most Verilator runs of the CI tier hit no line or branch that the other CI
 runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
-``6fd6781``, whose RTL is today's. That pass ran the 101 tests of the CI tier
-of its day. The eleven CI tests added since (``top_dc_offset``,
-``top_level_low``, ``top_level_high``, ``top_lookahead3``,
-``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``,
-``build_lanes192_refused``, ``build_llr5_orders`` and ``build_llr7_orders``)
-run in the simulator alone in CI and took no part in the choice.
-``ctl_saturate``, added later still, runs in both simulators, because its
+``6fd6781``. The deinterleaver and the decoder have changed since. That
+pass ran the 101 tests of the CI tier
+of its day. The 18 top-level tests added to CI since (``top_dc_offset``
+and its ``_nant1`` and ``_nant4`` lines, ``top_level_low``,
+``top_level_high``, ``top_sat_step``, ``top_lookahead3``,
+``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``
+and its ``_nant1`` and ``_nant4`` lines, ``top_ctl_races``,
+``dec_worst_cpl_lookahead3``, ``build_lanes192_refused``,
+``build_llr5_orders`` and ``build_llr7_orders``) run in the simulator alone
+in CI and took no part in the choice, and ``deint_pool_budget`` is a script.
+``ctl_saturate``, also added since, runs in both simulators, because its
 Verilator run takes under a second on the model that ``ctl_default`` builds.
 Each covered run's points were read as ``make coverage`` reads them, and tests
 were moved one at a time, the one that saves the most CPU first, as long as
@@ -2010,8 +1970,8 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
    * - Lifting size
      - Z 48, 96, 192, 384 crossed with ``kb`` 6, 8, 9, 10
      - ``dec_groups``, ``dec_nonconv_switch``, ``dec_lift_cross`` (Z=192
-       with ``kb`` 6, Z=48 with ``kb`` 9), ``build_*`` reach part of the
-       cross, the random tests draw all of it
+       with ``kb`` 6, Z=48 with ``kb`` 9), ``dec_worst_cpl_lookahead3``
+       (Z=384 with ``kb`` 6), and the random tests the rest
    * - Stream
      - E short of the buffer, equal, wrapped once, wrapped more than once
      - ``dec_groups`` (wrapped), the random tests
@@ -2063,19 +2023,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 119
+     - 121
      - 36
-     - 76
+     - 77
      - 0
-     - 7
-     - 170 in the simulator, 82 in Verilator, 8 of scripts, 260 in all
+     - 8
+     - 173 in the simulator, 84 in Verilator, 9 of scripts, 266 in all
    * - Long
-     - 127
-     - 63
+     - 129
+     - 64
      - 0
-     - 64 (the ``_verilator`` lines)
+     - 65 (the ``_verilator`` lines)
      - 0
-     - 140 in the simulator, 214 in Verilator, 354 in all
+     - 141 in the simulator, 216 in Verilator, 357 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
@@ -2104,10 +2064,8 @@ there:
 * Verilator compiles every generated file as an object of its own, so a
   build spreads over its four compiler jobs, and the models' fast code is
   compiled at ``-O1``. With the files joined into four large units, as
-  Verilator does by default for ``-j 4``, one of them held the top-level
-  build for about 16 minutes. At ``-O1`` the top-level model with coverage
-  took 645 CPU seconds to build against 1,187 at ``-Os``, and ``top_qpsk``
-  ran in 29 CPU seconds against 34, both on a loaded machine.
+  Verilator does by default for ``-j 4``, one of them holds the top-level
+  build long after the other jobs end.
 * ``make mutants`` runs the mutants with an equivalence proof first, then
   the longest. Within a mutant the shortest runs go first and the first
   failure stops the rest, because it already kills the mutant. In
@@ -2120,8 +2078,8 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (38 of its 431 tasks) have no measured time yet, and the
-estimate on this tree, 29.2 minutes, counts each of them at a tenth of its
+the CI tier after it (47 of its 440 tasks) have no measured time yet, and the
+estimate on this tree, 31.2 minutes, counts each of them at a tenth of its
 limit.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
@@ -2161,12 +2119,10 @@ top-level testbench of the default build.
      - 27.8
      - within the half-hour aim
 
-An earlier whole run, before the changes above, took 40 minutes (``make
-test`` 34.3, mutants 4.4, 198 CPU minutes in ``make test``, 111 of them in
-Verilator builds), and two later ones on a loaded machine 39 and 41. The
-simulator now takes two thirds of ``make test``'s CPU time, so the next
-tests added to CI will need the long tier or cheaper simulator runs to keep
-the margin.
+The CI run of commit ``30f3116`` passed on a clean clone in 785 s (13.1
+minutes) of wall time on the CI machine. In the run above the simulator took
+two thirds of ``make test``'s CPU time, so the next tests added to CI will
+need the long tier or cheaper simulator runs to keep the margin.
 
 Corner cases of the requirements
 --------------------------------
@@ -2190,9 +2146,16 @@ Corner cases of the requirements
    * - A codeword that never converges, followed at once by a burst at another
        lifting size
      - ``dec_nonconv_switch`` (CI, Z=384 then Z=48, and Z=96 then Z=192),
-       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long)
+       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long), all on
+       the default build
    * - A coefficient load posted while a burst is in flight
-     - ``top_ctl_coef_timeout`` (CI), ``top_ctl_coef_timeout_long`` (long)
+     - ``top_ctl_coef_timeout`` (CI), ``top_ctl_coef_timeout_long`` (long),
+       both on the default build
+   * - Each reset alone, in mid-traffic, and an access in the first cycle
+       after it ends
+     - Every test for the reset that starts it, on every build.
+       ``top_reset`` and ``top_ctl_reset`` (CI) and ``top_ctl_reset_long``
+       (long) in mid-traffic, on the default build
 
 Decisions in the model
 ----------------------
@@ -2209,7 +2172,7 @@ The model decides these points, which the specification leaves open:
   autocorrelation plateau starts one prefix length before the useful part, so
   a preamble just past the window still qualifies at coarse detection.
 * With ``DETECT`` at its reset value (T = 0.5) the metric at the plateau needs
-  about 4 dB per carrier (Interface specification, section Burst timing and
+  about 5 dB per carrier (Interface specification, section Burst timing and
   detection). The 0 dB detection of the specification needs a lower
   threshold, and the low-SNR scenario uses T = 0.125.
 * The firmware notation ``qam=4`` is the constellation order (QPSK), and
