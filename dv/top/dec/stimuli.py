@@ -128,6 +128,27 @@ STIMULI = {
         "lookahead": 3,
         "search": True,
     },
+    # With lookahead 3 the last four data symbols leave the estimator together
+    # after the last sample. A short group of one codeword ends on carrier 47 and
+    # 192 groups of two follow, so the burst is full and 33 groups, the most at
+    # 96 lanes, end in the last four symbols and are decoded after it.
+    "tail_release": {
+        "desc": ["nsym=24 qam=256 z=48 kb=6 ncw=385 e=384 iters=10"],
+        "corrupt": [0],
+        "lanes": 96,
+        "lookahead": 3,
+        "release": ("tail", 33),
+    },
+    # With lookahead 0 the first four data symbols leave the estimator together
+    # at the last sample of symbol 3. Their 32 groups take longer than a symbol
+    # time, so the decoder is still busy when symbol 4 follows. Every symbol is
+    # full, so that symbols 4 to 7 find a backlog too.
+    "head_release": {
+        "desc": ["nsym=8 qam=256 z=48 kb=6 ncw=128 e=384 iters=10"],
+        "corrupt": [0],
+        "lanes": 96,
+        "release": ("head", 32),
+    },
     "lanes192": {
         "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=10",
                  "nsym=4 qam=16 z=96 kb=6 ncw=3 e=768 iters=10",
@@ -189,6 +210,32 @@ def groups_per_symbol(d, lanes):
 def release_symbol(d, n, lookahead):
     """Data symbol whose pilots the time filter waits for before symbol n."""
     return min(d.nsym - 1, max(n + lookahead, 3))
+
+
+def released_with(d, n, lookahead):
+    """Data symbols that leave the estimator together with symbol n."""
+    return [m for m in range(d.nsym) if release_symbol(d, m, lookahead) == release_symbol(d, n, lookahead)]
+
+
+def check_release(name, d, lanes, lookahead, where, wanted):
+    """The burst must be full of codewords and release four data symbols
+    together at its start or end, with wanted groups ending in them."""
+    symbols = released_with(d, 0 if where == "head" else d.nsym - 1, lookahead)
+    counts = groups_per_symbol(d, lanes)
+    groups = sum(counts[m] for m in symbols)
+    spare = d.nsym * d.data_carriers - d.ncw * (d.e // d.qm)
+    if len(symbols) != 4:
+        raise SystemExit(f"{name}: {len(symbols)} data symbols released together at the {where}, expected 4")
+    if spare >= d.e // d.qm:
+        raise SystemExit(f"{name}: {spare} carriers without a codeword, the burst is not full")
+    if groups != wanted:
+        raise SystemExit(f"{name}: {groups} groups end in data symbols {symbols[0]} to {symbols[-1]}, "
+                         f"expected {wanted}")
+    symbol_cycles = (d.nfft + d.cp_len) * 575 / 30.72
+    print(f"{name}: data symbols {symbols[0]} to {symbols[-1]} released together with {groups} groups, "
+          f"about {groups * group_cycles(d):.0f} cycles of decoding against a symbol time of "
+          f"{symbol_cycles:.1f}")
+    return groups * group_cycles(d) > symbol_cycles
 
 
 def late_groups(d, lanes, lookahead):
@@ -260,6 +307,9 @@ def main():
             raise SystemExit(f"{opts.name}: at most {max(bounded)} groups end in a data symbol with an "
                              f"LLR bound, expected {wanted}")
         print(f"{opts.name}: {wanted} groups end in data symbol {bounded.index(wanted)}")
+    release = stimulus.get("release")
+    if release is not None and not check_release(opts.name, descs[0], lanes, lookahead, *release):
+        raise SystemExit(f"{opts.name}: the released groups decode within one symbol time")
     if stimulus.get("search"):
         found = completion_search(lanes, lookahead)
         shown = set()
