@@ -1154,6 +1154,16 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
        as random bits with a lookahead 3 set and ``+pace``, so that data
        symbol 23 ends nine groups, the most at 96 lanes, and leaves the
        estimator after the last sample
+   * - ``build_lanes96_tail``, ``build_lanes96_head``
+     - ``LANES`` = 96
+     - ``tail_release``: 385 of the smallest codewords (Z=48, ``kb`` 6,
+       E=384, 256-QAM) fill 24 symbols as random bits with a lookahead 3 set,
+       so that 33 groups end in the last four symbols and are decoded after
+       the last sample. ``head_release``: 128 of them fill 8 symbols with a
+       lookahead 0 set, so that 32 groups leave the estimator with symbol 3,
+       more than the decoder finishes in a symbol time. Both run with
+       ``+pace`` and ``+llr_trace``. The completion time is printed but not
+       bounded, because the specification gives its bound at Z=384 only.
    * - ``build_llr5``, ``build_llr7``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
@@ -1165,6 +1175,20 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
    * - ``build_lanes192_refused``
      - ``LANES`` = 192
      - ``qpsk`` and three posts at Z=384 (``+refused_z=3``)
+
+Both four-symbol release tests pass in both simulators at commit
+``b87eebc`` (seed 1). In ``build_lanes96_tail`` the trailer reaches the
+controller 26,061 cycles after the last sample (``t_done`` 26,076), 2.2 times
+the 12,000 cycles the specification gives at Z=384 and close to the 25,000
+we estimated from the scheduling table. The decoder finishes a group in about
+718 cycles there (30.0 groups per symbol time over 32 groups). Every one of
+the 21 bounded symbols has an LLR latency of 2,736 or 2,737 cycles, symbol 20
+included, so the release holds back no symbol that the bound covers. In
+``build_lanes96_head`` the trailer follows the last sample by 8,150 cycles in
+the simulator and 8,156 in Verilator, whose ``m_axis_tready`` pattern
+differs, and symbol 0 has the worst LLR latency (2,737 cycles). The LLRs of
+symbols 1 to 4 leave before the last sample of symbol ``n + 3``, which the
+monitor prints as -1, so their margin beyond that is not measured.
 
 Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
 512-point QPSK bursts at Z=96, prefix 1/16.
@@ -1424,7 +1448,8 @@ Tiers and simulators of the other tests:
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
        ``build_lanes96_small``, ``build_lanes192_small`` (the smallest
-       codewords in every symbol), ``build_lanes96_nine_groups``, ``build_llr5`` and ``build_llr7``, the
+       codewords in every symbol), ``build_lanes96_nine_groups``,
+       ``build_lanes96_tail``, ``build_lanes96_head``, ``build_llr5`` and ``build_llr7``, the
        ``top_ctl_*_long`` lines on
        seeds 2 to 5 (1 to 5 for credit), ``rand_long_*``,
        ``rand_kill_ant4``, ``rand_depth4_queue_abort``,
