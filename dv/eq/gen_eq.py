@@ -162,7 +162,11 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--nant", type=int, default=2)
     parser.add_argument("--out", default=".")
+    parser.add_argument("--long-nsym", type=int, default=0,
+                        help="append a 1024-point burst of this many symbols on every antenna")
     opts = parser.parse_args()
+    if not 0 <= opts.long_nsym <= 255:
+        parser.error("--long-nsym must fit the 8-bit nsym field")
     rng = np.random.default_rng(opts.seed + 1000 * opts.nant)
     nant = opts.nant
     full = (1 << nant) - 1
@@ -195,6 +199,10 @@ def main():
         dict(nfft=0, nsym=4, ant=full, qm=2, sigma2=snr30, weak=False, kill=-1, reset=-1, evm=0,
              pre_scale=0.0),
     ]
+    # Appended last, so the bursts above keep their random draws
+    if opts.long_nsym:
+        specs.append(dict(nfft=1, nsym=opts.long_nsym, ant=full, qm=6, sigma2=snr30, weak=False,
+                          kill=-1, reset=-1, evm=0))
     out = pathlib.Path(opts.out)
     stim = [f"NB {len(specs)}"]
     exp = []
