@@ -403,6 +403,16 @@ of the data, so that their level is far from 0 dB. Every burst has at least four
 demapper side stalls at random, sometimes for over 100 cycles. The test runs at
 one, two and four antennas (``eq_ant1``, ``eq_ant2``, ``eq_ant4``).
 
+``eq_nsym255`` takes the four-antenna run and appends one more burst of 255
+symbols, the largest ``nsym``, at 1024 points with 64-QAM at 30 dB on every
+antenna. With 70 pilots per symbol on four antennas its term count ``T``
+reaches 71,400, the largest any burst can give, and its carriers and trailer
+are checked like those of the other bursts. The burst cannot be made cheaper
+by sending fewer carriers, because the equalizer reads every pair of a symbol
+from its slot and the pilots are spread over the whole band. At 1024 points
+each symbol is 420 pairs, and the run takes about 219,000 cycles, 4 CPU seconds
+in the simulator and 7 in Verilator.
+
 The bound checker ``ssn_eq_chk`` asserts the handshakes, the beat order on the
 output, that no internal queue overflows, that ring reads go pair by pair, and
 that each slot is freed exactly once, four cycles after the chest beat that
