@@ -1757,6 +1757,43 @@ listed, and no coverage figure or bin:
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
 
+Faults planted by hand
+----------------------
+
+A few checks guard against a fault that no mutant plants. To see that they
+can fail, we put the fault into a copy of the design in a build folder and
+run the tests on the copy with its own ``dv/run.py``, which takes the copy's
+folder as its root. The product's RTL never carries these faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Runs
+     - Result
+   * - ``T`` held in 16 bits (``acc_cnt_q`` in ``ssn_eq_stats``), so it
+       wraps at 65,536
+     - ``eq_nsym255`` in both simulators, the other ``eq_`` tests in the
+       simulator
+     - ``eq_nsym255`` fails in both. Its 255-symbol burst reports
+       ``snr_db`` 657 against 482.8 ± 2.5 from the model and against 485.1
+       from the channel, because ``T`` wraps from 71,400 to 5,864 and the
+       report reads 10.9 dB high. Its ``noise`` still passes. The other
+       ``eq_`` tests pass, since none of their bursts goes above 1,120 terms.
+   * - Bins -3, -1, 1 and 3 kept in the noise sum and its count
+       (``NOISE_DC_BINS`` set to 0)
+     - ``fft``, ``top_corners``, ``top_dc_offset``, ``top_dc_residual_cfo``
+       and ``top_dc_residual_cfo_neg``, in the simulator
+     - ``fft`` fails on seeds 3, 4 and 6 with ``pre_noise`` outside the
+       model's range (seed 3: 887,997,157 against 866,385,184 to
+       868,623,092) and passes on seeds 1 and 2. ``top_corners`` and
+       ``top_dc_offset`` pass with the same ``snr_db`` as on the design and
+       ``noise`` within 2 units of it. ``top_dc_residual_cfo`` reports
+       ``snr_db`` 447 (27.9 dB) against 480 ± 16 and ``noise`` 128 against 79
+       to 86, and ``top_dc_residual_cfo_neg`` 444 against 480 ± 16 and 135
+       against 81 to 88, so both fail. The design passes them with 477 and
+       476, ``noise`` 83 and 84.
+
 Coverage
 --------
 
