@@ -410,8 +410,8 @@ reaches 71,400, the largest any burst can give, and its carriers and trailer
 are checked like those of the other bursts. The burst cannot be made cheaper
 by sending fewer carriers, because the equalizer reads every pair of a symbol
 from its slot and the pilots are spread over the whole band. At 1024 points
-each symbol is 420 pairs, and the run takes about 219,000 cycles, 4 CPU seconds
-in the simulator and 7 in Verilator.
+each symbol is 420 pairs, and the run takes about 219,000 cycles, about 4 CPU
+seconds in the simulator and 7 to 10 in Verilator.
 
 The bound checker ``ssn_eq_chk`` asserts the handshakes, the beat order on the
 output, that no internal queue overflows, that ring reads go pair by pair, and
