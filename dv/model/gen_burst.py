@@ -200,6 +200,31 @@ def listed(texts, guard, slot_len, snr, first_slot, rng):
     return bursts
 
 
+def dc_residual_figures(residual, signal, desc, start, cfo, backoff, noise):
+    """DC residual against the signal power in the FFT windows of the preamble and each data
+    symbol, in dB below, and how far it would pull the SNR report down: through the noise bins,
+    and through every empty odd bin of the preamble. Port units; noise is the noise per bin."""
+    n, cp = desc.nfft, desc.cp_len
+    back = min(backoff, cp)
+    levels = []
+    for s in range(desc.nsym + 1):
+        t0 = start + s * (n + cp) + cp - back
+        ratio = np.mean(np.abs(residual[:, t0:t0 + n]) ** 2) / np.mean(np.abs(signal[:, t0:t0 + n]) ** 2)
+        levels.append(round(float(-10 * np.log10(ratio)), 2))
+
+    # Derotated as the block derotates, the residual turns into a tone at -cfo
+    t0 = start + cp - back
+    t = np.arange(t0, t0 + n)
+    spectrum = np.fft.fft(residual[:, t0:t0 + n] * np.exp(-2j * np.pi * cfo * t)[None, :], axis=1) / np.sqrt(n)
+    bins = tx.carrier_bins(n) % n
+    used = np.abs(spectrum[:, bins]) ** 2
+    kept = used[:, rx.preamble_empty(n)].mean()
+    every = used[:, tx.preamble_carriers(n) == 0].mean()
+    return {"preamble_db": levels[0], "data_db": levels[1:],
+            "snr_low_db": round(float(10 * np.log10(1 + kept / noise)), 2),
+            "snr_low_all_db": round(float(10 * np.log10(1 + every / noise)), 2)}
+
+
 def beats(payload, tuser_value):
     """Payload beats of one packet: (tuser, tkeep, tlast, tdata)."""
     out = []
@@ -250,6 +275,9 @@ def main():
                              "the last value serves the sets after it")
     parser.add_argument("--dc", type=float, default=0.0,
                         help="DC offset on the ports from the first sample, in LSB, another phase per antenna")
+    parser.add_argument("--dc-residual", type=float, default=None, metavar="DB",
+                        help="DC offset on the ports that drifts so that the block's DC average trails it by a "
+                             "constant residual DB below the signal RMS, another phase per antenna")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
@@ -334,11 +362,21 @@ def main():
     gain = tx.gain_for_rms(opts.rms, nfft)
     i_part, q_part = tx.quantize(rx_streams, gain)
     received = (i_part + 1j * q_part.astype(float))
+    phase = np.exp(2j * np.pi * (np.arange(nant) / nant + 0.1))
     if opts.dc:
         # The ports carry the offset, and the model's receiver sees the stream without it, as
         # the block does once its average has settled
-        phase = np.exp(2j * np.pi * (np.arange(nant) / nant + 0.1))
         i_part, q_part = tx.quantize(rx_streams + (opts.dc / gain * phase)[:, None], gain)
+    drift = None
+    if opts.dc_residual is not None:
+        # The offset starts at the residual and rises by 1/4096 of it per sample. The DC
+        # average starts from zero at reset, so it trails the offset by exactly the residual
+        # from the first sample on, and no settling time is needed.
+        level = opts.rms * 10 ** (-opts.dc_residual / 20)
+        drift = level * (1 + np.arange(length) / 4096)[None, :] * phase[:, None]
+        i_part, q_part = tx.quantize(rx_streams + (opts.dc * phase)[:, None] / gain + drift / gain, gain)
+        received = measure.dc_removed(i_part + 1j * q_part.astype(float))
+        residual = measure.dc_removed(drift)
     words = tx.sample_words(i_part, q_part)
     ports = i_part + 1j * q_part.astype(float)
     for a in range(nant):
@@ -418,11 +456,26 @@ def main():
         # offset), measured on the noise-free waveform. The specification's SNR bound
         # holds where it stays 12 dB below the noise.
         t0 = start + d.cp_len - min(opts.backoff, d.cp_len)
-        clean = np.fft.fft(info["clean"][:, t0:t0 + d.nfft], axis=1) / np.sqrt(d.nfft)
+        clean = info["clean"][:, t0:t0 + d.nfft]
+        if drift is not None:
+            # Held to the true SNR, so the CFO that the block removes is taken out first
+            clean = clean * np.exp(-2j * np.pi * ch.cfo * np.arange(t0, t0 + d.nfft))[None, :]
+        clean = np.fft.fft(clean, axis=1) / np.sqrt(d.nfft)
         empty = rx.preamble_empty(d.nfft)
         leak = float(np.mean(np.abs(clean[:, tx.carrier_bins(d.nfft)[empty] % d.nfft]) ** 2))
         snr_claim = 0 <= ch.snr_db <= 30 and leak <= info["sigma2"] * 10 ** -1.2
         cfo_field = regs.cfo_field(ch.cfo)
+        dc_entry = {}
+        if drift is not None:
+            dc_entry = dc_residual_figures(residual[ants], info["clean"][ants] * gain, d, start, ch.cfo,
+                                           opts.backoff, info["sigma2"] * gain ** 2)
+            print(f"burst {seq}: DC residual {dc_entry['preamble_db']:.2f} dB below the signal at the "
+                  f"preamble, {min(dc_entry['data_db']):.2f} to {max(dc_entry['data_db']):.2f} dB over the "
+                  f"data; on the noise bins it reads the SNR {dc_entry['snr_low_db']:.2f} dB low, "
+                  f"{dc_entry['snr_low_all_db']:.2f} dB with bins -3 to 3 kept")
+            levels = [dc_entry["preamble_db"]] + dc_entry["data_db"]
+            if not all(abs(v - opts.dc_residual) <= 1.0 for v in levels):
+                raise SystemExit(f"burst {seq}: DC residual outside {opts.dc_residual:g} dB +-1 dB: {levels}")
         # a fading path turns by up to the Doppler frequency, which adds to the offset seen
         cfo_tol = int(np.ceil((0.005 / d.nfft + ch.doppler_hz / channel.SAMPLE_RATE) * 2 ** 24))
 
@@ -517,6 +570,8 @@ def main():
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "noise_range": ranges[:2], "sat_range": ranges[2:],
                       "undecodable": not check, "model": model})
+        if dc_entry:
+            entry["dc_residual"] = dc_entry
         summary_bursts.append(entry)
 
     with open(os.path.join(opts.out, "payload.txt"), "w") as f:
@@ -530,7 +585,7 @@ def main():
         f.write("\n".join(iters_lines) + "\n")
     summary = {"scenario": opts.scenario, "seed": opts.seed, "antennas": nant, "samples": length,
                "slot_len": slot_len, "first_slot": first_slot, "first_mark": lead, "rms": opts.rms,
-               "dc": opts.dc,
+               "dc": opts.dc, "dc_residual": opts.dc_residual,
                "backoff": opts.backoff, "detect": detect,
                "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
                              for k, s in sets.items()},
