@@ -1037,6 +1037,20 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - The same on builds ``NANT`` = 1 and 4, another phase of the offset
        on every port
      - Payload, SNR and CFO
+   * - ``top_dc_residual_cfo``, ``top_dc_residual_cfo_neg``
+     - ``qpsk`` at 30 dB with ``--dc-residual 31``, at a CFO of +0.45
+       subcarrier (seed 1) and -0.45 subcarrier (seed 2). The offset starts
+       31 dB below the signal RMS and rises by 1/4096 of that every sample,
+       so the DC average, which starts from zero at reset, trails it by a
+       constant residual through the whole burst.
+     - Payload, CFO and ``snr_db`` within 1 dB of the true SNR. The generator
+       computes the residual with the specification's average and stops
+       unless it lies within 1 dB of 31 dB below the signal at the preamble
+       and at every data symbol. The derotator turns the residual into a tone
+       at ``-cfo``, which reads the SNR 0.17 dB low through the noise bins
+       and would read it 2.2 dB low with bins -3, -1, 1 and 3 kept in the
+       sum. Both run in the simulator in CI and in Verilator in the long tier
+       (``_verilator`` lines).
    * - ``top_level_low``, ``top_level_high``
      - ``qpsk`` at RMS 100 and 8000, where the FFT scales no stage and six
        stages
