@@ -415,19 +415,20 @@ that covers it. A row that no test covers says so and gives the reason.
    * - R36
      - DC removal sits ahead of the derotator, so at a CFO of 0.45
        subcarrier a DC residual lands on the odd bins next to DC. A residual
-       32 dB below the signal reads the SNR 1 dB low at 30 dB.
+       32 dB below the signal reads the SNR about 1.9 dB low at 30 dB (by the
+       model, with every odd bin counted).
      - medium
      - Bins -3, -1, 1 and 3 are left out of the sum, which removes about 94 %
        of that leakage.
-     - Partly. ``fft`` checks the sum without those bins, and ``top_corners``
-       checks ``snr_db`` against the true SNR at a CFO of ±0.45 subcarrier,
-       with no DC offset. ``top_dc_offset`` drives a constant offset of 1,280
-       LSB at a CFO of 0.3 subcarrier and checks ``snr_db`` against the true
-       SNR, but its first window opens only after four time constants of the
-       block's DC average, and it runs at 20 dB, where the leakage of this row
-       would move the report by about 0.1 dB, well inside the 1 dB
-       tolerance. No test drives a DC residual at 30 dB, so no test would fail
-       without the fix.
+     - ``top_dc_residual_cfo`` and ``top_dc_residual_cfo_neg`` (CI in the
+       simulator, long tier in Verilator): 30 dB, a CFO of +0.45 and -0.45
+       subcarrier, and a DC offset that rises so that the specification's
+       average lags it by a residual 31 dB below the signal over the whole
+       burst. ``snr_db`` must read within 1 dB of the true SNR. On a copy of
+       the design with those bins counted (a deliberate test bug), both
+       fail, reading 2.1 and 2.3 dB low, and so does ``fft`` on three of its
+       five seeds, while ``top_corners`` and ``top_dc_offset`` pass
+       (Verification, section Faults planted by hand).
    * - R37
      - The design did not say where the preamble frame is derotated.
        Unrotated at a CFO of 0.45 subcarrier it would read -7 dB at 30 dB.
@@ -450,10 +451,11 @@ that covers it. A row that no test covers says so and gives the reason.
      - low
      - None needed. ``nsym`` has 8 bits, so ``T`` is at most 71,400. The
        specification says so.
-     - No test. The bound follows from the field widths (280 terms per
-       symbol for at most 255 symbols in 17 bits), and no test sends a burst
-       of more than 24 symbols through the equalizer (``top_drop``,
-       ``top_ctl_drop``).
+     - ``eq_nsym255`` (CI, both simulators): a four-antenna burst of 255
+       symbols, so ``T`` reaches 71,400, with ``noise`` and ``snr_db``
+       checked against the unit's model. On a copy of the design with ``T``
+       in 16 bits (a deliberate test bug) it fails, reading the SNR 10.9 dB
+       high, where every other equalizer test passes.
    * - R40
      - The loader started filler columns at the largest channel LLR
        (``+31`` at ``LLR_W`` 6), below the largest check message (62). A

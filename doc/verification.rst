@@ -1820,7 +1820,8 @@ Faults planted by hand
 A few checks guard against a fault that no mutant plants. To see that they
 can fail, we put the fault into a copy of the design in a build folder and
 run the tests on the copy with its own ``dv/run.py``, which takes the copy's
-folder as its root. The product's RTL never carries these faults.
+folder as its root. These are deliberate test bugs, and the product's RTL
+never carries them.
 
 .. list-table::
    :header-rows: 1
