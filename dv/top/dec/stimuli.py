@@ -118,6 +118,24 @@ STIMULI = {
         "lookahead": 3,
         "groups": 9,
     },
+    # The same burst completes the most groups a data symbol can at 192 and 384
+    # lanes as well, five and three in data symbol 23. The one-codeword short
+    # group moves every later end to carrier 1 of that symbol. With G = 1 at
+    # Z=192 or Z=384 no short group exists, and the first symbol with five or
+    # three ends would be data symbol 95 or 191.
+    "five_groups": {
+        "desc": ["nsym=27 qam=256 z=48 kb=6 ncw=385 e=384 iters=10"],
+        "corrupt": [0],
+        "lanes": 192,
+        "lookahead": 3,
+        "groups": 5,
+    },
+    "three_groups": {
+        "desc": ["nsym=27 qam=256 z=48 kb=6 ncw=385 e=384 iters=10"],
+        "corrupt": [0],
+        "lookahead": 3,
+        "groups": 3,
+    },
     # With lookahead 3 the last four data symbols leave the estimator after the
     # last sample, so every codeword that ends in them is decoded after it. Four
     # codewords of 18 layers (kb 6, E up to 8,208) end there in the shortest
