@@ -56,6 +56,7 @@ package ssn_top_ctl_pkg;
     int      flags;
     bit      drop = 0;
     bit      untouched = 0;
+    bit      no_pilots = 0;
     t_rule_e t_rule = T_LAST;
     longint  abort_cycle = 0;
     int      full = 0;
@@ -148,6 +149,7 @@ package ssn_top_ctl_pkg;
       longint t_done = w[4];
       int noise = w[5][15:0];
       int sat_count = w[5][31:16];
+      int snr = signed16(w[3][15:0]);
 
       t_done_of[seq] = t_done;
 
@@ -198,9 +200,14 @@ package ssn_top_ctl_pkg;
       end
       if (cw_done > 0) check(iters_max >= 1, "iters_max 0 with codewords delivered");
 
-      // A burst that never reached the FFT has no pilots. Lost samples leave a dropped
-      // burst's figures open, and a killed one is held to its model ranges as cut short.
-      if (x.untouched || x.status inside {int'(ST_MISSED), int'(ST_LATE), int'(ST_COEF_MISSING)})
+      // A burst that never reached the FFT has no pilot terms and reports 0 for noise,
+      // snr_db and sat_count. Lost samples leave a dropped burst's figures open, and a
+      // killed one is held to its model ranges as cut short.
+      if (x.untouched || x.no_pilots)
+        check(noise == 0 && snr == 0 && sat_count == 0, $sformatf(
+              "burst %0d killed before its preamble was transformed: noise %0d, snr_db %0d, sat_count %0d",
+              eb.model_seq, noise, snr, sat_count));
+      else if (x.status inside {int'(ST_MISSED), int'(ST_LATE), int'(ST_COEF_MISSING)})
         check(noise == 0 && sat_count == 0, $sformatf(
               "burst %0d without samples: noise %0d, sat_count %0d", eb.model_seq, noise, sat_count));
       else if (!x.drop)
@@ -537,6 +544,14 @@ package ssn_top_ctl_pkg;
       abort(seq, 2);
       $display("[%0t] abort in the preamble search of burst 0 at sample %0d", $time,
                drivers[0].index);
+
+      // The kill bit rises the cycle after the abort is taken. If the preamble's last
+      // sample is still ahead of the ports once the abort is answered, the FFT never
+      // transforms the preamble and the burst has no pilot terms.
+      x.no_pilots = 1'b1;
+      check(port_sample_cycle.size() <= b[0].preamble + b[0].desc.sym_len() - 1, $sformatf(
+            "burst 0: abort answered at sample %0d, after the preamble's last sample %0d",
+            port_sample_cycle.size(), b[0].preamble + b[0].desc.sym_len() - 1));
 
       // FFT and estimation: inside data symbol 1
       wait_index(b[1].preamble + 2 * b[1].desc.sym_len() + b[1].desc.sym_len() / 2);
