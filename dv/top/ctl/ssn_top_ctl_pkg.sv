@@ -167,9 +167,9 @@ package ssn_top_ctl_pkg;
       eb.done = 1'b1;
       completions++;
       since_reset++;
-      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d t_done %0d noise %0d sat %0d (burst %0d)",
-               $time, seq, status, flags, iters_max, crc_pass, cw_done, t_done, noise, sat_count,
-               eb.model_seq);
+      $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB t_done %0d noise %0d sat %0d (burst %0d)",
+               $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, t_done, noise,
+               sat_count, eb.model_seq);
       check(w[0][31], "completion without CPL0.VALID");
       check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
                                         eb.dut_seq, eb.model_seq));
