@@ -443,7 +443,10 @@ that covers it. A row that no test covers says so and gives the reason.
      - low
      - The text was wrong. Such a burst has no pilot terms and reports 0 for
        both.
-     - ``eq_ant2`` (bursts without data report 0 and 0).
+     - ``eq_ant2`` (bursts without data report 0 and 0). At the top level
+       ``top_ctl_abort`` (a burst aborted in its preamble search and one in
+       the queue) and ``top_ctl_abort_head`` hold ``noise``, ``snr_db`` and
+       ``sat_count`` of such bursts to 0.
    * - R39
      - ``T`` in 17 bits would wrap above 468 symbols.
      - low
@@ -558,7 +561,10 @@ that covers it. A row that no test covers says so and gives the reason.
        check (``+pace``), the held-decoder case of ``deint_l96`` (seed 11)
        and ``deint_l384`` (seed 6), ``deint_pool_budget``, the
        ``a_side_write_free`` and ``a_issue_place`` assertions, and the
-       layout of ``ssn_deint`` (``make pnr``, Synthesis page).
+       layout of ``ssn_deint`` (``make pnr``, Synthesis page). The most
+       groups at the other widths are reached by ``build_lanes192_five_groups``
+       (long tier, both simulators) and ``dec_three_groups`` (CI in the
+       simulator, long tier in Verilator).
    * - R45
      - No test reached the worst cases of the two latency bounds. The bursts
        of ``build_lanes96_small`` complete at most eight groups in any data

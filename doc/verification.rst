@@ -705,6 +705,15 @@ decoder keeps pace with a margin of 3.7 and 7.5. In
 ``build_lanes96_nine_groups`` it decodes 30.0 groups per symbol time against
 7.15 delivered (4.2).
 
+``build_lanes192_five_groups`` and ``dec_three_groups`` send the burst of
+``build_lanes96_nine_groups`` to the 192-lane and the default build, where its
+data symbol 23 ends five and three groups, the most a symbol can complete at
+those widths. The decoder keeps the same rate there, 30.0 to 30.1 groups per
+symbol time against 3.59 and 1.81 delivered (8.4 and 16.5). Every LLR latency
+is 2,736 or 2,737 cycles, as at 96 lanes, and the trailer follows the last
+sample by 5,967 to 5,971 cycles at 192 lanes and 4,564 to 4,566 at 384, in
+both simulators on commit ``de46890`` (the RTL of ``1201f42``).
+
 Assertions
 ~~~~~~~~~~
 
@@ -1115,6 +1124,12 @@ converge: their packets are checked for framing and flags, not data, and their
        18 layers) in 21 symbols as random bits with a lookahead 3 set, so
        the four that end in the last four symbols decode after the last
        sample, the most decode work there of any 256-QAM burst
+   * - ``dec_three_groups``
+     - ``three_groups``: the burst of ``nine_groups`` with ``+pace`` and
+       ``+llr_trace``, whose data symbol 23 ends three groups of eight
+       codewords, the most at 384 lanes. A burst at Z=384 (``kb`` 6,
+       E=3,072) has no short group to shift its group ends and first ends
+       three groups in data symbol 191.
    * - ``dec_nonconv_switch``
      - A Z=384 codeword as random bits at cap 16, at once 11 codewords at
        Z=48, then a Z=96 burst as random bits at cap 16, at once Z=192, no
@@ -1154,6 +1169,11 @@ build accepts and, for the lane builds, three posts with Z above ``LANES``
        as random bits with a lookahead 3 set and ``+pace``, so that data
        symbol 23 ends nine groups, the most at 96 lanes, and leaves the
        estimator after the last sample
+   * - ``build_lanes192_five_groups``
+     - ``LANES`` = 192
+     - ``five_groups``: the burst of ``nine_groups``, whose data symbol 23
+       ends five groups of four codewords, the most at 192 lanes. At Z=192
+       (E=1,536) the first symbol with five ends would be data symbol 95.
    * - ``build_llr5``, ``build_llr7``
      - ``LLR_W`` = 5 or 7
      - ``llr5`` or ``llr7``, each with an 18,432-bit codeword at Z=384 and
@@ -1182,10 +1202,14 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
        number. A late descriptor and one with a set never loaded.
      - ``ABORT_RESULT`` 1, 2, 3 and 0, ``ABORTED`` records and cut packets,
        ``LATE``, ``COEF_MISSING``, counters, no ``DROP``, ``TIMEOUT`` or
-       ``MISSED`` interrupt
+       ``MISSED`` interrupt. The queued copy and burst 0 have no pilot terms
+       and must report ``noise``, ``snr_db`` and ``sat_count`` 0. The case
+       fails if the abort of burst 0 is answered after its preamble's last
+       sample has reached the ports.
    * - ``top_ctl_abort_head``
      - Abort of the next descriptor while it is offered to sync
-     - Result 1, ``ABORTED`` record, the later burst intact
+     - Result 1, ``ABORTED`` record with ``noise``, ``snr_db`` and
+       ``sat_count`` 0, the later burst intact
    * - ``top_ctl_coef_timeout``
      - While burst 0 holds bank 0: a window write and a commit into that
        bank, then a negated copy of its set committed into bank 1. The set
@@ -1408,7 +1432,9 @@ Tiers and simulators of the other tests:
        ``dec_worst_z48``, ``dec_worst_cpl_lookahead3``, ``dec_nonconv_switch``, ``rand_default``,
        ``rand_timeout``, ``top_ctl_abort_head`` and ``top_ctl_reset`` go the
        same way, because their Verilator runs add no coverage (see
-       `Verilator runs in CI`_)
+       `Verilator runs in CI`_). ``dec_three_groups`` runs in the simulator
+       alone as well, to keep CI short (about 100 CPU seconds with its
+       generator, 120 in Verilator).
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,
@@ -1424,7 +1450,7 @@ Tiers and simulators of the other tests:
        burst in noise at 10 dB, framing only, then at once Z=96 at 30 dB), the
        builds ``build_lanes96``, ``build_lanes192``, ``build_lanes192_llr7``,
        ``build_lanes96_small``, ``build_lanes192_small`` (the smallest
-       codewords in every symbol), ``build_lanes96_nine_groups``, ``build_llr5`` and ``build_llr7``, the
+       codewords in every symbol), ``build_lanes96_nine_groups``, ``build_lanes192_five_groups``, ``build_llr5`` and ``build_llr7``, the
        ``top_ctl_*_long`` lines on
        seeds 2 to 5 (1 to 5 for credit), ``rand_long_*``,
        ``rand_kill_ant4``, ``rand_depth4_queue_abort``,
