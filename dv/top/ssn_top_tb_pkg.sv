@@ -1398,8 +1398,8 @@ package ssn_top_tb_pkg;
       vif.rst_n <= 1'b1;
     endtask
 
-    // Right after reset ends: a read and a write in the first cycle, both
-    // accepted by the second clock edge at the latest
+    // Right after reset ends: a read and a write offered in the first cycle,
+    // both accepted at the second clock edge
     task first_access(int slot_next);
       longint unsigned release_cycle;
       bit [31:0] id;
@@ -1415,10 +1415,10 @@ package ssn_top_tb_pkg;
       check(read_resp == RESP_OKAY && id == SSN_ID,
             $sformatf("first read after reset: ID 0x%08h response %0d", id, read_resp));
       check(write_resp == RESP_OKAY, "first write after reset refused");
-      check(axil.last_ar_cycle - release_cycle <= 2,
+      check(axil.last_ar_cycle - release_cycle == 2,
             $sformatf("read after reset accepted %0d edges after release", axil.last_ar_cycle -
                       release_cycle));
-      check(axil.last_aw_cycle - release_cycle <= 2,
+      check(axil.last_aw_cycle - release_cycle == 2,
             $sformatf("write after reset accepted %0d edges after release", axil.last_aw_cycle -
                       release_cycle));
     endtask
