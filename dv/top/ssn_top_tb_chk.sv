@@ -90,10 +90,9 @@ module ssn_top_tb_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axis_tvalid_o |-> !$isunknown({m_axis_tkeep_o, m_axis_tlast_o, m_axis_tuser_o}));
 
-  // Sample ports are never back-pressured; ready may rise at the first edge
-  // after reset ends
+  // Sample ports are never back-pressured, also in the first cycle after reset
   a_tready :
-  assert property (@(posedge clk_i) rst_ni && $past(rst_ni) |-> &s_axis_ant_tready_o);
+  assert property (@(posedge clk_i) rst_ni |-> &s_axis_ant_tready_o);
 
   // Nothing is accepted or offered in reset
   a_reset_quiet :
