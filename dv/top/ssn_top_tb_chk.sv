@@ -100,4 +100,11 @@ module ssn_top_tb_chk
       s_axis_ant_tready_o == '0 && !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o &&
       !m_axis_tvalid_o && !s_axil_bvalid_o && !s_axil_rvalid_o && !irq_o);
 
+  // The other outputs come from flops, so they still hold their reset values
+  // in the first cycle after reset
+  a_release_quiet :
+  assert property (@(posedge clk_i) rst_ni && !$past(rst_ni) |->
+      !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o && !m_axis_tvalid_o &&
+      !s_axil_bvalid_o && !s_axil_rvalid_o && !irq_o);
+
 endmodule
