@@ -65,6 +65,68 @@ module ssn_top_tb_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (s_axil_awvalid_i && s_axil_awready_o) == (s_axil_wvalid_i && s_axil_wready_o));
 
+  // Acceptance and response timing. A post is answered after its decision,
+  // four cycles after acceptance.
+  logic write_open_q;
+  logic read_open_q;
+  logic aw_take;
+  logic ar_take;
+  logic b_take;
+  logic r_take;
+  logic post_take;
+
+  assign aw_take = s_axil_awvalid_i && s_axil_awready_o;
+  assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
+  assign b_take = s_axil_bvalid_o && s_axil_bready_i;
+  assign r_take = s_axil_rvalid_o && s_axil_rready_i;
+  assign post_take = aw_take && s_axil_awaddr_i == REG_DESC_POST;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_open_q <= 1'b0;
+      read_open_q <= 1'b0;
+    end else begin
+      write_open_q <= (write_open_q || aw_take) && !b_take;
+      read_open_q <= (read_open_q || ar_take) && !r_take;
+    end
+  end
+
+  a_w_ready_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_awready_o == s_axil_wready_o);
+  a_aw_ready_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_awready_o |=> !s_axil_awready_o);
+  a_ar_ready_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_arready_o |=> !s_axil_arready_o);
+
+  // Ready follows a request seen in the cycle before, with no transfer open
+  a_aw_ready_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_awready_o |-> $past(s_axil_awvalid_i && s_axil_wvalid_i && (!write_open_q || b_take)));
+  a_ar_ready_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_arready_o |-> $past(s_axil_arvalid_i && (!read_open_q || r_take)));
+  a_aw_ready_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_awvalid_i && s_axil_wvalid_i && !s_axil_awready_o && !write_open_q |=>
+      s_axil_awready_o);
+  a_ar_ready_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s_axil_arvalid_i && !s_axil_arready_o && !read_open_q |=> s_axil_arready_o);
+
+  a_b_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_take && !post_take |=> s_axil_bvalid_o);
+  a_b_post_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      post_take |=> !s_axil_bvalid_o [* 3] ##1 s_axil_bvalid_o);
+  a_r_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_take |=> s_axil_rvalid_o);
+  a_b_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $rose(s_axil_bvalid_o) |-> $past(aw_take && !post_take) || $past(post_take, 4));
+  a_r_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(s_axil_rvalid_o) |-> $past(ar_take));
+
   // Payload
   a_m_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
