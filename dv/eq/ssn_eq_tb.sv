@@ -438,8 +438,9 @@ module ssn_eq_tb
         end else begin
           check(mon_i == e_count[mon_b], $sformatf(
                 "burst %0d: %0d carriers, expected %0d", mon_b, mon_i, e_count[mon_b]));
-          check(noise >= t_noise[mon_b] * 0.99 - 1 && noise <= t_noise[mon_b] * 1.01 + 1, $sformatf(
-                "burst %0d: noise %0.0f, expected %f", mon_b, noise, t_noise[mon_b]));
+          // noise is Q/C rounded, either way at an exact half
+          check(noise >= t_noise[mon_b] - 0.5 && noise <= t_noise[mon_b] + 0.5, $sformatf(
+                "burst %0d: noise %0.0f, expected %f rounded", mon_b, noise, t_noise[mon_b]));
           check(snr >= t_snr[mon_b] - t_snr_tol[mon_b] && snr <= t_snr[mon_b] + t_snr_tol[mon_b],
                 $sformatf("burst %0d: snr %0.0f, expected %f", mon_b, snr, t_snr[mon_b]));
           if (t_tol_db[mon_b] >= 0.0) begin
