@@ -171,7 +171,7 @@ and reports a missing mark (``CNT_SLOT``, ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``).
 That slot takes the previous slot number plus one, and a value written to
 ``SLOT_NEXT`` is kept for the next mark.
 A mark that arrives before ``SLOT_LEN`` samples is reported the same way and is
-obeyed.
+obeyed. No test runs long enough for ``SAMPLE_COUNT`` to wrap.
 
 Each antenna's DC offset is removed by a first-order average,
 ``dc <- dc + (x - dc) / 4096`` per sample, starting from zero at reset.
@@ -269,8 +269,10 @@ has already passed, the burst completes with status ``LATE`` without looking
 at any sample. Slot numbers wrap at 16 bits: slot ``a`` counts as at or after
 slot ``b`` when ``(a - b) mod 65536 < 32768``, so a window can be posted at most
 32,767 slots ahead. A burst is also ``LATE`` when the slot numbering jumps past
-its slot while it waits. Otherwise the window opens at its first sample and the block
-binds the coefficient set (see `Coefficients`_), then searches for a preamble
+its slot while it waits. No test posts a window near that limit (the farthest is
+about 2,000 slots ahead) or lets the numbering jump past a waiting window.
+Otherwise the window opens at its first sample and the block binds the
+coefficient set (see `Coefficients`_), then searches for a preamble
 whose first sample (the first sample of its cyclic prefix) lies inside the
 window. A preamble whose first sample is the window's last sample is found.
 When none is found the burst completes with status ``MISSED``.
@@ -826,8 +828,9 @@ with I and Q saturated to 16 bits. ``S`` is the smallest value from 0 to
 per-antenna term of ``R(d)`` (see `Burst timing and detection`_) at the
 position where the run's ``|P(d)|^2`` was largest. This keeps the mean bin power
 of a data symbol at or below ``2^26``, a bin RMS of 8192, which is 12 dB below
-full scale. ``sat_count`` counts the used carriers of the preamble and the data
-symbols, once per antenna and symbol, whose I or Q had to be saturated.
+full scale. These levels are computed from the rule, not measured.
+``sat_count`` counts the used carriers of the preamble and the data symbols,
+once per antenna and symbol, whose I or Q had to be saturated.
 For a burst killed in the chain by an abort or a timeout, ``noise`` and
 ``sat_count`` hold what was measured before the kill, and nothing more is
 defined for them.
