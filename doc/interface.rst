@@ -880,7 +880,9 @@ of the report has three parts:
 
 * A bias from the logarithm tables, within ±0.1 dB in ``L`` as computed
   from the tables. The noise correction multiplies errors in ``L`` by
-  ``(1 + ρ)/ρ`` (``ρ`` the linear SNR), so this is ±0.2 dB at 0 dB.
+  ``(1 + ρ)/ρ`` (``ρ`` the linear SNR), so this is ±0.2 dB at 0 dB. The
+  equalizer's unit tests (``eq_ant1``, ``eq_ant2``, ``eq_ant4``) hold the
+  report to this bias, plus its rounding, against the exact formula.
 * Leakage. Doppler, a sampling-frequency offset and a residual CFO leak the
   preamble's even bins into its odd ones, and the leakage ``I`` counts as
   noise, so the report reads ``10·log10(1 + I/N)`` low. On the two-path
