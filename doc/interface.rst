@@ -944,9 +944,7 @@ coefficient banks' valid bits, restarts the sequence numbers, the sample count
 and the slot number at 0, and sets every register to its reset value. RAM
 contents are not cleared, and nothing depends on them afterwards. The block
 takes samples in the first cycle after reset ends. An AXI4-Lite request
-offered in that cycle is accepted in the next one, as any request is. The
-tests check the request less precisely, as accepted at the first or second
-clock edge after reset ends.
+offered in that cycle is accepted in the next one, as any request is.
 
 Air interface
 -------------

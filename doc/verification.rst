@@ -713,13 +713,17 @@ Valid is held until ready, with a stable payload, on AW, W, AR, B, R and
 Responses are ``OKAY`` or ``SLVERR``. ``tkeep`` is all ones before ``tlast``.
 While ``rst_ni`` is low no ready is high and ``m_axis_tvalid_o``,
 ``s_axil_bvalid_o``, ``s_axil_rvalid_o`` and ``irq_o`` are low.
-``s_axis_ant_tready_o`` is high from the second clock edge after reset ends.
+``s_axis_ant_tready_o`` is high at every edge outside reset, the first one
+after reset ends included, and at that edge every other output still holds its
+reset value. An AXI4-Lite ready is high for one cycle at a time, and only
+after the slave saw a request with no transfer of its kind open in the cycle
+before. Such a request always raises it. Read data and write responses come
+one cycle after acceptance, the response to a post four cycles after.
 
-Reset ends at a clock edge, and every AXI4-Lite ready comes from a flop, so
-a ready that is low in reset can rise only at the next edge. We therefore
-read "the first cycle after reset" as follows: a request presented in that cycle must be
-accepted at the first or second clock edge after reset ends, and the
-testbench checks exactly that for its first read and write.
+Reset ends at a clock edge, and every AXI4-Lite ready comes from a flop, so a
+request presented in the first cycle after reset is accepted at the second
+clock edge, as any request is. The testbench checks exactly that for its
+first read and write after every reset.
 
 Reset in mid-burst
 ~~~~~~~~~~~~~~~~~~
