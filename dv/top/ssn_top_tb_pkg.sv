@@ -7,7 +7,6 @@ package ssn_top_tb_pkg;
 
   localparam int unsigned LLR_BOUND = 3000;
   localparam int unsigned CPL_BOUND = 12000;
-  localparam int unsigned T_DONE_SLACK = 32;
 
   // t_done starts at the block's own estimate of the last sample; two
   // samples of timing error are accepted
@@ -953,7 +952,7 @@ package ssn_top_tb_pkg;
                           eb.model_seq, t_done, t.record_latency - 1));
         else if (t.cpl_seen)
           check(t_done + longint'(T_DONE_TIMING) >= t.cpl_latency &&
-                    t_done <= t.cpl_latency + longint'(T_DONE_SLACK + T_DONE_TIMING),
+                    t_done <= t.cpl_latency + longint'(T_DONE_TIMING),
                 $sformatf("burst %0d t_done %0d, the trailer reached ssn_ctl %0d cycles after the last sample",
                           eb.model_seq, t_done, t.cpl_latency));
         $display("latency: burst %0d worst LLR %0d cycles over %0d symbols, trailer %0d cycles after the last sample",

@@ -226,11 +226,11 @@ package ssn_top_ctl_pkg;
           check(t_done == 0, $sformatf("burst %0d killed before its last sample: t_done %0d",
                                        eb.model_seq, t_done));
         else if (since <= longint'(T_DONE_TIMING))
-          check(t_done <= 2 * longint'(T_DONE_TIMING), $sformatf(
+          check(t_done <= since + longint'(T_DONE_TIMING), $sformatf(
                 "burst %0d t_done %0d, record %0d cycles after the last sample", eb.model_seq,
                 t_done, since));
         else
-          check(t_done >= since - longint'(T_DONE_TIMING) - 2 &&
+          check(t_done >= since - longint'(T_DONE_TIMING) &&
                     t_done <= since + longint'(T_DONE_TIMING), $sformatf(
                 "burst %0d t_done %0d, record %0d cycles after the last sample", eb.model_seq,
                 t_done, since));
