@@ -1769,6 +1769,9 @@ package ssn_top_ctl_pkg;
       start_offset = start - port_cycle(sched_last[b[0].dut_seq] + start_set);
       $display("t_done starts %0d cycles after the sample set %0d from the scheduled last one",
                start_offset, start_set);
+      check(start_set == 0 && start_offset == 0, $sformatf(
+            "t_done starts %0d cycles after sample set %0d from the scheduled last one %0d (true last sample %0d), expected in the port cycle of that one",
+            start_offset, start_set, sched_last[b[0].dut_seq], b[0].last_sample));
 
       // Skew events: the first gives the latency, the next two meet a W1C of their bits
       axil.write_ok(REG_ERROR, 32'h1FF);
