@@ -649,7 +649,7 @@ sample of data symbol ``m`` is ``P + (m + 2)·L - 1``.
   because the completion monitor enables only ``IRQ_STATUS.CPL`` and clears
   it before every drain. The rising edge is credited to the newest trailer.
   A burst whose record was written while ``irq_o`` was already high is
-  compared with its trailer cycle instead, with 32 more cycles of slack.
+  compared with its trailer cycle instead, which is the cycle of the write.
 
 ``t_done`` starts at the block's own estimate of the burst's last sample, so
 it carries the block's timing error. We accept two samples (38 cycles) of it.
