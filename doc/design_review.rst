@@ -409,7 +409,7 @@ that covers it. A row that no test covers says so and gives the reason.
        existing completion record, and ``snr_db`` does not use the field. The
        specification now says where it saturates, and the Status page lists
        it.
-     - ``eq_ant2`` (a burst whose ``noise`` saturates, checked within 1 % of
+     - ``eq_ant2`` (a burst whose ``noise`` saturates, checked at exactly
        65535).
    * - R36
      - DC removal sits ahead of the derotator, so at a CFO of 0.45
