@@ -649,7 +649,7 @@ sample of data symbol ``m`` is ``P + (m + 2)·L - 1``.
   because the completion monitor enables only ``IRQ_STATUS.CPL`` and clears
   it before every drain. The rising edge is credited to the newest trailer.
   A burst whose record was written while ``irq_o`` was already high is
-  compared with its trailer cycle instead, with 32 more cycles of slack.
+  compared with its trailer cycle instead, which is the cycle of the write.
 
 ``t_done`` starts at the block's own estimate of the burst's last sample, so
 it carries the block's timing error. We accept two samples (38 cycles) of it.
@@ -723,13 +723,17 @@ Valid is held until ready, with a stable payload, on AW, W, AR, B, R and
 Responses are ``OKAY`` or ``SLVERR``. ``tkeep`` is all ones before ``tlast``.
 While ``rst_ni`` is low no ready is high and ``m_axis_tvalid_o``,
 ``s_axil_bvalid_o``, ``s_axil_rvalid_o`` and ``irq_o`` are low.
-``s_axis_ant_tready_o`` is high from the second clock edge after reset ends.
+``s_axis_ant_tready_o`` is high at every edge outside reset, the first one
+after reset ends included, and at that edge every other output still holds its
+reset value. An AXI4-Lite ready is high for one cycle at a time, and only
+after the slave saw a request with no transfer of its kind open in the cycle
+before. Such a request always raises it. Read data and write responses come
+one cycle after acceptance, the response to a post four cycles after.
 
-Reset ends at a clock edge, and every AXI4-Lite ready comes from a flop, so
-a ready that is low in reset can rise only at the next edge. We therefore
-read "the first cycle after reset" as follows: a request presented in that cycle must be
-accepted at the first or second clock edge after reset ends, and the
-testbench checks exactly that for its first read and write.
+Reset ends at a clock edge, and every AXI4-Lite ready comes from a flop, so a
+request presented in the first cycle after reset is accepted at the second
+clock edge, as any request is. The testbench checks exactly that for its
+first read and write after every reset.
 
 Reset in mid-burst
 ~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,6 @@ package ssn_top_tb_pkg;
 
   localparam int unsigned LLR_BOUND = 3000;
   localparam int unsigned CPL_BOUND = 12000;
-  localparam int unsigned T_DONE_SLACK = 32;
 
   // t_done starts at the block's own estimate of the last sample; two
   // samples of timing error are accepted
@@ -953,7 +952,7 @@ package ssn_top_tb_pkg;
                           eb.model_seq, t_done, t.record_latency - 1));
         else if (t.cpl_seen)
           check(t_done + longint'(T_DONE_TIMING) >= t.cpl_latency &&
-                    t_done <= t.cpl_latency + longint'(T_DONE_SLACK + T_DONE_TIMING),
+                    t_done <= t.cpl_latency + longint'(T_DONE_TIMING),
                 $sformatf("burst %0d t_done %0d, the trailer reached ssn_ctl %0d cycles after the last sample",
                           eb.model_seq, t_done, t.cpl_latency));
         $display("latency: burst %0d worst LLR %0d cycles over %0d symbols, trailer %0d cycles after the last sample",
@@ -1398,8 +1397,8 @@ package ssn_top_tb_pkg;
       vif.rst_n <= 1'b1;
     endtask
 
-    // Right after reset ends: a read and a write in the first cycle, both
-    // accepted by the second clock edge at the latest
+    // Right after reset ends: a read and a write offered in the first cycle,
+    // both accepted at the second clock edge
     task first_access(int slot_next);
       longint unsigned release_cycle;
       bit [31:0] id;
@@ -1415,10 +1414,10 @@ package ssn_top_tb_pkg;
       check(read_resp == RESP_OKAY && id == SSN_ID,
             $sformatf("first read after reset: ID 0x%08h response %0d", id, read_resp));
       check(write_resp == RESP_OKAY, "first write after reset refused");
-      check(axil.last_ar_cycle - release_cycle <= 2,
+      check(axil.last_ar_cycle - release_cycle == 2,
             $sformatf("read after reset accepted %0d edges after release", axil.last_ar_cycle -
                       release_cycle));
-      check(axil.last_aw_cycle - release_cycle <= 2,
+      check(axil.last_aw_cycle - release_cycle == 2,
             $sformatf("write after reset accepted %0d edges after release", axil.last_aw_cycle -
                       release_cycle));
     endtask
