@@ -456,10 +456,10 @@ def main():
         # offset), measured on the noise-free waveform. The specification's SNR bound
         # holds where it stays 12 dB below the noise.
         t0 = start + d.cp_len - min(opts.backoff, d.cp_len)
+        # The CFO is taken out first, as the block's feeders remove it before the
+        # transform, so a burst's offset alone never moves it off the true SNR
         clean = info["clean"][:, t0:t0 + d.nfft]
-        if drift is not None:
-            # Held to the true SNR, so the CFO that the block removes is taken out first
-            clean = clean * np.exp(-2j * np.pi * ch.cfo * np.arange(t0, t0 + d.nfft))[None, :]
+        clean = clean * np.exp(-2j * np.pi * ch.cfo * np.arange(t0, t0 + d.nfft))[None, :]
         clean = np.fft.fft(clean, axis=1) / np.sqrt(d.nfft)
         empty = rx.preamble_empty(d.nfft)
         leak = float(np.mean(np.abs(clean[:, tx.carrier_bins(d.nfft)[empty] % d.nfft]) ** 2))
