@@ -833,7 +833,8 @@ full scale. These levels are computed from the rule, not measured.
 once per antenna and symbol, whose I or Q had to be saturated.
 For a burst killed in the chain by an abort or a timeout, ``noise`` and
 ``sat_count`` hold what was measured before the kill, and nothing more is
-defined for them.
+defined for them, except that a killed burst without pilot terms follows the
+rule for such bursts below.
 
 ``noise`` is the channel noise ``N`` per carrier and antenna, and ``snr_db``
 is ``10·log10(S/N)`` with ``S`` the mean of ``|H_a(k)|^2`` over the burst's
@@ -866,7 +867,8 @@ units for ``L > 0``. The correction rounds to zero from ``L`` = 344 (21.5 dB)
 on. Both figures are independent of the coefficient sets. ``T`` is at most
 280 terms per symbol for at most 255 symbols, which its 17 bits hold.
 
-A burst without pilots reports 0 for both. Otherwise ``Q`` of zero reports
+A burst without pilot terms (``T`` = 0, also one killed after its preamble
+and before its first data symbol) reports 0 for both. Otherwise ``Q`` of zero reports
 ``noise`` 0 and ``snr_db`` 32767, and ``L <= 0`` (no pilot power above the
 noise) reports ``snr_db`` -32768 with the computed ``noise``. ``noise``
 saturates whenever ``Q/C`` exceeds 65535. The FFT's block scaling keeps the
