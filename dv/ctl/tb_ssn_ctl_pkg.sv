@@ -186,6 +186,7 @@ package tb_ssn_ctl_pkg;
     desc_words_t desc;
     bit stamped;
     longint unsigned stamp;
+    longint unsigned stamped_at;
     bit why_abort;
     bit why_timeout;
   } chain_t;
@@ -248,6 +249,7 @@ package tb_ssn_ctl_pkg;
     bit skew_q;
     bit slot_fault_q;
     sched_t sched[$];
+    bit sched_waited;
     bit [7:0] walk_seq;
     bit [7:0] walk_prev;
     bit walk_armed;
@@ -313,6 +315,7 @@ package tb_ssn_ctl_pkg;
       sched.delete();
       walk_seq = 0;
       walk_prev = 0;
+      sched_waited = 0;
       walk_armed = 0;
       walk_deadline = 0;
       slot_next_pulse = 0;
@@ -486,7 +489,7 @@ package tb_ssn_ctl_pkg;
       stamp_action = 0;
       if (sched.size() != 0 && sched[0].pushed < c.cycle) begin
         if (!in_chain(sched[0].seq)) stamp_action = 1;
-        else if ($signed(time_q.count - sched[0].last) >= 0) stamp_action = 2;
+        else if ($signed(time_q.count - sched[0].last) > 0) stamp_action = 2;
       end
 
       // Outputs during this cycle
@@ -685,9 +688,14 @@ package tb_ssn_ctl_pkg;
       end
       if (stamp_action == 2) begin
         int i = chain_index(sched[0].seq);
+        // A burst that waited for its last sample counts from the sample's port
+        // cycle, three cycles before its count reaches the controller
         chain[i].stamped = 1;
-        chain[i].stamp   = c.cycle;
+        chain[i].stamped_at = c.cycle;
+        chain[i].stamp = sched_waited ? c.cycle - 3 : c.cycle;
       end
+      sched_waited = sched.size() != 0 && sched[0].pushed < c.cycle && stamp_action == 0 &&
+          in_chain(sched[0].seq);
       if (stamp_action != 0) void'(sched.pop_front());
 
       // Completion written
@@ -702,7 +710,7 @@ package tb_ssn_ctl_pkg;
           flags = c.trailer.flags;
           if (head.why_abort) flags[F_ABORTED] = 1;
           if (head.why_timeout) flags[F_TIMEOUT] = 1;
-          t_done   = (head.stamped && head.stamp < c.cycle) ? c.cycle - head.stamp : 0;
+          t_done   = (head.stamped && head.stamped_at < c.cycle) ? c.cycle - head.stamp : 0;
           rec.w[0] = {1'b1, 13'd0, flags, 4'(status_of(flags)), c.trailer.seq};
           rec.w[1] = {11'd0, c.trailer.iters_max, c.trailer.desc.slot};
           rec.w[2] = {8'd0, c.trailer.cw_done, c.trailer.crc_pass};
@@ -739,6 +747,7 @@ package tb_ssn_ctl_pkg;
         ch.desc = q.desc;
         ch.stamped = 0;
         ch.stamp = 0;
+        ch.stamped_at = 0;
         ch.why_abort = 0;
         ch.why_timeout = 0;
         chain.push_back(ch);

@@ -1,5 +1,5 @@
 // Burst timing and kill bits. Schedule entries from sync wait in order until
-// the sample count reaches their last sample, which stamps the cycle in a
+// the sample count passes their last sample, which stamps the cycle in a
 // table indexed by the low sequence bits (outstanding bursts never share an
 // index). The timeout walks the bursts in the chain in order and looks only at
 // the oldest one not yet killed; its stamp is registered, so a kill lands
@@ -39,6 +39,11 @@ module ssn_ctl_track
   localparam int unsigned IDX_W = (DESC_DEPTH > 1) ? $clog2(DESC_DEPTH) : 1;
   localparam int unsigned ENTRIES = 1 << IDX_W;
 
+  // The count reaches us three cycles after the sample's port cycle (ingress
+  // register, count register and our input register), so a stamp taken on
+  // the count is moved back by that much.
+  localparam int unsigned PORT_LAG = 3;
+
   logic [TIME_W-1:0] cycle_q;
   logic [ENTRIES-1:0][TIME_W-1:0] stamp_q;
   logic [ENTRIES-1:0] stamped_q;
@@ -65,6 +70,7 @@ module ssn_ctl_track
   logic sched_live;
   logic [TIME_W-1:0] sched_since;
   logic sched_arrived;
+  logic sched_waited_q;
   logic stamp;
   logic [IDX_W-1:0] stamp_idx;
   wire [$clog2(DESC_DEPTH+1)-1:0] unused_sched_count;
@@ -86,13 +92,25 @@ module ssn_ctl_track
       .count_o     (unused_sched_count)
   );
 
-  // An entry whose burst already completed is dropped unstamped
+  // An entry whose burst already completed is dropped unstamped. The count
+  // holds the sets taken, so the last sample has arrived once it exceeds the
+  // sample's index, that is once count - last - 1 is not negative.
   assign sched_live = in_chain(sched_head.seq, burst_track_done_seq_i, chain_count);
-  assign sched_since = ingress_ctl_time_i.count - sched_head.last;
+  assign sched_since = ingress_ctl_time_i.count + ~sched_head.last;
   assign sched_arrived = !sched_since[TIME_W-1];
   assign sched_pop = sched_valid && (!sched_live || sched_arrived);
   assign stamp = sched_valid && sched_live && sched_arrived;
   assign stamp_idx = sched_head.seq[IDX_W-1:0];
+
+  // An entry that waited at the head saw its sample arrive now. One that
+  // arrived on reaching the head (a burst without data) is stamped as it is.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_waited_q <= 1'b0;
+    end else begin
+      sched_waited_q <= sched_valid && sched_live && !sched_arrived;
+    end
+  end
 
   // Timeout walker
   logic [SEQ_W-1:0] walk_seq_q;
@@ -175,7 +193,7 @@ module ssn_ctl_track
 
   always_ff @(posedge clk_i) begin
     if (stamp) begin
-      stamp_q[stamp_idx] <= cycle_q;
+      stamp_q[stamp_idx] <= sched_waited_q ? cycle_q - TIME_W'(PORT_LAG) : cycle_q;
     end
   end
 
