@@ -389,12 +389,13 @@ the other fields then read 0.
 ``aborted`` or ``timeout`` when the controller killed the burst in the chain
 for that reason. Units pass a killed burst's trailer with its flags unchanged.
 
-``t_done`` starts at the cycle in which the sample count reaches the value
-that sync reported for the burst's last sample, while the burst is the oldest
-one waiting for it. For a burst without data sync reports the current count, so
-the count starts in the cycle after that report, or at the previous burst's
-last sample if that is later. A record written before its start (a burst
-killed early) has ``t_done`` 0.
+``t_done`` starts at the port cycle of the sample set whose index sync
+reported as the burst's last sample, while the burst is the oldest one waiting
+for it. The controller sees that set three cycles later. For a burst without
+data sync reports the index of the newest set it has seen, which has already
+arrived, so the count starts in the cycle after that report, or in the cycle
+after the previous burst's start is seen if that is later. A record written
+before its start is seen (a burst killed early) has ``t_done`` 0.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -718,7 +719,7 @@ With ``TIMEOUT`` nonzero, a burst whose completion is not written within
 ``TIMEOUT`` cycles after its last sample is dropped in the same way and
 completes with ``TIMEOUT``. With ``S`` the cycle in which ``t_done`` starts
 counting, the timeout fires in the first cycle ``t`` with ``t >= S + TIMEOUT``
-and ``t >= S + 2`` in which the burst is the oldest in the chain that is not
+and ``t >= S + 2`` (``S + 5`` for a burst with data) in which the burst is the oldest in the chain that is not
 yet killed and has been so for at least one cycle. A burst becomes the oldest
 in the cycle after the one before it completes or times out, and two cycles
 after it is aborted. ``TIMEOUT`` applies as it stands in the cycle before, so

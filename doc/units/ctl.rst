@@ -81,13 +81,17 @@ pulse, and sync reads the answer at that fixed distance.
 Timing, timeouts and kill
 -------------------------
 
-Sync reports each burst's last sample count in order. The schedule queue holds
+Sync reports each burst's last sample index in order. The schedule queue holds
 these, and its head is compared with the live sample count every cycle. The
 ingress time stamp and event pulses are registered on entry, so the count
 compared here, the ``TIME`` and ``SAMPLE_COUNT`` view and the input counters
-are one cycle behind the ingress ports. When
-the count reaches it, the cycle number is stored in a stamp table indexed by
-the low bits of the sequence number. Outstanding bursts never share an index,
+are one cycle behind the ingress ports. The count holds the sets taken, so the
+last sample has arrived when the count first exceeds its index (index 3015
+arrives as the count goes to 3016). We then store the cycle number in a stamp
+table indexed by the low bits of the sequence number. The count reaches us
+three cycles after the sample's port cycle, so a burst that waited at the head
+is stored three cycles back, at the port cycle. A burst without data has
+already arrived when it reaches the head and is stored with the current cycle. Outstanding bursts never share an index,
 because there are at most ``DESC_DEPTH`` of them. ``t_done`` is the cycle
 number minus the stamp of the burst at the head of the chain, read from flops
 in the trailer's cycle.
@@ -96,8 +100,9 @@ Only the oldest burst in the chain that is not yet killed can time out
 first, so one walker checks one burst at a time. Its stamp is registered, and
 so is the cycle number less ``TIMEOUT``, so the compare is one subtraction and
 the stamp's read and the subtraction of ``TIMEOUT`` sit in different cycles.
-The price is that a kill lands at least two cycles after the stamp and one
-cycle after the walker reaches the burst. The specification states this exactly.
+The price is that a kill lands at least two cycles after the stamp is taken
+(five after the port cycle of a waiting burst) and one cycle after the walker
+reaches the burst. The specification states this exactly.
 
 The 256 kill bits are flops. Abort and timeout set them only for sequence
 numbers in the chain, and the trailer clears its bit. The trailer's clear is

@@ -45,7 +45,12 @@ bind ssn_ctl ssn_ctl_chk #(
     .bank_set_i               (u_coef.set_q),
     .bank_bound_i             ({8'(u_coef.bound_q[1]), 8'(u_coef.bound_q[0])}),
     .bank_bind_i              (u_coef.binding),
-    .bank_bind_bank_i         (u_coef.binding_bank)
+    .bank_bind_bank_i         (u_coef.binding_bank),
+    .stamp_i                  (u_track.stamp),
+    .stamp_waited_i           (u_track.sched_waited_q),
+    .stamp_live_i             (u_track.sched_valid && u_track.sched_live),
+    .stamp_count_i            (u_track.ingress_ctl_time_i.count),
+    .stamp_last_i             (u_track.sched_head.last)
 );
 
 bind ssn_ctl ssn_ctl_coef_sva u_ctl_coef_sva (

@@ -54,7 +54,12 @@ module ssn_ctl_chk
     input logic [BANKS-1:0][SET_W-1:0] bank_set_i,
     input logic [BANKS-1:0][      7:0] bank_bound_i,
     input logic                        bank_bind_i,
-    input logic                        bank_bind_bank_i
+    input logic                        bank_bind_bank_i,
+    input logic                        stamp_i,
+    input logic                        stamp_waited_i,
+    input logic                        stamp_live_i,
+    input logic [ TIME_W-1:0]          stamp_count_i,
+    input logic [ TIME_W-1:0]          stamp_last_i
 );
 
   logic [SEQ_W-1:0] queued;
@@ -221,6 +226,15 @@ module ssn_ctl_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    32'(bank_bound_i[0]) <= DESC_DEPTH && 32'(bank_bound_i[1]) <= DESC_DEPTH)
   else $error("bank binding count above %0d", DESC_DEPTH);
+
+  // Last-sample stamp. The count moves by at most one a cycle, so a burst
+  // that waited at the head is stamped exactly when the count first exceeds
+  // its last sample's index.
+  stamp_on_arrival :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   stamp_waited_i && stamp_live_i |->
+                   stamp_i == (stamp_count_i == stamp_last_i + 1'b1))
+  else $error("stamp %0d at count %0d for last sample %0d", stamp_i, stamp_count_i, stamp_last_i);
 
   logic unused_ok;
   assign unused_ok = ctl_chest_coef_we_o;
