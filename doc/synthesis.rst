@@ -52,7 +52,8 @@ The figures below are from one run of ``make synth`` at its default settings
 on commit ``1201f42``, the tree with the deinterleaver's output queue and
 rebuilt issue path and the decoder's reset lift sizes. The other units' RTL
 is that of commit ``99a248d``, and their rows are the same as in the runs
-on that tree to the last digit. Slacks are
+on that tree to the last digit, except ``ssn_ctl``, which had 28,349 cells
+and 9.5 ps between registers there. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
@@ -169,8 +170,8 @@ the whole die and less repair, and every unit was built to just meet its own
 estimate, so a path that a unit meets by a few ps can miss by over 100 ps
 there.
 
-Two runs on commit ``2a3066d``, the tree before the pilot unit's bin fix,
-were the attempts at the clock with the shared multiplier. At the default
+Two runs of ``make synth`` on commit ``2a3066d``, the tree before the pilot
+unit's bin fix, were the attempts at the clock with the shared multiplier. At the default
 settings the whole design missed by 167 ps on the same product. With a tenth
 of the period kept in each unit for the wires across the die (a
 ``SYNTH_FIGURES`` setting described on the Tools page) it also missed by
@@ -179,7 +180,7 @@ the whole design missed by 92 to 145 ps over the runs of the unit boundary
 work (-117 ps in the last one), so the new structure has not closed the
 clock by this figure, and the miss stays listed on the Status page.
 
-One run at high effort was made on the same tree,
+One run at high effort was made on commit ``1201f42``,
 ``make synth SYNTH_EFFORT=high`` with ``SYNTH_THREADS=3``. It took 7.6
 minutes of wall time (836 CPU seconds, 3.9 GB), against 1.9 minutes for the
 medium run above, both on a machine that also ran a unit's layout and other
@@ -189,7 +190,7 @@ the clock by 100 ps, on the pilot unit's turn product
 (``u_pilot/out_pilot_q`` to ``u_out_turn.lo_q``), and three module estimates
 missed between registers: ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps)
 and ``ssn_ingress`` (-4.4 ps). It has 25,701 fewer cells than the medium
-run, most of them in ``ssn_chest`` (266,337 against 278,482).
+run, about half of them in ``ssn_chest`` (266,337 against 278,482).
 
 .. list-table::
    :header-rows: 1
@@ -316,8 +317,7 @@ whole-design row.
 
 The deinterleaver's own estimate now has 0.8 ps, on its symbol walk
 (``j_q`` into the group context ``ctx_q``), not on the chunk pick. A timing
-of the pick by hand (``report_checks`` on the same netlist, not a make
-target) gave 266.6 ps or more into the pick's registers and 322.6 ps or more
+of the pick by hand on the same netlist (not a make target) gave 266.6 ps or more into the pick's registers and 322.6 ps or more
 from the issue stage into the rows' registers.
 
 Every unit meets the clock by its own estimate. The timing of the whole unit
@@ -700,7 +700,8 @@ the tree of commit ``4d7a143``, before the chest's products moved to
 ``ssn_mul``, we synthesized ``ssn_chest`` alone at high effort as a check,
 and it still missed by 101 ps (against 185 ps at medium effort, with
 ``ssn_chest_ant`` kept as a module in both runs). Effort alone did not close
-the chest there, and no high-effort run is recorded on the current RTL.
+the chest there. In the high-effort run of the whole design on commit
+``1201f42`` the chest's own estimate missed by 7.2 ps.
 
 Storage
 -------
