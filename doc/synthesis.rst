@@ -171,8 +171,9 @@ estimate, so a path that a unit meets by a few ps can miss by over 100 ps
 there.
 
 Two runs of ``make synth`` on commit ``2a3066d``, the tree before the pilot
-unit's bin fix, were the attempts at the clock with the shared multiplier. At the default
-settings the whole design missed by 167 ps on the same product. With a tenth
+unit's bin fix, were the attempts at the clock with the shared multiplier.
+At the default settings the whole design missed by 167 ps on the same
+product. With a tenth
 of the period kept in each unit for the wires across the die (a
 ``SYNTH_FIGURES`` setting described on the Tools page) it also missed by
 167 ps, on the same product in the other lane, for 730 um² more. Before it
@@ -317,8 +318,9 @@ whole-design row.
 
 The deinterleaver's own estimate now has 0.8 ps, on its symbol walk
 (``j_q`` into the group context ``ctx_q``), not on the chunk pick. A timing
-of the pick by hand on the same netlist (not a make target) gave 266.6 ps or more into the pick's registers and 322.6 ps or more
-from the issue stage into the rows' registers.
+of the pick by hand on the same netlist (not a make target) gave 266.6 ps
+or more into the pick's registers and 322.6 ps or more from the issue stage
+into the rows' registers.
 
 Every unit meets the clock by its own estimate. The timing of the whole unit
 misses in ``ssn_chest`` (-101 ps, a window register into the first stage of a
