@@ -769,10 +769,10 @@ its own folder, ``$(BUILD)/pnr/<unit>``, with the synthesis, the flow's
 results, logs and reports, and the equivalence run.
 
 After the last unit, ``pnr/pnr_table.py`` reads the flow's reports and prints
-one row per unit, followed by the failing paths of every unit that misses. The
-table script stops with an error where a report, or a line that it needs, is
-missing or does not parse. ``make pnr`` fails when any unit misses one of these
-criteria:
+one row per unit, followed by the failing paths of every unit that misses. A
+unit whose report, or a line that it needs, is missing or does not parse gets
+a report error in its row, and the target fails after the table. ``make pnr``
+also fails when any unit misses one of these criteria:
 
 .. list-table::
    :header-rows: 1
