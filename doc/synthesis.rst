@@ -840,15 +840,9 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The figures of nine units come from one call of ``make pnr`` over all
-eleven units, ``make pnr PNR_JOBS=3 PNR_CORES=2``, on the RTL of commit
-``86172f5``, the tree with every product on ``ssn_mul`` and the pilot unit's
-bin fix. Their RTL has not changed since. The deinterleaver and the decoder
-changed after it (the output queue and the issue path of ``ssn_deint``, the
-reset lift sizes of ``ssn_ldpc``), and their rows come from
-``make pnr PNR_UNITS=ssn_deint PNR_CORES=2`` on commit ``1201f42`` and
-``make pnr PNR_UNITS=ssn_ldpc PNR_CORES=2`` on a tree whose decoder RTL is
-that of ``1201f42``. Every unit met all five criteria in its run.
+The figures come from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over
+all eleven units on commit ``30f3116``, whose RTL is that of ``1201f42``.
+Every unit met all five criteria.
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
 are in ps, from the extracted parasitics of the routed layout. Layout time is
@@ -880,8 +874,8 @@ gives the wall time of the proof.
      - 11.3
      - 0
      - 0
-     - proved (38 s)
-     - 1.0
+     - proved (29 s)
+     - 0.6
      - 0.43
    * - ``ssn_demap``
      - 49,104
@@ -892,9 +886,9 @@ gives the wall time of the proof.
      - 10.3
      - 0
      - 0
-     - proved (49 s)
-     - 2.5
-     - 0.78
+     - proved (44 s)
+     - 1.4
+     - 0.77
    * - ``ssn_ingress``
      - 29,820
      - 9,492
@@ -904,8 +898,8 @@ gives the wall time of the proof.
      - 4.8
      - 0
      - 0
-     - proved (22 s)
-     - 1.2
+     - proved (13 s)
+     - 0.8
      - 0.60
    * - ``ssn_ctl``
      - 33,872
@@ -916,8 +910,8 @@ gives the wall time of the proof.
      - 12.4
      - 0
      - 0
-     - proved (17 s)
-     - 1.5
+     - proved (14 s)
+     - 1.1
      - 0.62
    * - ``ssn_pilot``
      - 65,140
@@ -928,8 +922,8 @@ gives the wall time of the proof.
      - 0.9
      - 0
      - 0
-     - proved (88 s)
-     - 3.8
+     - proved (76 s)
+     - 1.9
      - 1.01
    * - ``ssn_eq``
      - 94,607
@@ -940,9 +934,9 @@ gives the wall time of the proof.
      - 4.3
      - 0
      - 0
-     - proved (121 s)
-     - 5.8
-     - 1.32
+     - proved (61 s)
+     - 2.6
+     - 1.34
    * - ``ssn_fft``
      - 113,361
      - 28,685
@@ -952,9 +946,9 @@ gives the wall time of the proof.
      - 4.9
      - 0
      - 0
-     - proved (121 s)
-     - 18.6
-     - 1.66
+     - proved (52 s)
+     - 3.9
+     - 1.67
    * - ``ssn_deint``
      - 90,730
      - 15,986
@@ -964,8 +958,8 @@ gives the wall time of the proof.
      - 10.8
      - 0
      - 0
-     - proved (75 s)
-     - 5.0
+     - proved (134 s)
+     - 3.0
      - 1.46
    * - ``ssn_sync``
      - 120,125
@@ -976,21 +970,9 @@ gives the wall time of the proof.
      - 7.4
      - 0
      - 0
-     - proved (83 s)
-     - 7.8
+     - proved (364 s)
+     - 9.9
      - 1.72
-   * - ``ssn_ldpc``
-     - 161,509
-     - 38,825
-     - 191
-     - 383.2
-     - 0
-     - 5.0
-     - 0
-     - 0
-     - proved (54 s)
-     - 7.0
-     - 2.83
    * - ``ssn_chest``
      - 336,281
      - 63,557
@@ -1000,9 +982,21 @@ gives the wall time of the proof.
      - 6.1
      - 0
      - 0
-     - proved (378 s)
-     - 33.4
-     - 4.80
+     - proved (417 s)
+     - 57.6
+     - 4.74
+   * - ``ssn_ldpc``
+     - 161,509
+     - 38,825
+     - 191
+     - 383.2
+     - 0
+     - 5.0
+     - 0
+     - 0
+     - proved (479 s)
+     - 38.3
+     - 2.84
 
 The latest setup path of each unit is listed below, for the margin it leaves.
 The chest's input slice is now the thinnest. The deinterleaver's issue path
