@@ -52,7 +52,8 @@ The figures below are from one run of ``make synth`` at its default settings
 on commit ``1201f42``, the tree with the deinterleaver's output queue and
 rebuilt issue path and the decoder's reset lift sizes. The other units' RTL
 is that of commit ``99a248d``, and their rows are the same as in the runs
-on that tree to the last digit. Slacks are
+on that tree to the last digit, except ``ssn_ctl``, which had 28,349 cells
+and 9.5 ps between registers there. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
@@ -169,9 +170,10 @@ the whole die and less repair, and every unit was built to just meet its own
 estimate, so a path that a unit meets by a few ps can miss by over 100 ps
 there.
 
-Two runs on commit ``2a3066d``, the tree before the pilot unit's bin fix,
-were the attempts at the clock with the shared multiplier. At the default
-settings the whole design missed by 167 ps on the same product. With a tenth
+Two runs of ``make synth`` on commit ``2a3066d``, the tree before the pilot
+unit's bin fix, were the attempts at the clock with the shared multiplier.
+At the default settings the whole design missed by 167 ps on the same
+product. With a tenth
 of the period kept in each unit for the wires across the die (a
 ``SYNTH_FIGURES`` setting described on the Tools page) it also missed by
 167 ps, on the same product in the other lane, for 730 um² more. Before it
@@ -179,7 +181,7 @@ the whole design missed by 92 to 145 ps over the runs of the unit boundary
 work (-117 ps in the last one), so the new structure has not closed the
 clock by this figure, and the miss stays listed on the Status page.
 
-One run at high effort was made on the same tree,
+One run at high effort was made on commit ``1201f42``,
 ``make synth SYNTH_EFFORT=high`` with ``SYNTH_THREADS=3``. It took 7.6
 minutes of wall time (836 CPU seconds, 3.9 GB), against 1.9 minutes for the
 medium run above, both on a machine that also ran a unit's layout and other
@@ -189,7 +191,7 @@ the clock by 100 ps, on the pilot unit's turn product
 (``u_pilot/out_pilot_q`` to ``u_out_turn.lo_q``), and three module estimates
 missed between registers: ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps)
 and ``ssn_ingress`` (-4.4 ps). It has 25,701 fewer cells than the medium
-run, most of them in ``ssn_chest`` (266,337 against 278,482).
+run, about half of them in ``ssn_chest`` (266,337 against 278,482).
 
 .. list-table::
    :header-rows: 1
@@ -316,9 +318,9 @@ whole-design row.
 
 The deinterleaver's own estimate now has 0.8 ps, on its symbol walk
 (``j_q`` into the group context ``ctx_q``), not on the chunk pick. A timing
-of the pick by hand (``report_checks`` on the same netlist, not a make
-target) gave 266.6 ps or more into the pick's registers and 322.6 ps or more
-from the issue stage into the rows' registers.
+of the pick by hand on the same netlist (not a make target) gave 266.6 ps
+or more into the pick's registers and 322.6 ps or more from the issue stage
+into the rows' registers.
 
 Every unit meets the clock by its own estimate. The timing of the whole unit
 misses in ``ssn_chest`` (-101 ps, a window register into the first stage of a
@@ -700,7 +702,8 @@ the tree of commit ``4d7a143``, before the chest's products moved to
 ``ssn_mul``, we synthesized ``ssn_chest`` alone at high effort as a check,
 and it still missed by 101 ps (against 185 ps at medium effort, with
 ``ssn_chest_ant`` kept as a module in both runs). Effort alone did not close
-the chest there, and no high-effort run is recorded on the current RTL.
+the chest there. In the high-effort run of the whole design on commit
+``1201f42`` the chest's own estimate missed by 7.2 ps.
 
 Storage
 -------
@@ -766,10 +769,10 @@ its own folder, ``$(BUILD)/pnr/<unit>``, with the synthesis, the flow's
 results, logs and reports, and the equivalence run.
 
 After the last unit, ``pnr/pnr_table.py`` reads the flow's reports and prints
-one row per unit, followed by the failing paths of every unit that misses. The
-table script stops with an error where a report, or a line that it needs, is
-missing or does not parse. ``make pnr`` fails when any unit misses one of these
-criteria:
+one row per unit, followed by the failing paths of every unit that misses. A
+unit whose report, or a line that it needs, is missing or does not parse gets
+a report error in its row, and the target fails after the table. ``make pnr``
+also fails when any unit misses one of these criteria:
 
 .. list-table::
    :header-rows: 1
@@ -837,15 +840,9 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The figures of nine units come from one call of ``make pnr`` over all
-eleven units, ``make pnr PNR_JOBS=3 PNR_CORES=2``, on the RTL of commit
-``86172f5``, the tree with every product on ``ssn_mul`` and the pilot unit's
-bin fix. Their RTL has not changed since. The deinterleaver and the decoder
-changed after it (the output queue and the issue path of ``ssn_deint``, the
-reset lift sizes of ``ssn_ldpc``), and their rows come from
-``make pnr PNR_UNITS=ssn_deint PNR_CORES=2`` on commit ``1201f42`` and
-``make pnr PNR_UNITS=ssn_ldpc PNR_CORES=2`` on a tree whose decoder RTL is
-that of ``1201f42``. Every unit met all five criteria in its run.
+The figures come from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over
+all eleven units on commit ``30f3116``, whose RTL is that of ``1201f42``.
+Every unit met all five criteria.
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
 are in ps, from the extracted parasitics of the routed layout. Layout time is
@@ -877,8 +874,8 @@ gives the wall time of the proof.
      - 11.3
      - 0
      - 0
-     - proved (38 s)
-     - 1.0
+     - proved (29 s)
+     - 0.6
      - 0.43
    * - ``ssn_demap``
      - 49,104
@@ -889,9 +886,9 @@ gives the wall time of the proof.
      - 10.3
      - 0
      - 0
-     - proved (49 s)
-     - 2.5
-     - 0.78
+     - proved (44 s)
+     - 1.4
+     - 0.77
    * - ``ssn_ingress``
      - 29,820
      - 9,492
@@ -901,8 +898,8 @@ gives the wall time of the proof.
      - 4.8
      - 0
      - 0
-     - proved (22 s)
-     - 1.2
+     - proved (13 s)
+     - 0.8
      - 0.60
    * - ``ssn_ctl``
      - 33,872
@@ -913,8 +910,8 @@ gives the wall time of the proof.
      - 12.4
      - 0
      - 0
-     - proved (17 s)
-     - 1.5
+     - proved (14 s)
+     - 1.1
      - 0.62
    * - ``ssn_pilot``
      - 65,140
@@ -925,8 +922,8 @@ gives the wall time of the proof.
      - 0.9
      - 0
      - 0
-     - proved (88 s)
-     - 3.8
+     - proved (76 s)
+     - 1.9
      - 1.01
    * - ``ssn_eq``
      - 94,607
@@ -937,9 +934,9 @@ gives the wall time of the proof.
      - 4.3
      - 0
      - 0
-     - proved (121 s)
-     - 5.8
-     - 1.32
+     - proved (61 s)
+     - 2.6
+     - 1.34
    * - ``ssn_fft``
      - 113,361
      - 28,685
@@ -949,9 +946,9 @@ gives the wall time of the proof.
      - 4.9
      - 0
      - 0
-     - proved (121 s)
-     - 18.6
-     - 1.66
+     - proved (52 s)
+     - 3.9
+     - 1.67
    * - ``ssn_deint``
      - 90,730
      - 15,986
@@ -961,8 +958,8 @@ gives the wall time of the proof.
      - 10.8
      - 0
      - 0
-     - proved (75 s)
-     - 5.0
+     - proved (134 s)
+     - 3.0
      - 1.46
    * - ``ssn_sync``
      - 120,125
@@ -973,21 +970,9 @@ gives the wall time of the proof.
      - 7.4
      - 0
      - 0
-     - proved (83 s)
-     - 7.8
+     - proved (364 s)
+     - 9.9
      - 1.72
-   * - ``ssn_ldpc``
-     - 161,509
-     - 38,825
-     - 191
-     - 383.2
-     - 0
-     - 5.0
-     - 0
-     - 0
-     - proved (54 s)
-     - 7.0
-     - 2.83
    * - ``ssn_chest``
      - 336,281
      - 63,557
@@ -997,9 +982,21 @@ gives the wall time of the proof.
      - 6.1
      - 0
      - 0
-     - proved (378 s)
-     - 33.4
-     - 4.80
+     - proved (417 s)
+     - 57.6
+     - 4.74
+   * - ``ssn_ldpc``
+     - 161,509
+     - 38,825
+     - 191
+     - 383.2
+     - 0
+     - 5.0
+     - 0
+     - 0
+     - proved (479 s)
+     - 38.3
+     - 2.84
 
 The latest setup path of each unit is listed below, for the margin it leaves.
 The chest's input slice is now the thinnest. The deinterleaver's issue path
