@@ -80,6 +80,26 @@ STIMULI = {
         "corrupt": [0, 2],
         "guard": 0,
     },
+    # The same switches at lifting sizes the lane builds accept: at 96 lanes
+    # Z=96 then Z=48 and back, at 192 lanes Z=192 then Z=96 and Z=48 then Z=192
+    "nonconv_switch_lanes96": {
+        "desc": ["nsym=4 qam=256 z=96 kb=10 ncw=1 e=18432 iters=16",
+                 "nsym=4 qam=16 z=48 kb=6 ncw=11 e=384 iters=10",
+                 "nsym=4 qam=64 z=48 kb=9 ncw=4 e=2400 iters=16",
+                 "nsym=4 qam=256 z=96 kb=8 ncw=3 e=3840 iters=10"],
+        "corrupt": [0, 2],
+        "guard": 0,
+        "lanes": 96,
+    },
+    "nonconv_switch_lanes192": {
+        "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=16",
+                 "nsym=4 qam=16 z=96 kb=8 ncw=9 e=960 iters=10",
+                 "nsym=4 qam=64 z=48 kb=9 ncw=4 e=2400 iters=16",
+                 "nsym=4 qam=256 z=192 kb=8 ncw=3 e=3840 iters=10"],
+        "corrupt": [0, 2],
+        "guard": 0,
+        "lanes": 192,
+    },
     # Noise instead of random bits: a rate-5/6 burst at 10 dB, framing only,
     # then at once a burst at 30 dB and another lifting size
     "nonconv_lowsnr": {
@@ -213,12 +233,39 @@ def completion_search(lanes, lookahead, max_nsym=40):
     return found
 
 
+def check_switch(name, stimulus, descs, summary):
+    """Every burst meant not to converge runs to its cap in the model, and a burst
+    at another lifting size follows it at once."""
+    stuck = sorted(set(stimulus.get("corrupt", [])) | set(stimulus.get("undecodable", {})))
+    if not stuck:
+        raise SystemExit(f"{name}: no burst is meant to run to its cap")
+    if stimulus.get("guard", 1) != 0:
+        raise SystemExit(f"{name}: the bursts are {stimulus.get('guard', 1)} symbols apart, not back to back")
+    models = {burst["seq"]: burst.get("model", {}) for burst in summary["bursts"]}
+    for seq in stuck:
+        d = descs[seq]
+        if seq + 1 >= len(descs):
+            raise SystemExit(f"{name}: no burst follows burst {seq}")
+        following = descs[seq + 1]
+        if following.z == d.z:
+            raise SystemExit(f"{name}: burst {seq + 1} keeps Z={d.z}")
+        iters = models[seq].get("fixed_iters", [])
+        if len(iters) != d.ncw or any(count != d.iters for count in iters):
+            raise SystemExit(f"{name}: burst {seq} ran {iters} iterations in the model, expected its cap "
+                             f"{d.iters} on each of {d.ncw} codewords")
+        print(f"{name}: burst {seq} runs its cap of {d.iters} at Z={d.z}, burst {seq + 1} follows at "
+              f"once at Z={following.z}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("name", choices=sorted(STIMULI))
     parser.add_argument("--seed", type=int, default=int(os.environ.get("SSN_SEED", "1")))
     parser.add_argument("--snr", type=float, default=30.0)
     parser.add_argument("--llr-w", type=int, default=None, help="LLR width of the build, if not the stimulus's own")
+    parser.add_argument("--switch", action="store_true",
+                        help="require every burst that must not converge to run its cap and be "
+                             "followed at once by another lifting size")
     opts = parser.parse_args()
     stimulus = STIMULI[opts.name]
     lanes = stimulus.get("lanes", 384)
@@ -289,6 +336,8 @@ def main():
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
         elif not all(model["fixed_ok"]):
             raise SystemExit(f"burst {seq}: the model receiver did not decode it: {model}")
+    if opts.switch:
+        check_switch(opts.name, stimulus, descs, summary)
     print(f"{opts.name}: {len(texts)} bursts, model receiver as planned")
     return 0
 
