@@ -1444,13 +1444,12 @@ tests that run it on each shipped build whose parameters change the hardware
 behind it. ``NANT`` changes everything up to the equalizer and the antenna
 control, ``LLR_W`` the demapper, deinterleaver and decoder, ``LANES`` the
 deinterleaver buffers, the decoder and its codeword groups, and
-``DESC_DEPTH`` the queues and credits. A feature that no parameter changes,
-such as the coefficient loader (``top_ctl_coef_timeout``), runs on the default
-build only. Every test drives ``m_axis_tready`` with random stalls and checks
-``BUILD``, so payload backpressure and the build register run on every build.
-Every test also starts with a reset and a read and a write in the first cycle
-after it, but the resets in mid-traffic (``top_reset``, ``top_ctl_reset``) run
-on the default build only.
+``DESC_DEPTH`` the queues and credits. A feature that no parameter changes
+runs on the default build only. Every test drives ``m_axis_tready`` with random
+stalls and checks ``BUILD``, so payload backpressure and the build register run
+on every build. Every test also starts with a reset and a read and a write in
+the first cycle after it. The resets in mid-traffic (``top_reset``,
+``top_ctl_reset``) run on every shipped build.
 
 Tests of the long tier are marked (long). The Status page says which of them
 have run on the current RTL. ``build_lanes96_llr5`` runs on a build with 96
@@ -1554,6 +1553,14 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_qpsk``, ``top_formats``, ``top_qam64``, ``top_b2b_max``
      - ``rand_ant1`` (QPSK, 256), ``rand_long_ant1`` (all, long)
      - ``top_nant4_ant3`` (QPSK, 16), ``rand_long_ant4`` (all, long)
+   * - A coefficient load while a burst is in flight
+     - ``top_ctl_coef_timeout``
+     - ``build_ant1_coef_in_flight`` (long)
+     - ``build_ant4_coef_in_flight`` (long)
+   * - Reset in mid-traffic
+     - ``top_reset``, ``top_ctl_reset``
+     - ``build_ant1_reset``, ``build_ant1_ctl_reset`` (long)
+     - ``build_ant4_reset``, ``build_ant4_ctl_reset`` (long)
 
 .. list-table:: Demapper to decoder on the LLR and lane builds
    :header-rows: 1
@@ -1629,10 +1636,18 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``build_lanes192`` (long)
    * - A codeword that never converges, then at once another lifting size
      - ``dec_nonconv_switch``
-     - None
-     - None
-     - ``build_lanes96_small`` (one symbol apart, long)
-     - ``build_lanes192_small`` (one symbol apart, long)
+     - ``build_llr5_nonconv_switch`` (384 then 48, 96 then 192, long)
+     - ``build_llr7_nonconv_switch`` (384 then 48, 96 then 192, long)
+     - ``build_lanes96_nonconv_switch`` (96 then 48, 48 then 96, long),
+       ``build_lanes96_small`` (one symbol apart, long)
+     - ``build_lanes192_nonconv_switch`` (192 then 96, 48 then 192, long),
+       ``build_lanes192_small`` (one symbol apart, long)
+   * - Reset in mid-traffic
+     - ``top_reset``, ``top_ctl_reset``
+     - ``build_llr5_reset``, ``build_llr5_ctl_reset`` (long)
+     - ``build_llr7_reset``, ``build_llr7_ctl_reset`` (long)
+     - ``build_lanes96_reset``, ``build_lanes96_ctl_reset`` (long)
+     - ``build_lanes192_reset``, ``build_lanes192_ctl_reset`` (long)
 
 .. list-table:: Queues on the depth builds
    :header-rows: 1
@@ -1661,6 +1676,10 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``top_ctl_regs``, ``top_ctl_full``
      - ``top_ctl_credit4``
      - ``top_ctl_credit32``
+   * - Reset in mid-traffic
+     - ``top_reset``, ``top_ctl_reset``
+     - ``build_depth4_reset``, ``build_depth4_ctl_reset`` (long)
+     - ``build_depth32_reset``, ``build_depth32_ctl_reset`` (long)
 
 Shared multiplier
 -----------------
@@ -2146,16 +2165,23 @@ Corner cases of the requirements
    * - A codeword that never converges, followed at once by a burst at another
        lifting size
      - ``dec_nonconv_switch`` (CI, Z=384 then Z=48, and Z=96 then Z=192),
-       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long), all on
-       the default build
+       ``dec_nonconv_switch_long`` and ``dec_nonconv_lowsnr`` (long) on the
+       default build. The same switches on 5- and 7-bit LLRs
+       (``build_llr5_nonconv_switch``, ``build_llr7_nonconv_switch``), Z=96
+       then Z=48 and back on 96 lanes (``build_lanes96_nonconv_switch``), and
+       Z=192 then Z=96 and Z=48 then Z=192 on 192 lanes
+       (``build_lanes192_nonconv_switch``), all long
    * - A coefficient load posted while a burst is in flight
-     - ``top_ctl_coef_timeout`` (CI), ``top_ctl_coef_timeout_long`` (long),
-       both on the default build
+     - ``top_ctl_coef_timeout`` (CI) and ``top_ctl_coef_timeout_long`` (long)
+       on the default build, ``build_ant1_coef_in_flight`` and
+       ``build_ant4_coef_in_flight`` (long) on one and four antennas
    * - Each reset alone, in mid-traffic, and an access in the first cycle
        after it ends
      - Every test for the reset that starts it, on every build.
        ``top_reset`` and ``top_ctl_reset`` (CI) and ``top_ctl_reset_long``
-       (long) in mid-traffic, on the default build
+       (long) in mid-traffic on the default build, and the same resets
+       (``build_*_reset`` and ``build_*_ctl_reset``, long) on every other
+       shipped build
 
 Decisions in the model
 ----------------------
