@@ -251,16 +251,18 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * When four data symbols are released together, the decoder is still busy
   as the later symbols arrive: at the end of a burst with a lookahead of 3
   and at the start of a burst with a lookahead of 0. The deinterleaver then
-  holds the demapper for free pool columns, for up to 33 groups at 96 lanes.
-  No LLR bound applies to those symbols, or they have at least one symbol
-  time to spare, and the next burst's first symbol finds the decoder idle
-  (independent paper review, not a test). At 96 lanes with the smallest
-  codewords filling the last four symbols and a lookahead of 3, the time
-  from the last sample to the completion is estimated at about 25,000
-  cycles. The specification's 12,000 cycles are stated at Z=384, where the
-  worst case measured is 11,537 (``dec_worst_cpl_lookahead3``), but the
-  testbench's ``+bound_every_burst`` holds every burst to 12,000, so no
-  test runs that 96-lane case.
+  holds the demapper for free pool columns, for up to 33 groups at 96 lanes,
+  and the completion comes late. At 96 lanes with the smallest codewords as
+  random bits filling the last four symbols at a lookahead of 3 (33 groups
+  after the last sample), the last sample to the completion takes 26,061
+  cycles, and filling the first four at a lookahead of 0 (32 groups) takes
+  8,150 cycles. Every bounded symbol still meets the LLR bound (2,737 cycles
+  at most), payload and completion are exact, and the decoder keeps its
+  pace (``build_lanes96_tail``, ``build_lanes96_head`` in the long tier,
+  both simulators). The specification states its 12,000 cycles at Z=384,
+  which the 96-lane build does not take, so those tests report the time
+  without a bound. At Z=384 the worst case measured is 11,537 cycles
+  (``dec_worst_cpl_lookahead3``).
 * The pool's 104 columns hold every group in flight while the decoder keeps
   pace, 100 at most (``deint_pool_budget``). If the first group of a symbol
   had to wait for a decode, 150 would be needed at 96 lanes, and the
@@ -291,6 +293,19 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * ``noise`` keeps its unit of 256 squared FFT output units and saturates at
   65535, which the FFT's scaling rule allows only below about 4.4 dB SNR
   (computed, not measured). ``snr_db`` does not use it.
+* ``noise`` falls one unit short of ``round(Q/C)`` where the quotient is
+  large: on burst 7 of ``eq_ant2`` (one antenna of two, 512 points, near
+  7 dB) it reads 14,632 for 14,632.67, 14,004 for 14,004.78 and 16,852 for
+  16,852.63 at seeds 1 to 3, a quotient about 3e-5 low, in both simulators.
+  The equalizer forms the quotient from a truncated mantissa of ``Q`` times
+  the reciprocal of ``C`` from its Newton step, which is not exact, and the
+  specification asks for the exact quotient. Every smaller report of
+  the equalizer tests is exact, and ``snr_db`` does not use ``noise``.
+  ``eq_ant2`` is a listed failure.
+* A burst killed after its preamble and before its first data symbol has no
+  pilot terms and reports 0 for ``noise`` and ``snr_db`` by the
+  specification's rule, but no test kills a burst in that gap. The tests
+  check the rule on bursts killed before their preamble.
 * At 10 dB on a two-path Rayleigh burst of the SNR scenario the CFO misses
   the specification's ±0.005 subcarrier bound in the floating-point receiver
   (-179 against a tolerance of 110, in 2^-24 cycles per sample) and in the
