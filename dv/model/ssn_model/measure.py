@@ -111,3 +111,44 @@ def fields(ports, desc, starts, cfo, backoff=rx.BACKOFF):
     if not noise_known:
         noise_lo = noise_hi = -1
     return noise_lo, noise_hi, min(min(sure), FIELD_MAX), min(max(maybe), FIELD_MAX)
+
+
+# Standard deviation of snr_db in dB by antennas and FFT size, then SNR, with four data
+# symbols, as the specification's table gives it
+SNR_SPREAD_DB = {(4, 1024): {0: 0.31, 10: 0.13, 20: 0.11, 30: 0.11},
+                 (2, 1024): {0: 0.44, 10: 0.19, 20: 0.15, 30: 0.15},
+                 (1, 1024): {0: 0.62, 10: 0.26, 20: 0.22, 30: 0.21},
+                 (1, 512): {0: 0.88, 10: 0.37, 20: 0.31, 30: 0.30}}
+# The table rounds to 0.01 dB
+SPREAD_ROUNDING_DB = 0.005
+SPREAD_CONFIDENCE = 0.999
+
+
+def spread_formula_db(antennas, nfft, snr_db, nsym=4):
+    """The specification's formula for the standard deviation of snr_db."""
+    rho = 10 ** (snr_db / 10)
+    used = tx.used_count(nfft)
+    pilots = antennas * nsym * used // 12
+    empty = antennas * (used // 2 - 4)
+    return 10 / np.log(10) * np.sqrt((1 + 2 * rho) / (rho ** 2 * pilots) + (1 + 1 / rho) ** 2 / empty)
+
+
+def spread_bounds(sigma_db, bursts, confidence=SPREAD_CONFIDENCE):
+    """Range of the sample standard deviation of bursts estimates whose true standard
+    deviation is sigma_db, give or take the table's rounding: the two-sided chi-square
+    interval with bursts - 1 degrees of freedom."""
+    from scipy import stats
+    dof = bursts - 1
+    tail = (1 - confidence) / 2
+    low = (sigma_db - SPREAD_ROUNDING_DB) * np.sqrt(stats.chi2.ppf(tail, dof) / dof)
+    high = (sigma_db + SPREAD_ROUNDING_DB) * np.sqrt(stats.chi2.ppf(1 - tail, dof) / dof)
+    return float(low), float(high)
+
+
+def miss_bounds(mean_db, sigma_db, bursts, limit_db=1.0, confidence=SPREAD_CONFIDENCE):
+    """Share of bursts beyond limit_db that a normal spread predicts, and the range of the
+    count of such bursts at the confidence."""
+    from scipy import stats
+    share = float(stats.norm.sf((limit_db - mean_db) / sigma_db) + stats.norm.cdf((-limit_db - mean_db) / sigma_db))
+    low, high = stats.binom.interval(confidence, bursts, share)
+    return share, int(low), int(high)
