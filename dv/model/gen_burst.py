@@ -18,6 +18,10 @@ QAM256 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=256 z=384 kb=1
 # rate 3840/5760, four codewords in four symbols
 QAM256_R23 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=4 qam=256 z=384 kb=10 ncw=4 e=5760 iters=10 coef=2"
 N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=2 e=2880 iters=10 coef=2"
+# the SNR scenario's short burst at both sizes, for the spread of the SNR report
+SPREAD = {1024: "win=256 nfft=1024 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=6000 iters=10",
+          512: "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=96 kb=10 ncw=1 e=3080 iters=10"}
+SPREAD_BURSTS = 100
 
 LEAD = 200
 RMS = 2048
@@ -35,7 +39,7 @@ TWO_PATH = {"qpsk_rayleigh": None, "rayleigh_weak_first": (-10.0, 0.0),
             "rayleigh_weak_second": (0.0, -10.0), "evm": (0.0, -3.0), "qam256_rayleigh": (0.0, -3.0)}
 
 
-def plan(name, rng):
+def plan(name, rng, count=SPREAD_BURSTS):
     """Bursts of a scenario: (descriptor, offset in window or None for no burst, channel), slot
     length and the DETECT register value."""
     off = int(rng.integers(0, 200))
@@ -122,6 +126,14 @@ def plan(name, rng):
             else:
                 ch = replace(ch, snr_db=snr)
             bursts[n] = (d, o, ch)
+        detect = 0x0010_2000
+    elif name in ("snr_spread", "snr_spread_512"):
+        # independent 0 dB AWGN bursts, each held to the floating-point receiver's report,
+        # over which the testbench measures the spread against the true SNR
+        slot_len = 128
+        text = SPREAD[512 if name == "snr_spread_512" else 1024]
+        bursts = [(d, o, replace(ch, extra={"spread": True}))
+                  for d, o, ch in listed([text] * count, 1, slot_len, 0.0, 1000, rng)]
         detect = 0x0010_2000
     elif name == "late":
         # the middle descriptor is posted after its window opened, with its burst on the air
@@ -248,12 +260,14 @@ def main():
     parser.add_argument("--lookahead", default="0",
                         help="lookahead L of each coefficient set in order of first use, comma separated; "
                              "the last value serves the sets after it")
+    parser.add_argument("--bursts", type=int, default=SPREAD_BURSTS,
+                        help="bursts of scenarios snr_spread and snr_spread_512")
     parser.add_argument("--dc", type=float, default=0.0,
                         help="DC offset on the ports from the first sample, in LSB, another phase per antenna")
     opts = parser.parse_args()
 
     rng = np.random.default_rng(opts.seed)
-    bursts, slot_len, detect = plan(opts.scenario, rng)
+    bursts, slot_len, detect = plan(opts.scenario, rng, opts.bursts)
     if opts.detect is not None:
         detect = opts.detect
     if opts.scenario == "list":
@@ -480,7 +494,9 @@ def main():
         # the SNR bound from 0 to 30 dB where the preamble's leakage stays 12 dB below the
         # noise, and there the true SNR is expected. Beyond the leakage limit the block
         # must still agree with the floating-point receiver on the same waveform.
-        if snr_claim:
+        if ch.extra.get("spread") and np.isfinite(model.get("snr_db", np.nan)):
+            snr_expected, snr_tol = model["snr_db"], 16
+        elif snr_claim:
             snr_expected, snr_tol = snr_true, 16
         elif np.isfinite(model.get("snr_db", np.nan)) and 0 <= ch.snr_db <= 30:
             snr_expected, snr_tol = model["snr_db"], 16
@@ -516,7 +532,8 @@ def main():
                       "leak_db": round(10 * np.log10(max(leak, 1e-30) / info["sigma2"]), 1),
                       "cfo_field": cfo_field, "cfo_tol": cfo_tol, "snr_tol": snr_tol / 16,
                       "noise_range": ranges[:2], "sat_range": ranges[2:],
-                      "undecodable": not check, "model": model})
+                      "undecodable": not check, "spread": bool(ch.extra.get("spread")),
+                      "model": model})
         summary_bursts.append(entry)
 
     with open(os.path.join(opts.out, "payload.txt"), "w") as f:
@@ -535,6 +552,18 @@ def main():
                "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
                              for k, s in sets.items()},
                "bursts": summary_bursts}
+    spread = [e for e in summary_bursts if e.get("spread")]
+    if spread:
+        # the specification's standard deviation for this format at 0 dB, and the range of
+        # the sample standard deviation over these bursts
+        d = bursts[0][0]
+        antennas = bin(d.ant).count("1")
+        table = measure.SNR_SPREAD_DB[(antennas, d.nfft)][int(round(bursts[0][2].snr_db))]
+        low, high = measure.spread_bounds(table, len(spread))
+        model_spread = np.std([e["model"]["snr_db"] - e["snr_true_db"] for e in spread
+                               if e["model"].get("snr_db") is not None], ddof=1)
+        summary["snr_spread"] = {"table_db": table, "low_db": low, "high_db": high,
+                                 "model_db": round(float(model_spread), 3)}
     with open(os.path.join(opts.out, "summary.json"), "w") as f:
         json.dump(summary, f, indent=1)
     print(json.dumps(summary["bursts"], default=str)[:2000])

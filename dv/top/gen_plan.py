@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import os
 
 CHANNELS = {"qpsk_rayleigh": "rayleigh", "cfo_pos": "cfo", "cfo_neg": "cfo", "fade": "fade"}
@@ -36,6 +37,12 @@ def main():
             lines.append(f"late {burst['seq']} {burst['post_at']}")
         if burst.get("hold"):
             lines.append(f"hold {burst['seq']}")
+        if burst.get("spread"):
+            lines.append(f"spread {burst['seq']} {round(burst['snr_true_db'] * 1000)}")
+    if "snr_spread" in summary:
+        # bounds of the sample standard deviation of snr_db, in 1/1000 dB
+        spread = summary["snr_spread"]
+        lines.append(f"spread_bounds {math.floor(spread['low_db'] * 1000)} {math.ceil(spread['high_db'] * 1000)}")
     with open(os.path.join(opts.dir, "plan.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")
 

@@ -275,6 +275,10 @@ package ssn_top_tb_pkg;
     longint    post_at = -1;
     longint    post_cycle = -1;
     bit        hold = 0;
+    bit        spread = 0;
+    int        snr_true_milli = 0;
+    int        snr_seen = 0;
+    bit        snr_reported = 0;
   endclass
 
   localparam int CPL_FLAG_ABORTED = 8;
@@ -318,6 +322,8 @@ package ssn_top_tb_pkg;
     bit [31:0] ant_words[][$];
     longint    mark_index[$];
     int        mark_slot[$];
+    int        spread_low_milli = -1;
+    int        spread_high_milli = -1;
 
     function new(string dir);
       this.dir = dir;
@@ -380,6 +386,13 @@ package ssn_top_tb_pkg;
             if (a >= bursts.size()) $fatal(1, "hold of burst %0d before its burst line", a);
             bursts[a].hold = 1'b1;
           end
+          "spread": begin
+            void'($sscanf(line, "%s %d %d", key, a, b));
+            if (a >= bursts.size()) $fatal(1, "spread of burst %0d before its burst line", a);
+            bursts[a].spread = 1'b1;
+            bursts[a].snr_true_milli = b;
+          end
+          "spread_bounds": void'($sscanf(line, "%s %d %d", key, spread_low_milli, spread_high_milli));
           "abort": begin
             void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
             if (a >= bursts.size()) $fatal(1, "abort of burst %0d before its burst line", a);
@@ -876,6 +889,10 @@ package ssn_top_tb_pkg;
       $display("[%0t] completion seq %0d status %0d flags 0x%02h iters_max %0d crc %0d/%0d snr %0d/16 dB cfo %0d t_done %0d noise %0d sat %0d",
                $time, seq, status, flags, iters_max, crc_pass, cw_done, snr, cfo, t_done, noise,
                sat_count);
+      if (!killed(eb)) begin
+        eb.snr_seen = snr;
+        eb.snr_reported = 1'b1;
+      end
       check(w[0][31], "completion without CPL0.VALID");
       check(seq == eb.dut_seq, $sformatf("completion seq %0d, expected %0d (burst %0d)", seq,
                                         eb.dut_seq, eb.model_seq));
@@ -1716,7 +1733,41 @@ package ssn_top_tb_pkg;
           check(all[i].done, $sformatf("burst %0d never completed", all[i].model_seq));
           cov.sample(all[i]);
         end
+      if (plan.spread_low_milli >= 0) check_snr_spread();
     endtask
+
+    // Sample standard deviation of snr_db against the true SNR over the marked bursts
+    function void check_snr_spread();
+      real error[$];
+      real sum = 0.0;
+      real mean;
+      real squares = 0.0;
+      real spread;
+      int beyond = 0;
+      int marked = 0;
+      foreach (all[i])
+        if (all[i].spread) begin
+          marked++;
+          if (all[i].snr_reported && all[i].status == int'(ST_OK))
+            error.push_back(real'(all[i].snr_seen) / 16.0 - real'(all[i].snr_true_milli) / 1000.0);
+        end
+      check(marked >= 2 && error.size() == marked,
+            $sformatf("snr spread: %0d of %0d marked bursts reported", error.size(), marked));
+      if (error.size() < 2) return;
+      foreach (error[i]) begin
+        sum += error[i];
+        if (error[i] > 1.0 || error[i] < -1.0) beyond++;
+      end
+      mean = sum / error.size();
+      foreach (error[i]) squares += (error[i] - mean) ** 2;
+      spread = $sqrt(squares / (error.size() - 1));
+      $display("snr spread: %0d bursts, standard deviation %0.3f dB (accepted %0.3f to %0.3f), mean error %0.3f dB, %0d beyond 1 dB (%0.1f %%)",
+               error.size(), spread, plan.spread_low_milli / 1000.0, plan.spread_high_milli / 1000.0,
+               mean, beyond, 100.0 * beyond / error.size());
+      check(spread >= plan.spread_low_milli / 1000.0 && spread <= plan.spread_high_milli / 1000.0,
+            $sformatf("snr spread %0.3f dB outside %0.3f to %0.3f dB", spread,
+                      plan.spread_low_milli / 1000.0, plan.spread_high_milli / 1000.0));
+    endfunction
 
     task report();
       if (INTERNAL_MONITORS)
