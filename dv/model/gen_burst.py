@@ -20,7 +20,7 @@ QAM256_R23 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=4 qam=256 z=384 k
 N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=2 e=2880 iters=10 coef=2"
 # the SNR scenario's short burst at both sizes, for the spread of the SNR report
 SPREAD = {1024: "win=256 nfft=1024 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=6000 iters=10",
-          512: "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=96 kb=10 ncw=1 e=3080 iters=10"}
+          512: "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=48 kb=6 ncw=1 e=3080 iters=10"}
 SPREAD_BURSTS = 100
 
 LEAD = 200
@@ -494,8 +494,17 @@ def main():
         # the SNR bound from 0 to 30 dB where the preamble's leakage stays 12 dB below the
         # noise, and there the true SNR is expected. Beyond the leakage limit the block
         # must still agree with the floating-point receiver on the same waveform.
-        if ch.extra.get("spread") and np.isfinite(model.get("snr_db", np.nan)):
-            snr_expected, snr_tol = model["snr_db"], 16
+        if ch.extra.get("spread") and not opts.no_check:
+            # At 0 dB the model's coarse peak now and then lands just ahead of the plateau and
+            # its fine timing misses the burst, which the block finds by its own rule. Such a
+            # burst is held to the floating-point report at the true start and CFO.
+            if np.isfinite(model.get("snr_db", np.nan)):
+                snr_expected = model["snr_db"]
+            else:
+                symbols = rx.fft_symbols(received[ants], d, start, ch.cfo, opts.backoff)
+                snr_expected = rx.estimate(symbols, d, t_taps, f_taps, sets[d.coef]["lookahead"]).snr_db
+                model["snr_db_true_start"] = round(float(snr_expected), 2)
+            snr_tol = 16
         elif snr_claim:
             snr_expected, snr_tol = snr_true, 16
         elif np.isfinite(model.get("snr_db", np.nan)) and 0 <= ch.snr_db <= 30:
@@ -560,8 +569,8 @@ def main():
         antennas = bin(d.ant).count("1")
         table = measure.SNR_SPREAD_DB[(antennas, d.nfft)][int(round(bursts[0][2].snr_db))]
         low, high = measure.spread_bounds(table, len(spread))
-        model_spread = np.std([e["model"]["snr_db"] - e["snr_true_db"] for e in spread
-                               if e["model"].get("snr_db") is not None], ddof=1)
+        model_spread = np.std([e["model"].get("snr_db", e["model"].get("snr_db_true_start")) - e["snr_true_db"]
+                               for e in spread], ddof=1)
         summary["snr_spread"] = {"table_db": table, "low_db": low, "high_db": high,
                                  "model_db": round(float(model_spread), 3)}
     with open(os.path.join(opts.out, "summary.json"), "w") as f:
