@@ -265,6 +265,122 @@ no pilots and must report 0 for both. ``top_sat_step`` drives the FFT into
 saturation on purpose. Elsewhere the scale rule keeps the bins below full
 scale, so most bursts expect a ``sat_count`` of 0.
 
+Spread of the SNR report
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+One burst says little about how far ``snr_db`` spreads, so two tests measure
+the spread over many independent AWGN bursts of four data symbols. The error
+of a burst is its report less the true SNR. Its sample standard deviation
+``s`` over ``n`` bursts passes when it lies in the two-sided 99.9 %
+chi-square range for the figure ``σ`` of the specification's table, widened
+by the table's rounding:
+
+.. math::
+
+   (\sigma - 0.005)\sqrt{\frac{\chi^2_{0.0005}(n-1)}{n-1}} \le s \le
+   (\sigma + 0.005)\sqrt{\frac{\chi^2_{0.9995}(n-1)}{n-1}}
+
+For 0.44 dB this accepts 0.403 to 0.478 dB at 1,000 bursts and 0.336 to
+0.551 dB at 100, so a spread about 9 % or 25 % away from the table fails. The
+range assumes a normal error. On one antenna at 512 points the error has an
+excess kurtosis of about 0.4, which widens the true range by about a tenth.
+
+``model_snr_spread`` sends the bursts through the transmitter, the channel,
+the port quantization and the floating-point receiver, detection included.
+That detection misses 1 to 4 % of the 0 dB bursts: the coarse peak lands just
+ahead of the plateau, and fine timing searches only one prefix either side of
+it. Those bursts are measured at the true start and CFO. The test also
+requires the table to agree with its formula within 0.005 dB, and holds the
+number of bursts beyond ±1 dB to the 99.9 % binomial range of the share that
+a normal error with the measured mean and spread predicts. That share is the
+miss the specification lists, so it is reported and not held to the target.
+
+``top_snr_spread`` and ``top_snr_spread_nant1`` send 100 bursts each through
+the block. Every burst's ``snr_db`` must lie within 1 dB of the
+floating-point receiver's figure on the same waveform, and at the end of the
+run the testbench checks ``s`` against the range that ``gen_plan.py`` writes
+into ``plan.txt``. The burst count is held down by the generator, which keeps
+every burst's channel output over the whole stream, so its memory grows with
+the square of the count (over 6 GB at 200 bursts).
+
+These figures were measured at commit 5ca3390 on seed 1, in the simulator for
+the top-level tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Antennas, FFT size, SNR
+     - Bursts
+     - Table
+     - ``s``
+     - Accepted
+     - Beyond 1 dB
+   * - ``model_snr_spread``
+     - 2, 1024, 0 dB
+     - 1,000
+     - 0.44 dB
+     - 0.445 dB
+     - 0.403 to 0.478 dB
+     - 2.0 % (2.5 % predicted)
+   * - ``model_snr_spread``
+     - 1, 512, 0 dB
+     - 1,000
+     - 0.88 dB
+     - 0.922 dB
+     - 0.811 to 0.951 dB
+     - 25.7 % (28.0 %)
+   * - ``model_snr_spread``
+     - 4, 1024, 0 dB
+     - 500
+     - 0.31 dB
+     - 0.297 dB
+     - 0.274 to 0.348 dB
+     - 0 (0.1 %)
+   * - ``model_snr_spread``
+     - 1, 1024, 0 dB
+     - 500
+     - 0.62 dB
+     - 0.652 dB
+     - 0.552 to 0.691 dB
+     - 11.0 % (12.5 %)
+   * - ``model_snr_spread``
+     - 2, 1024, 10 dB
+     - 300
+     - 0.19 dB
+     - 0.190 dB
+     - 0.160 to 0.222 dB
+     - 0
+   * - ``model_snr_spread``
+     - 1, 512, 10 dB
+     - 300
+     - 0.37 dB
+     - 0.401 dB
+     - 0.317 to 0.426 dB
+     - 1.0 % (1.3 %)
+   * - ``top_snr_spread``
+     - 2, 1024, 0 dB
+     - 100
+     - 0.44 dB
+     - 0.464 dB
+     - 0.336 to 0.552 dB
+     - 5 %
+   * - ``top_snr_spread_nant1``
+     - 1, 512, 0 dB
+     - 100
+     - 0.88 dB
+     - 0.825 dB
+     - 0.676 to 1.097 dB
+     - 25 %
+
+On the two-antenna line the block's report differs from the floating-point
+one by 0.05 dB RMS and at most 0.12 dB, and both put the same five bursts
+beyond 1 dB. On one antenna at 512 points the measured spread runs a few
+percent above the table in the model. Part of that is the formula itself, a
+first-order approximation, and part is fine timing at 0 dB. The one-antenna
+line fails on other fields, because the block places some of those bursts
+tens of samples early (see `Known failures`_).
+
 Scenarios
 ~~~~~~~~~
 
@@ -329,6 +445,13 @@ sampling offset, at 30 dB.
        = 0x2000
      - AWGN, two paths, and two paths at 100 Hz, each at 0, 10, 20 and
        30 dB
+   * - ``snr_spread``
+     - ``--bursts`` QPSK bursts of four symbols (Z=48, E=6,000), 100 by
+       default, ``DETECT.THRESHOLD`` = 0x2000
+     - AWGN, 0 dB
+   * - ``snr_spread_512``
+     - The same at 512 points (Z=48, ``kb`` = 6, E=3,080), for one antenna
+     - AWGN, 0 dB
    * - ``missed``
      - QPSK descriptor, no burst
      - AWGN
@@ -426,6 +549,8 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
      - A burst sent below the ``DETECT`` limits. The model's detector must
        miss it, and the block must complete it ``MISSED`` with no packet.
        ``plan.txt`` gives it no timing, because the block never sees it.
+   * - ``--bursts``
+     - Bursts of scenarios ``snr_spread`` and ``snr_spread_512``
    * - ``--dc``
      - A constant offset of this magnitude in LSB on every port from the first
        sample, at another phase on each antenna. The first mark moves back by
@@ -478,6 +603,11 @@ These run in CI, as scripts (``sims=python``).
      - The checks of ``model_scenarios`` on the ``snr`` scenario alone. This
        fails today on the CFO of its 10 dB two-path burst (see `Known
        failures`_).
+   * - ``model_snr_spread``
+     - The standard deviation of the floating-point ``snr_db`` over
+       independent AWGN bursts against the specification's table, and the
+       share of bursts beyond 1 dB against the one the spread predicts (see
+       `Spread of the SNR report`_)
 
 Note that py3gpp derives the shift set from the information length and picks
 set 7 at Z=48, so at that size the check drives py3gpp's encoder core with
@@ -1006,6 +1136,12 @@ End to end, default build unless stated (``dv/top/tests.txt``,
      - ``snr``
      - Every ``snr_db`` within 1 dB of the true SNR at 0 to 30 dB on three
        channels
+   * - ``top_snr_spread``, ``top_snr_spread_nant1`` (long)
+     - ``snr_spread`` with 100 bursts, and ``snr_spread_512`` with 100 bursts
+       on build ``NANT`` = 1
+     - Every ``snr_db`` within 1 dB of the floating-point receiver, and the
+       standard deviation against the true SNR within the range for the
+       table's figure (see `Spread of the SNR report`_)
    * - ``top_nant1``, ``top_nant4``
      - ``qpsk`` with ``--nant 1`` and ``--nant 4``, builds ``NANT`` = 1 and 4
      - Payload and completion on every antenna count
@@ -1735,7 +1871,7 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today three tests are
+crash or a new error among them, fails as usual. Today four tests are
 listed, and no coverage figure or bin:
 
 .. list-table::
@@ -1756,6 +1892,12 @@ listed, and no coverage figure or bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
+   * - ``top_snr_spread_nant1``, both simulators
+     - long
+     - At 0 dB on one antenna the block places eight of the 100 bursts 12 to
+       58 samples early, so their ``t_done`` runs longer than the testbench
+       counts and three report a ``noise`` outside the model's range. Every
+       ``snr_db`` and the spread pass.
 
 Coverage
 --------
