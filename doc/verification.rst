@@ -281,7 +281,7 @@ by the table's rounding:
    (\sigma + 0.005)\sqrt{\frac{\chi^2_{0.9995}(n-1)}{n-1}}
 
 For 0.44 dB this accepts 0.403 to 0.478 dB at 1,000 bursts and 0.336 to
-0.551 dB at 100, so a spread about 9 % or 25 % away from the table fails. The
+0.552 dB at 100, so a spread about 9 % or 25 % away from the table fails. The
 range assumes a normal error. On one antenna at 512 points the error has an
 excess kurtosis of about 0.4, which widens the true range by about a tenth.
 
