@@ -375,7 +375,8 @@ the top-level tests:
 
 On the two-antenna line the block's report differs from the floating-point
 one by 0.05 dB RMS and at most 0.12 dB, and both put the same five bursts
-beyond 1 dB. On one antenna at 512 points the measured spread runs a few
+beyond 1 dB. Verilator gives the same figures, in about 34 CPU minutes
+against under 4 in the simulator. On one antenna at 512 points the measured spread runs a few
 percent above the table in the model. Part of that is the formula itself, a
 first-order approximation, and part is fine timing at 0 dB. The one-antenna
 line fails on other fields, because the block places some of those bursts
