@@ -394,14 +394,14 @@ that covers it. A row that no test covers says so and gives the reason.
        where the target is met (from 10 dB on every format at 1024 points).
        More noise terms at low SNR would need a second measurement, which
        was not added, and the miss is a known issue.
-     - No test. The spread is a statistic over many bursts per format and
-       SNR, and no test or model check runs that many. ``eq_ant1``,
-       ``eq_ant2`` and ``eq_ant4`` hold each burst's ``noise`` and
-       ``snr_db`` to four standard deviations of the formula against the
-       channel, and ``top_snr`` holds its three 0 dB bursts to ±1 dB, so a
-       spread far above the formula would show there. Because no test fails
-       on the miss, it is listed on the Status page and not among the known
-       failures.
+     - ``model_snr_spread`` (CI): 300 to 1,000 bursts per format in the
+       model at 0 dB on every row of the table and at 10 dB on two, each
+       spread held to the table within a 99.9 % chi-square range, and the
+       share beyond ±1 dB held to what the spread predicts.
+       ``top_snr_spread`` (long tier, both simulators): 100 bursts at 0 dB
+       on two antennas at 1024 points through the block, each burst held to
+       the floating-point report and the spread to the table. The miss
+       itself is listed on the Status page.
    * - R35
      - ``noise`` in units of 256 saturates at 65535 below about 4.4 dB SNR at
        the FFT output level.

@@ -893,8 +893,11 @@ of the report has three parts:
   SNR the floating-point report reads 1.41 dB low (``make test``, the known
   failure ``model_snr_accuracy``).
 * The spread of a per-burst estimate, with a standard deviation of about
-  the following, which the table evaluates. These values are computed from
-  the formula, not measured.
+  the following, which the table evaluates. The table is computed from the
+  formula. ``model_snr_spread`` measures the floating-point report against
+  it at 0 dB on every row and at 10 dB on two, and ``top_snr_spread``
+  measures the block's report over 100 bursts at 0 dB on two antennas at
+  1024 points (Verification, section Spread of the SNR report).
 
 .. math::
 
@@ -932,8 +935,9 @@ of the report has three parts:
 By these computed figures the target would be met in at least 99 % of
 bursts from 10 dB up at 1024 points, as long as the leakage stays at least
 12 dB below the noise (a bias of at most 0.27 dB). At 0 dB, on one antenna at
-512 points and beyond that leakage it is not met for every burst. No test
-measures that share. The measured figures are on the Status page.
+512 points and beyond that leakage it is not met for every burst. The
+99 % figure is computed. ``model_snr_spread`` counts the share beyond ±1 dB
+at 0 and 10 dB, and the measured figures are on the Status page.
 
 Reset
 -----
