@@ -287,9 +287,12 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * ``snr_db`` is a per-burst estimate whose standard deviation at 0 dB is
   0.44 dB on two antennas at 1024 points with four symbols and 0.88 dB on one
   antenna at 512 points (Measurements section of the interface
-  specification), so 2 % to 25 % of such bursts read more than 1 dB off. By
-  the same formula the ±1 dB target is met in 99 % of bursts only from 10 dB
-  up at 1024 points. These shares are computed, not measured.
+  specification), so 2 % to 25 % of such bursts read more than 1 dB off.
+  ``model_snr_spread`` measured 0.445 and 0.922 dB over 1,000 bursts each,
+  with 2.0 % and 25.7 % of them beyond 1 dB, and ``top_snr_spread`` 0.464 dB
+  with 5 of 100 beyond 1 dB in the block (two antennas, 1024 points). From
+  10 dB up at 1024 points the formula puts 99 % of bursts within ±1 dB, which
+  the model's two 10 dB points bear out (0 and 1 % beyond 1 dB).
 * ``noise`` keeps its unit of 256 squared FFT output units and saturates at
   65535, which the FFT's scaling rule allows only below about 4.4 dB SNR
   (computed, not measured). ``snr_db`` does not use it.
@@ -315,7 +318,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * Fine timing takes an earliest path only when it lies within 13 dB of the
   strongest and no more than about 40 samples ahead of it. At 0 dB on one
   antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
-  samples early. The new fine timing needs 96 correlator lanes per antenna, so
+  samples early, and in ``top_snr_spread_nant1`` (one antenna, 512 points,
+  0 dB, long tier) the block placed 8 of 100 bursts 12 to 58 samples early.
+  Those bursts decode, but their ``t_done`` reads long by as much and three
+  of them report ``noise`` outside the model's range, so that line is a
+  listed failure. The new fine timing needs 96 correlator lanes per antenna, so
   ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas when it
   was added (commit ``4a0bee9``). On commit ``99a248d`` it has 99,056 cells in
   the whole design and 98,230 alone.
