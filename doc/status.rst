@@ -291,8 +291,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``model_snr_spread`` measured 0.445 and 0.922 dB over 1,000 bursts each,
   with 2.0 % and 25.7 % of them beyond 1 dB, and ``top_snr_spread`` 0.464 dB
   with 5 of 100 beyond 1 dB in the block (two antennas, 1024 points). From
-  10 dB up at 1024 points the formula puts 99 % of bursts within ±1 dB, which
-  the model's two 10 dB points bear out (0 and 1 % beyond 1 dB).
+  10 dB up at 1024 points the formula puts 99 % of bursts within ±1 dB. At
+  10 dB the model found none of 300 beyond 1 dB on two antennas at 1024
+  points and 1 % on one antenna at 512 points.
 * ``noise`` keeps its unit of 256 squared FFT output units and saturates at
   65535, which the FFT's scaling rule allows only below about 4.4 dB SNR
   (computed, not measured). ``snr_db`` does not use it.
