@@ -2293,19 +2293,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 121
-     - 36
-     - 77
+     - 126
+     - 37
+     - 80
      - 0
-     - 8
-     - 173 in the simulator, 84 in Verilator, 9 of scripts, 266 in all
+     - 9
+     - 177 in the simulator, 85 in Verilator, 10 of scripts, 272 in all
    * - Long
-     - 129
-     - 64
+     - 159
+     - 91
      - 0
-     - 65 (the ``_verilator`` lines)
+     - 68 (the ``_verilator`` lines)
      - 0
-     - 141 in the simulator, 216 in Verilator, 357 in all
+     - 168 in the simulator, 246 in Verilator, 414 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
