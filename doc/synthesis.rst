@@ -49,11 +49,9 @@ Results
 
 The figures below are from one run of ``make synth`` at its default settings
 (medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
-on commit ``1201f42``, the tree with the deinterleaver's output queue and
-rebuilt issue path and the decoder's reset lift sizes. The other units' RTL
-is that of commit ``99a248d``, and their rows are the same as in the runs
-on that tree to the last digit, except ``ssn_ctl``, which had 28,349 cells
-and 9.5 ps between registers there. Slacks are
+on commit ``b469a23``, the release's RTL. The same run on commit
+``30f3116``, which differs only in the control unit's sample stamp, gave
+-177 ps for the whole design, as on commit ``1201f42``. Slacks are
 those of the synthesis estimate of the layout (wires by a rough placement,
 buffered high-fanout nets, an estimated clock tree), not of a routed design.
 The "inner" column is the worst path that starts and ends at registers or
@@ -73,102 +71,103 @@ together, including the paths between them.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 28,344
-     - 4,244
-     - 7,410
+     - 28,487
+     - 4,261
+     - 7,411
      - 0
-     - 8.4
-     - 1.6
+     - 24.9
+     - 1.4
    * - ``ssn_ingress``
-     - 18,776
+     - 18,769
      - 8,636
      - 5,743
      - 16
-     - -4.4
+     - 0.3
      - -9.7
    * - ``ssn_sync``
-     - 99,056
-     - 20,651
+     - 99,157
+     - 20,659
      - 19,153
      - 16
-     - 39.3
+     - 44.1
      - 4.7
    * - ``ssn_fft``
-     - 81,933
-     - 25,831
+     - 81,971
+     - 25,835
      - 18,973
      - 60
-     - 0.1
+     - 3.6
      - 8.8
    * - ``ssn_pilot``
-     - 51,295
-     - 10,672
+     - 51,419
+     - 10,680
      - 10,705
      - 46
-     - 25.9
-     - -0.9
+     - 12.2
+     - -0.6
    * - ``ssn_chest``
-     - 278,482
-     - 55,290
+     - 278,513
+     - 55,322
      - 41,157
      - 192
-     - 26.5
-     - -6.7
+     - 20.9
+     - -5.2
    * - ``ssn_eq``
-     - 81,806
-     - 11,976
+     - 80,088
+     - 11,804
      - 16,140
      - 0
-     - 4.1
-     - 0.4
+     - -1.5
+     - 5.9
    * - ``ssn_demap``
-     - 43,509
-     - 6,034
+     - 43,463
+     - 6,028
      - 7,175
      - 0
-     - 12.7
-     - 10.9
+     - 0.8
+     - 12.6
    * - ``ssn_deint``
-     - 79,251
-     - 24,161
+     - 79,103
+     - 24,162
      - 15,476
      - 231
-     - 1.0
-     - -14.9
+     - 1.7
+     - -13.2
    * - ``ssn_ldpc``
-     - 357,322
-     - 112,513
+     - 357,334
+     - 112,514
      - 63,112
      - 670
-     - 4.1
+     - -4.4
      - -15.5
    * - ``ssn_out``
-     - 11,728
-     - 2,551
+     - 11,745
+     - 2,554
      - 3,127
      - 9
-     - 21.7
+     - 24.1
      - -10.1
    * - Whole design
-     - 1,131,502
-     - 282,559
-     - 208,171
+     - 1,130,049
+     - 282,455
+     - 208,172
      -
-     - -177
+     - -136
      -
 
-The whole design misses the clock by 177 ps, on the first stage of the
-equalizer's product of the numerator with the reciprocal
-(``u_eq/g_lane[1].u_lane.q_i_s12`` to ``u_scale_i.hi_q``, a 16 x 10 partial
-product inside ``ssn_mul``). The equalizer's own estimate of that unit has
-4.1 ps to spare. In the same run the module estimate of ``ssn_ingress``
-(-4.4 ps, the feeder rotator's gain multiply) misses between registers,
-which it meets when synthesized alone. On the earlier tree the whole design
-missed by 172 ps on the same path, and the decoder's estimate missed by
-15.6 ps, which it now meets by 4.1 ps. The whole-design timing repeats every path with the wires of
-the whole die and less repair, and every unit was built to just meet its own
-estimate, so a path that a unit meets by a few ps can miss by over 100 ps
-there.
+The whole design misses the clock by 136 ps, on the equalizer's squares of
+the received values (``u_eq/g_lane[1].u_lane.g_front[0].u_y_ii.p_q`` to
+``y2_s4``, from a register inside one ``ssn_mul`` into the sum behind it). In
+the same run the module estimates of ``ssn_eq`` (-1.5 ps) and ``ssn_ldpc``
+(-4.4 ps, the rotator's lift-size select into its output) miss between
+registers. Both units' own estimates met when synthesized alone
+(``make synth-units``, below). On commit ``30f3116`` the whole design missed by
+177 ps, on the first stage of the equalizer's product of the numerator with
+the reciprocal, so the latest path moves between the equalizer's products
+from run to run. The whole-design timing repeats every path with the wires
+of the whole die and less repair, and every unit was built to just meet its
+own estimate, so a path that a unit meets by a few ps can miss by over
+100 ps there.
 
 Two runs of ``make synth`` on commit ``2a3066d``, the tree before the pilot
 unit's bin fix, were the attempts at the clock with the shared multiplier.
@@ -181,42 +180,58 @@ the whole design missed by 92 to 145 ps over the runs of the unit boundary
 work (-117 ps in the last one), so the new structure has not closed the
 clock by this figure, and the miss stays listed on the Status page.
 
-One run at high effort was made on commit ``1201f42``,
-``make synth SYNTH_EFFORT=high`` with ``SYNTH_THREADS=3``. It took 7.6
-minutes of wall time (836 CPU seconds, 3.9 GB), against 1.9 minutes for the
-medium run above, both on a machine that also ran a unit's layout and other
-syntheses. At high effort synthesis builds each unit at both of its top
-efforts and keeps the better one by its own rating. The whole design missed
-the clock by 100 ps, on the pilot unit's turn product
-(``u_pilot/out_pilot_q`` to ``u_out_turn.lo_q``), and three module estimates
-missed between registers: ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps)
-and ``ssn_ingress`` (-4.4 ps). It has 25,701 fewer cells than the medium
-run, about half of them in ``ssn_chest`` (266,337 against 278,482).
+At high effort (``make synth SYNTH_EFFORT=high``, ``SYNTH_THREADS=3``)
+synthesis builds each unit at both of its top efforts and keeps the better
+one by its own rating. On commit ``1201f42`` it missed by 100 ps, on the
+pilot unit's turn product (``u_pilot/out_pilot_q`` to ``u_out_turn``), the
+best figure of any run so far, with 25,701 fewer cells than the medium run.
+On the release's RTL it missed by 192 ps, on the same product, and the
+module estimates of ``ssn_pilot`` (-5.4 ps) and ``ssn_chest`` (-7.1 ps)
+missed between registers. Wall times were taken on a machine that ran other
+jobs beside them.
 
 .. list-table::
    :header-rows: 1
 
    * - ``make synth``
+     - Commit
      - Cells
      - Area (um²)
      - Whole design (ps)
      - Latest path of the whole design
      - Wall time
    * - medium effort (default)
+     - ``b469a23``
+     - 1,130,049
+     - 282,455
+     - -136
+     - equalizer, squares of the received values
+     - 6.9 min
+   * - high effort
+     - ``b469a23``
+     - 1,105,106
+     - 280,921
+     - -192
+     - pilot unit, turn product
+     - 9.5 min
+   * - medium effort (default)
+     - ``30f3116``, ``1201f42``
      - 1,131,502
      - 282,559
      - -177
      - equalizer, numerator into its product with the reciprocal
-     - 1.9 min
+     - 1.9 min (``1201f42``)
    * - high effort
+     - ``30f3116``, ``1201f42``
      - 1,105,801
      - 281,051
      - -100
      - pilot unit, turn product
-     - 7.6 min
+     - 7.6 min (``1201f42``)
 
-Neither run meets the clock, so the whole-design miss stays listed on the
-Status page, with -100 ps at high effort as its best figure.
+No run meets the clock, so the whole-design miss stays listed on the
+Status page, with -136 ps on the release's RTL and -100 ps as the best
+figure of any run.
 
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
@@ -841,8 +856,11 @@ Results
 ~~~~~~~
 
 The figures come from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over
-all eleven units on commit ``30f3116``, whose RTL is that of ``1201f42``.
-Every unit met all five criteria.
+all eleven units on commit ``30f3116``, whose RTL is the release's but for
+the control unit's sample stamp. The ``ssn_ctl`` row is from
+``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2`` on commit ``b469a23`` after that
+change (on ``30f3116`` it had 33,872 cells and 117.5 ps). Every unit met all
+five criteria in its run.
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
 are in ps, from the extracted parasitics of the routed layout. Layout time is
@@ -902,16 +920,16 @@ gives the wall time of the proof.
      - 0.8
      - 0.60
    * - ``ssn_ctl``
-     - 33,872
-     - 4,693
+     - 33,672
+     - 4,680
      - 0
-     - 117.5
+     - 136.4
      - 0
-     - 12.4
+     - 12.7
      - 0
      - 0
-     - proved (14 s)
-     - 1.1
+     - proved (20 s)
+     - 4.6
      - 0.62
    * - ``ssn_pilot``
      - 65,140
