@@ -165,13 +165,13 @@ Measured
 The synthesis table per unit, the constraints and the paths that synthesis
 forced to change are on the Synthesis page.
 
-Long runs on the current RTL
-----------------------------
+Long runs on the release's RTL
+------------------------------
 
-The runs below are outside CI. Each ran on the commit named, and
-``git diff`` of that commit against the current tree is empty under ``rtl/``,
-``syn/`` and ``pnr/``, unless the row says which units changed after it. A
-unit's layout depends on that unit's RTL alone.
+The runs below are outside CI. The release's RTL is that of commit
+``b469a23``. A run on an earlier commit is named where the RTL it depends on
+has not changed since: commit ``30f3116`` differs from it only in the control
+unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
 
 .. list-table::
    :header-rows: 1
@@ -180,49 +180,55 @@ unit's layout depends on that unit's RTL alone.
      - Commit
      - Result
    * - ``make synth``
-     - ``1201f42``
-     - -177 ps for the whole design (known issues), the table on the
-       Synthesis page
+     - ``b469a23``
+     - -136 ps for the whole design (known issues), the table on the
+       Synthesis page, 6.9 minutes. -177 ps on ``30f3116``
    * - ``make synth SYNTH_EFFORT=high``
-     - ``1201f42``
-     - -100 ps for the whole design, 7.6 minutes (Synthesis page)
+     - ``b469a23``
+     - -192 ps for the whole design, 9.5 minutes. -100 ps on ``30f3116``
+       and ``1201f42``, the best figure
    * - ``make synth-units``
      - ``1201f42``
      - every unit's own estimate met, the whole unit missed in ``ssn_chest``
-       and ``ssn_eq`` (Synthesis page)
+       and ``ssn_eq`` (Synthesis page). ``ssn_ctl`` alone on ``b469a23``:
+       @@UNITCTL@@
    * - ``make pnr PNR_JOBS=3 PNR_CORES=2``, all eleven units
-     - ``86172f5``
-     - every unit passed all five criteria. ``ssn_deint`` and ``ssn_ldpc``
-       changed after it, and their rows are from the two runs below
-   * - ``make pnr PNR_UNITS=ssn_deint PNR_CORES=2``
-     - ``1201f42``
-     - passed, setup slack 339.3 ps at WC
-   * - ``make pnr PNR_UNITS=ssn_ldpc PNR_CORES=2``
-     - a branch commit whose decoder RTL is that of ``1201f42``
-     - passed, setup slack 383.2 ps at WC
+     - ``30f3116``
+     - every unit passed all five criteria, 78 minutes
+   * - ``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2``
+     - ``b469a23``
+     - passed, setup slack 136.4 ps at WC, hold 12.7 ps at BC
    * - ``make gls``
-     - ``1201f42``
-     - passed, 17 minutes
+     - ``b469a23``
+     - @@GLSRUN@@
    * - ``make fer``
-     - ``1201f42``
+     - ``30f3116`` (the decoder is unchanged since)
      - passed at ``LLR_W`` 5, 6 and 7 with the same crossings as before, the
-       RTL equal to the model on all 7,800 frames
+       RTL equal to the model on all 7,800 frames, 22 minutes
    * - ``make regress``
-     - ``1201f42``
-     - 70 of 72 runs passed (36 seeds in each simulator), the two failures
-       seed 603 of ``rand_long_llr5`` in both (known issues), 53 minutes at
-       the lowest priority beside a CI run
-   * - ``build_lanes96_small``, ``build_lanes96_nine_groups``,
-       ``build_lanes192_small``, ``dec_worst_cpl_lookahead3_verilator``
-     - ``1201f42``
-     - passed in both simulators (long tier)
-   * - The long-tier lines of the tests added for the one- and four-antenna
-       builds, the queue aborts, ``top_ctl_races`` and ``top_sat_step``
-     - branch trees before ``eeb91e8``
-     - each passed once in both simulators, the one- and four-antenna lines
-       and the queue aborts before the checks of ``noise`` and
-       ``sat_count`` were added, so not yet with those checks, and not yet
-       on the current RTL
+     - ``b469a23``
+     - @@REGRESSRUN@@
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``15d8679``
+     - @@CIRUN@@
+   * - Long-tier lines added for the release: ``build_lanes96_tail``,
+       ``build_lanes96_head``, ``build_lanes192_five_groups``,
+       ``dec_three_groups_verilator``, ``top_dc_residual_cfo_verilator`` and
+       ``top_dc_residual_cfo_neg_verilator``, ``top_snr_spread``, and the
+       22 ``build_*`` lines of the non-converging switch, the mid-traffic
+       resets and the in-flight coefficient load on the other builds
+     - branch trees with the RTL of ``1201f42``
+     - each passed in both simulators, except ``top_snr_spread_nant1``
+       (simulator only, listed failure). These trees had neither the
+       control unit's sample stamp nor the tightened reset, AXI4-Lite and
+       ``t_done`` checks of the testbench
+   * - ``top_corners``, ``top_cfo_*``, ``top_dc_offset*`` in both tiers,
+       after the CFO was taken out of the preamble leakage measure
+     - a tree with the RTL of ``1201f42``
+     - 24 runs passed, both simulators
+
+The long tier as a whole (``python3 dv/run.py --tier long``) has not run on
+the release's RTL (known issues).
 
 Known issues
 ------------
@@ -230,24 +236,22 @@ Known issues
 Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
-* The default build misses 575 MHz in synthesis by 177 ps for the whole
-  design at medium effort (``make synth``, commit ``1201f42``; 172 ps on the
-  tree before the deinterleaver and decoder changes), on the first stage of
-  the equalizer's product of the numerator with the reciprocal inside
-  ``ssn_mul``, and by 100 ps at high effort (``make synth
-  SYNTH_EFFORT=high``, same commit, the best figure), on the pilot unit's
-  turn product. Every product of two variable operands goes through that
-  two-stage multiplier. The timing of the whole repeats every path with the
-  whole die's wires and less repair, and synthesis builds each unit to just
-  meet its own estimate, so a path with a few ps to spare in its unit misses
-  there. In the medium run the module estimate of ``ssn_ingress`` (-4.4 ps)
-  also misses between registers, and in the high-effort run those of
-  ``ssn_pilot`` (-9.0 ps), ``ssn_chest`` (-7.2 ps) and ``ssn_ingress``
-  (-4.4 ps). Two attempts were made with the shared multiplier on commit
-  ``2a3066d``, at the default settings and with a tenth of the period kept
-  for the die's wires, and both missed by 167 ps. The best figure before it
-  was -92 ps. The miss stays listed after these attempts (Synthesis page).
-  Slacks are the synthesis estimate, not routed timing.
+* The default build misses 575 MHz in synthesis of the whole design. On the
+  release's RTL it misses by 136 ps at medium effort (``make synth``, commit
+  ``b469a23``), on the equalizer's squares of the received values, and by
+  192 ps at high effort (``make synth SYNTH_EFFORT=high``), on the pilot
+  unit's turn product. The best figure of any run is -100 ps, at high effort
+  on commit ``1201f42``, whose RTL differs only in the control unit's sample
+  stamp. The latest path moves between products from run to run, and every
+  product of two variable operands goes through the two-stage ``ssn_mul``.
+  The timing of the whole repeats every path with the whole die's wires and
+  less repair, and synthesis builds each unit to just meet its own estimate,
+  so a path with a few ps to spare in its unit misses there. Two attempts
+  were made with the shared multiplier on commit ``2a3066d``, at the default
+  settings and with a tenth of the period kept for the die's wires, and both
+  missed by 167 ps. The miss stays listed after these attempts (Synthesis
+  page). Slacks are the synthesis estimate, not routed timing, and every
+  unit meets the clock in its layout (``make pnr``).
 * When four data symbols are released together, the decoder is still busy
   as the later symbols arrive: at the end of a burst with a lookahead of 3
   and at the start of a burst with a lookahead of 0. The deinterleaver then
@@ -342,9 +346,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   arithmetic is the same at both widths.
 * ``make fer`` runs the RTL on 200 of the 2,000 frames of each point (7,800
   frames over the three widths) and takes the frame error rates from the
-  bit-exact model. On commit ``1201f42``, the current RTL, the RTL matched
-  the model on every one of those frames (``make fer``, 567 s of simulation
-  at the lowest priority beside other runs).
+  bit-exact model. On commit ``30f3116``, whose decoder is the release's,
+  the RTL matched the model on every one of those frames (``make fer``,
+  320 s of simulation beside other runs).
 * On a 64-QAM burst at 30 dB (``top_qam64``, seed 1) a codeword whose hard
   decisions and CRC are right can run to its iteration cap with ``converged``
   low when its LLRs are strongly saturated. The model's decoder does the same
@@ -380,15 +384,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   1.5 dB smaller and larger LLRs, so the testbench expected it exactly. Data
   and CRC are exact. The model's count cannot follow the block's LLRs
   exactly, and the test is listed as a known failure.
-* Many tests of the CI tier run in the simulator only, and in Verilator in
-  the long tier as their ``_verilator`` lines (``python3 dv/run.py --tier
-  long``), because they need a Verilator build of their own or add no line or
-  branch to the CI runs (Verification, section Verilator runs in CI). Not
-  every one of those lines has run on the current RTL: the 37 moved for
-  coverage passed in the CI pass on commit ``6fd6781`` before they moved, the
-  ten older ones once on commit ``3820ad5`` (``top_ctl_full4_verilator`` also
-  on ``7d1236c``), and the lines of the tests added since in the runs listed
-  under Long runs on the current RTL.
+* The long tier as a whole (``python3 dv/run.py --tier long``) has not run
+  on the release's RTL. It holds further seeds, the other shipped builds
+  and the Verilator runs of the CI tests that run in the simulator alone in
+  CI (Verification, section Verilator runs in CI). Most of its lines last
+  ran on earlier RTL: the 37 ``_verilator`` lines moved for coverage in the
+  CI pass on commit ``6fd6781``, the ten older ones on commit ``3820ad5``,
+  and the rest in the runs listed on earlier trees. The lines added for the
+  release ran on trees with the RTL of ``1201f42`` (Long runs on the
+  release's RTL). A whole pass takes several hours on 8 cores, because
+  every build parameter set needs a Verilator model of its own.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
