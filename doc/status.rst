@@ -392,8 +392,9 @@ Each line is one open item and its reason. Tests that fail today are listed in
   CI pass on commit ``6fd6781``, the ten older ones on commit ``3820ad5``,
   and the rest in the runs listed on earlier trees. The lines added for the
   release ran on trees with the RTL of ``1201f42`` (Long runs on the
-  release's RTL). A whole pass takes several hours on 8 cores, because
-  every build parameter set needs a Verilator model of its own.
+  release's RTL). ``python3 dv/run.py --tier long --estimate`` puts a whole
+  pass at about 5.7 hours on 8 idle cores, counting every one of its tasks
+  at a tenth of its time limit, since none has a measured time.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
