@@ -191,7 +191,7 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
      - ``1201f42``
      - every unit's own estimate met, the whole unit missed in ``ssn_chest``
        and ``ssn_eq`` (Synthesis page). ``ssn_ctl`` alone on ``b469a23``:
-       @@UNITCTL@@
+       every estimate met, 3.9 ps between registers
    * - ``make pnr PNR_JOBS=3 PNR_CORES=2``, all eleven units
      - ``30f3116``
      - every unit passed all five criteria, 78 minutes

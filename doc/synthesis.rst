@@ -236,9 +236,10 @@ figure of any run.
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
 table below is from one such run with ``SYNTH_UNIT_JOBS=2`` and
-``SYNTH_THREADS=2``, on commit ``1201f42``. The rows of the nine units whose
-RTL has not changed since commit ``99a248d`` are the same as on that tree to
-the last digit. The inner and
+``SYNTH_THREADS=2``, on commit ``1201f42``, whose RTL is the release's but
+for the control unit's sample stamp. The ``ssn_ctl`` row is from ``make
+synth-alone-ssn_ctl`` on commit ``b469a23`` (38.4 ps between registers on
+``1201f42``). The inner and
 port columns are the unit's own estimate as above, and the last column is the
 timing of the whole unit, with its wires and repair taken as in the
 whole-design row.
@@ -254,12 +255,12 @@ whole-design row.
      - Port slack (ps)
      - Whole unit (ps)
    * - ``ssn_ctl``
-     - 28,274
-     - 4,238
-     - 7,410
-     - 38.4
-     - 12.2
-     - 12
+     - 28,245
+     - 4,242
+     - 7,411
+     - 3.9
+     - 12.7
+     - 4
    * - ``ssn_ingress``
      - 18,551
      - 8,606
