@@ -493,7 +493,7 @@ that covers it. A row that no test covers says so and gives the reason.
        signals that a netlist lacks, so that run is not scripted. The scripted
        run is ``make gls`` (outside CI), whose 96-lane netlist of the whole
        block went unknown in this way before the fix. It passed on the
-       current RTL, with every control output known from reset on (Status
+       release's RTL, with every control output known from reset on (Status
        page). No scripted run covers the decoder's own testbench at gate
        level.
    * - R42
