@@ -342,9 +342,11 @@ corner (``make synth-units``, 384 lanes, ``LLR_W = 6``, commit
 ``1201f42``), the unit has 356,622 cells, 63,112 of them flops, and its own
 estimate meets the 1,739 ps period by 4.5 ps between registers. In the
 whole-design run of ``make synth`` on the same commit its estimate meets it
-by 4.1 ps (Synthesis, section Results). The 96-lane build of ``make pnr``
-is routed with 383.2 ps of setup slack at the slow corner. The 5-bit and 7-bit builds have not been synthesized
-on the current RTL.
+by 4.1 ps, and on the release's RTL (commit ``b469a23``, the same decoder)
+it misses by 4.4 ps, on the rotator's lift-size select (Synthesis, section
+Results). The 96-lane build of ``make pnr`` is routed with 383.2 ps of setup
+slack at the slow corner. The 5-bit and 7-bit builds have not been
+synthesized on the release's RTL.
 
 Convergence
 -----------
@@ -466,7 +468,8 @@ start when the decoder is empty, and the pool and the output never stall.
 The testbench prints the cycles from the first pool column of the first group
 arriving to the burst's last hard decision leaving the decoder, and the
 decode cycles of each group. The figures below are the simulator's in the
-``make test`` of a ``.ci/run`` on commit ``48b71ef``, the current RTL.
+``make test`` of a ``.ci/run`` on commit ``48b71ef``, whose decoder is the
+release's.
 
 .. list-table::
    :header-rows: 1
