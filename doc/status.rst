@@ -22,18 +22,20 @@ Measured
    * - LLRs of data symbol n leave the demapper after the last sample of data
        symbol n+3 of the same burst
      - within 3,000 cycles (specification)
-     - 2,756 cycles at most on two antennas at every format, 2,876 on four
-       antennas, 1,642 on one. 2,737 on the 96-lane build with the smallest
-       codewords in every symbol and with nine groups completed in one
-       symbol, and on the 192-lane build with the smallest codewords, in
-       both simulators on commit ``1201f42``
+     - 2,751 cycles at most on two antennas at every format, 2,876 on four
+       antennas, 1,642 on one, in the simulator on commit ``15d8679``, and
+       1,397 at most in the four top-level runs that CI gives Verilator.
+       2,737 on the 96-lane build with the smallest codewords in every
+       symbol and with nine groups completed in one symbol, and on the
+       192-lane build with the smallest codewords, in both simulators on
+       commit ``1201f42``
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
        ``build_lanes96_small``, ``build_lanes96_nine_groups`` and
        ``build_lanes192_small`` in the long tier
    * - Last sample to completion, 256-QAM, Z=384, four 18,432-bit codewords,
        every one of 10 iterations run
      - 12,000 cycles (specification)
-     - 6,435 cycles on commit ``48b71ef`` (seed 1 in the simulator, as CI
+     - 6,435 cycles on commit ``15d8679`` (seed 1 in the simulator, as CI
        runs it; 6,368 on commit ``7dfc09c``, before the deinterleaver's
        output queue and issue stage)
      - ``make test`` (``dec_worst_z384``)
@@ -41,26 +43,28 @@ Measured
        (E=8,080) in the last four data symbols with a lookahead of 3, every
        one of 10 iterations run
      - 12,000 cycles (specification)
-     - 11,537 cycles in the simulator, 11,541 in Verilator, on commit
-       ``1201f42``
+     - 11,537 cycles in the simulator on commit ``15d8679``, 11,541 in
+       Verilator on commit ``1201f42``
      - ``make test`` (``dec_worst_cpl_lookahead3``)
    * - Decoder pace with every iteration run, the smallest codewords in every
        symbol
      - at least the groups per symbol time that the symbols deliver
      - 3.71 times as many at 96 lanes, 7.50 at 192, 4.20 with nine groups in
-       one symbol, on commit ``1201f42``
+       one symbol, on commit ``1201f42``. 16.55 at 384 lanes with three
+       groups in one symbol, on commit ``15d8679``
      - ``build_lanes96_small``, ``build_lanes192_small``,
-       ``build_lanes96_nine_groups`` in the long tier (``+pace``)
+       ``build_lanes96_nine_groups`` in the long tier (``+pace``), and
+       ``make test`` (``dec_three_groups``)
    * - Last sample to completion, 17 codewords at Z=48, E=2,400, every
        iteration run
      - 12,000 cycles (budget, the specification's figure at Z=384)
-     - 6,304 cycles on commit ``48b71ef``
+     - 6,304 cycles on commit ``15d8679``
      - ``make test`` (``dec_worst_z48``)
    * - Post-equalization EVM against the floating-point receiver, 30 dB, two-path
        Rayleigh
      - within 0.5 dB (specification)
-     - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3,
-       on commit ``7dfc09c``
+     - 0.10 dB at QPSK (-28.38 against -28.48 dB), 0.08 dB at 256-QAM rate 2/3
+       (-28.21 against -28.29 dB), on commit ``15d8679``
      - ``make test`` (``top_evm``, ``top_qam256_rayleigh``)
    * - Decoder frame error rate against floating-point layered offset min-sum
        at FER 1e-2, 2,000 frames per point, Z=96, ``kb`` = 10
@@ -75,45 +79,45 @@ Measured
      - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles (budget)
-     - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``7dfc09c``
+     - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``15d8679``
      - ``make test`` (``ldpc_*``)
    * - Preamble decision after its last sample
      - 4,000 cycles (budget)
-     - up to 3,316 cycles (one antenna), 3,457 (two), 3,370 (four)
+     - up to 3,316 cycles (one antenna), 3,457 (two), 3,370 (four), on
+       commit ``15d8679``
      - ``make test`` (``sync_*``)
    * - Sample port to FFT input
      - about 40 cycles (budget)
-     - 27 to 28 cycles
+     - 27 to 28 cycles on commit ``15d8679``
      - ``make test`` (``ingress_2ant``)
    * - Symbol in the ring after its last windowed sample, N=1024, two antennas
      - 2·N + 100 (budget)
-     - 2,085 cycles
+     - 2,085 cycles on commit ``15d8679``
      - ``make test`` (``fft``)
    * - Pilot estimates and phase terms after the symbol's last bin
      - 150 cycles (budget)
-     - 144 cycles
+     - 144 cycles on commit ``15d8679``
      - ``make test`` (``pilot_*``)
    * - Channel estimator pass, 840 carriers
      - 450 cycles (budget)
-     - 449 cycles
+     - 449 cycles on commit ``15d8679``
      - ``make test`` (``chest_head``)
    * - ``snr_db`` against the true SNR at 0, 10, 20 and 30 dB on AWGN,
        two-path Rayleigh at 50 Hz and two-path Rayleigh at 100 Hz, twelve
        four-symbol bursts on two antennas
      - within ±1 dB (specification)
-     - -0.67 to +0.38 dB, within 0.05 dB of the floating-point receiver
-       (completion records unchanged by the shared multiplier and the pilot
-       unit's bin fix, compared field by field)
+     - -0.67 to +0.38 dB, within 0.05 dB of the floating-point receiver, on
+       commit ``15d8679``
      - ``make test`` (``top_snr``)
    * - Floating-point SNR report against the true SNR over the 23 model
        scenarios
      - within ±1 dB (specification)
      - missed in one: 22 within 0.83 dB, ``doppler_sfo`` (300 Hz, 40 ppm,
-       25 dB) 1.41 dB low
+       25 dB) 1.41 dB low, on commit ``15d8679``
      - ``make test`` (``model_snr_accuracy``)
    * - Back-to-back bursts one symbol apart at 256-QAM, Z=384
      - no sample dropped (specification)
-     - no overrun, both bursts exact
+     - no overrun, both bursts exact, on commit ``15d8679``
      - ``make test`` (``top_b2b_max``)
    * - Line and branch coverage of every unit
      - 90 %
@@ -200,7 +204,8 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
      - passed, setup slack 136.4 ps at WC, hold 12.7 ps at BC
    * - ``make gls``
      - ``b469a23``
-     - @@GLSRUN@@
+     - passed, 882,598 cells, 1,320 checks, every control output known
+       from reset on, 30 minutes beside other runs
    * - ``make fer``
      - ``30f3116`` (the decoder is unchanged since)
      - passed at ``LLR_W`` 5, 6 and 7 with the same crossings as before, the
