@@ -28,7 +28,9 @@ Measured
        2,737 on the 96-lane build with the smallest codewords in every
        symbol and with nine groups completed in one symbol, and on the
        192-lane build with the smallest codewords, in both simulators on
-       commit ``1201f42``
+       commit ``1201f42``, and the same on trees with that RTL in
+       ``build_lanes192_five_groups``, ``build_lanes96_tail`` and
+       ``build_lanes96_head``
      - ``make test`` (every top-level test; ``top_nant4``, ``top_nant1``),
        ``build_lanes96_small``, ``build_lanes96_nine_groups`` and
        ``build_lanes192_small`` in the long tier
