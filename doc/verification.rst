@@ -1585,8 +1585,8 @@ Tiers and simulators of the other tests:
      - Tests
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
-       ``model_snr_accuracy``, ``model_snr_scenario``, ``ldpc_table``,
-       ``deint_pool_budget`` and ``regs_header``
+       ``model_snr_accuracy``, ``model_snr_scenario``, ``model_snr_spread``,
+       ``ldpc_table``, ``deint_pool_budget`` and ``regs_header``
    * - CI, both simulators
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
        ``top_ctl_full``
@@ -1602,7 +1602,8 @@ Tiers and simulators of the other tests:
        ``top_ctl_regs``, ``top_ctl_races``, ``build_lanes192_refused``,
        ``build_llr5_orders``, ``build_llr7_orders``, ``top_dc_offset_nant1``,
        ``top_dc_offset_nant4``, ``top_ctl_regs_nant1``,
-       ``top_ctl_regs_nant4`` and ``dec_worst_cpl_lookahead3`` run in the
+       ``top_ctl_regs_nant4``, ``dec_worst_cpl_lookahead3``,
+       ``top_dc_residual_cfo`` and ``top_dc_residual_cfo_neg`` run in the
        simulator in CI and in Verilator in
        the long tier (the same lines with ``_verilator`` added to their
        names), to keep CI within half an hour. ``top_qpsk``,
@@ -1641,7 +1642,10 @@ Tiers and simulators of the other tests:
        ``NANT`` = 1 and 4 ``top_window_end_nant1``, ``top_cfo_pos_nant1``,
        ``top_cfo_neg_nant1``, ``top_corners_nant4``, ``top_lookahead3_nant*``,
        ``top_level_low_nant*``, ``top_level_high_nant*`` and
-       ``top_detect_nant*``
+       ``top_detect_nant*``, the lines of the builds' own features
+       (``build_*_nonconv_switch``, ``build_*_reset``,
+       ``build_*_ctl_reset``, ``build_ant*_coef_in_flight``), and the SNR
+       spread lines ``top_snr_spread`` and ``top_snr_spread_nant1``
 
 Features by build
 ~~~~~~~~~~~~~~~~~
