@@ -124,12 +124,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.7 % and 97.4 %, from 84 Verilator runs, unit
+       to 100 %, whole RTL 98.7 % and 97.4 %, from 85 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
-       statement or branch. Every cover point of the test plan hit in 71
+       statement or branch. Every cover point of the test plan hit in 74
        top-level runs.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``48b71ef``
+       ``0662502``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -162,13 +162,12 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 36.8 minutes on commit ``48b71ef`` (lint 6.8, elaboration 0.4,
-       ``make test`` 25.4 with 264 runs passed and the 2 listed failures,
-       coverage 0.1, the proofs and the mutants beside the tests, the
-       mutants last), with ``make regress`` and ``make fer`` at the lowest
-       priority beside it, at a load of 40 to 50. Not measured on an idle
-       machine on this tree. 26.9 minutes on commit ``eeb91e8`` with
-       lighter runs beside it
+     - 23.6 minutes on commit ``0662502``, the release's RTL (lint 2.9,
+       elaboration 0.1, ``make test`` 19.4 with 264 runs passed and the 8
+       listed failures, coverage 0.1, the proofs and the mutants beside the
+       tests, the mutants last), with ``make regress`` beside it at a lower
+       priority. 13.1 minutes in the CI run of commit ``30f3116``. Not
+       measured on an idle machine
      - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -217,10 +216,20 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
        RTL equal to the model on all 7,800 frames, 22 minutes
    * - ``make regress``
      - ``b469a23``
-     - @@REGRESSRUN@@
+     - 70 of 72 runs passed (36 seeds in each simulator), the two failures
+       seed 603 of ``rand_long_llr5`` in both (known issues), 76 minutes
+       beside a CI run
    * - ``.ci/run`` on a clean clone with an empty ``HOME``
      - ``15d8679``
-     - @@CIRUN@@
+     - failed in ``make coverage``, after ``make test`` had passed (the
+       figures of the Measured table), because the listed ``eq_ant2``
+       failure stopped at its first error in Verilator and kept no
+       coverage. Its test line now lets it run to its end
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``0662502``
+     - passed in 23.6 minutes with ``make regress`` beside it: 264 runs and
+       the 8 listed failures, coverage, 17 proof tasks, 28 mutants killed or
+       proved equivalent and 2 waived
    * - Long-tier lines added for the release: ``build_lanes96_tail``,
        ``build_lanes96_head``, ``build_lanes192_five_groups``,
        ``dec_three_groups_verilator``, ``top_dc_residual_cfo_verilator`` and
@@ -375,8 +384,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
 * Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in the ``.ci/run`` on commit ``48b71ef``, the
-  current RTL, as on the earlier trees). Mutant 17's line moved when the
+  reasons (``make mutants`` in the ``.ci/run`` on commit ``0662502``, the
+  release's RTL, as on the earlier trees). Mutant 17's line moved when the
   rows changed, and the runner applies it to the nearest copy of its text,
   which its equivalence proof still covers. The proofs of mutants 27 (an extra
   loop pass that writes past the end of a 12-tap array) and 32 (an extra pass
