@@ -37,6 +37,11 @@ Build parameters
      - 4 to 32
      - 16
      - Descriptor queue entries. The completion queue has the same depth.
+   * - ``SOFT_ENTRIES``
+     - 0 to 16
+     - 8
+     - Soft-buffer entries for combining retransmissions, one codeword group
+       each (see `Soft combining`_). 0 builds no soft buffer.
 
 Ports
 -----
@@ -234,6 +239,15 @@ fields below.
      - ``DESC3[11:0]``
      - Codewords in the burst, at least 1, with ``ncw``·``e``/Qm at most ``nsym``
        times the data carriers per symbol (770 at 1024 points, 385 at 512)
+   * - ``soft``
+     - ``DESC3[13:12]``
+     - 0 = off, 1 = store, 2 = combine; 3 is refused, and so is 1 or 2 on a
+       build without a soft buffer
+   * - ``sbuf``
+     - ``DESC3[19:16]``
+     - First soft-buffer entry of the burst, with ``sbuf`` + g at most
+       ``SOFT_ENTRIES`` when ``soft`` is 1 or 2 (g is the burst's number of
+       codeword groups, see `Soft combining`_); ignored when ``soft`` is 0
 
 Bits not listed are ignored. A post is refused, with ``SLVERR`` and without a
 sequence number or a completion, when any field is outside its range
@@ -410,9 +424,10 @@ before its start is seen (a burst killed early) has ``t_done`` 0.
      - ``CPL0[11:8]``
      - Status code, below
    * - ``flags``
-     - ``CPL0[17:12]``
+     - ``CPL0[19:12]``
      - Every condition that occurred: bit 0 missed, 1 late, 2 coefficients
-       missing, 3 aborted, 4 timeout, 5 drop
+       missing, 3 aborted, 4 timeout, 5 drop, 6 combined, 7 soft mismatch
+       (see `Soft combining`_)
    * - ``valid``
      - ``CPL0[31]``
      - A record is present
@@ -564,7 +579,8 @@ Register map
      - ``BUILD``
      - RO
      - build
-     - ``[2:0]`` NANT, ``[7:4]`` LLR_W, ``[15:8]`` LANES/48, ``[23:16]`` DESC_DEPTH
+     - ``[2:0]`` NANT, ``[7:4]`` LLR_W, ``[15:8]`` LANES/48, ``[23:16]`` DESC_DEPTH,
+       ``[28:24]`` SOFT_ENTRIES
    * - 0x008
      - ``SLOT_NEXT``
      - RW
@@ -949,7 +965,9 @@ no port accepts a transfer: ``s_axis_ant_tready_o``, ``s_axil_awready_o``,
 both queues, drops every burst in the chain without a completion, clears both
 coefficient banks' valid bits, restarts the sequence numbers, the sample count
 and the slot number at 0, and sets every register to its reset value. RAM
-contents are not cleared, and nothing depends on them afterwards. The block
+contents are not cleared, and nothing depends on them afterwards. Reset also
+marks every soft-buffer entry not valid, and the entries' LLRs are not
+cleared. The block
 takes samples in the first cycle after reset ends. An AXI4-Lite request
 offered in that cycle is accepted in the next one, as any request is.
 
@@ -1099,6 +1117,97 @@ Plain min-sum without an offset can be decoded too, for information only. It
 is far weaker than offset min-sum at rate 1/5, so measuring the gap against
 it would hide the cost of the fixed-point arithmetic.
 
+Soft combining
+--------------
+
+A transport block whose CRC failed can be sent again, and the block can add
+the LLRs of each new transmission to those it kept from the earlier ones
+(Chase combining, with the rate matching of `Air interface`_, which starts
+every transmission at buffer bit 0). A retransmission carries the same
+codewords, so it has the same ``z``, ``kb`` and ``ncw``. Its ``qam``, ``e``,
+``nsym``, ``coef`` and channel may differ. Firmware sends the first
+transmission with ``soft`` = 1 (store) and each retransmission with ``soft``
+= 2 (combine), both naming the same ``sbuf``. For example:
+
+.. code-block:: text
+
+   desc.post slot=1184 ... qam=64 z=384 kb=10 ncw=4 e=16170 ... soft=store sbuf=0
+   desc.post slot=1232 ... qam=16 z=384 kb=10 ncw=4 e=10780 ... soft=combine sbuf=0
+
+Entries. The soft buffer has ``SOFT_ENTRIES`` entries, and each holds one
+codeword group as the decoder forms it (see `Decoder`_): for every codeword
+of the group the LLRs of its circular buffer columns, ``LLR_W`` bits each,
+and a record with a valid bit, the group's ``z``, ``kb`` and codeword count,
+and ``H``, the number of buffer columns the entry holds. Buffer column ``b``
+is buffer bits ``b·Z`` to ``b·Z + Z - 1`` of the rate-matching buffer (0 to
+39 + ``kb``). A burst with ``soft`` on and ``g`` groups, with
+``g = ceil(ncw/G)`` and ``G = LANES/Z``, uses the entries ``sbuf`` to
+``sbuf + g - 1``. Its group ``j`` (0 for the group of its first codeword)
+uses entry ``sbuf + j``, and its codeword ``c`` of that group uses the
+group's slice in codeword order. Firmware allocates the entries, and the
+group count depends on the build's ``LANES``.
+
+A transmission stores ``S = ceil(min(E, Ncb)/Z)`` buffer columns. Its own
+LLRs ``x(p)`` are those of `Decoder`_ for buffer position ``p``, repetitions
+already combined, and 0 at positions of those columns that no stream bit
+reached.
+
+Store. The burst's header clears the valid bit of every entry ``sbuf`` to
+``sbuf + g - 1`` before any of its groups is loaded, whatever the burst's
+outcome, so that a store that is missed, late, lacks its coefficients,
+is aborted or loses groups to a kill leaves no entry of its range valid
+with another block's LLRs. Each group that is loaded then writes
+``x(p)`` into columns 0 to ``S - 1`` of its entry, and its record becomes
+valid with the group's ``z``, ``kb``, codeword count and ``H = S``. The
+group is decoded from ``x`` as without combining.
+
+Combine. When a group of a combine burst is loaded, its entry matches if
+the entry is valid and its record has the group's ``z``, ``kb`` and
+codeword count. For a matching entry the decoder input at every position
+``p`` of columns 0 to ``S - 1`` is
+
+``y(p) = sat(e(p) + x(p))``
+
+with ``sat`` to ``±(2^(LLR_W-1) - 1)`` and ``e(p)`` the entry's LLR, or 0
+when ``p`` lies in a column ``b >= H``. ``y(p)`` replaces ``x(p)`` as the
+decoder input (the input rules of `Decoder`_ apply to the other columns:
+0 for columns 0 and 1, the filler value, 0 beyond column ``S - 1``), and is
+written back into the entry. Columns ``S`` to ``H - 1`` keep their LLRs,
+and ``H`` becomes ``max(H, S)``. The decode runs the layers ``Lr`` of this
+transmission's own ``E``, so columns that an earlier, longer transmission
+left in the entry are kept for later retransmissions but not used by this
+decode, and a combined burst takes the decoder no longer than the same
+burst without combining. A group whose entry does not match is decoded and
+written as a store.
+
+Completion flags. ``combined`` is set when at least one group of the burst
+combined with a matching entry. ``soft_mismatch`` is set when at least one
+loaded group of a combine burst found its entry not matching. A store burst
+sets neither. A burst with ``soft`` off touches no entry and sets neither.
+
+Kills, drops and bursts without data. A group that a kill or timeout drops
+before its load starts touches its entry no further than the header did.
+A group whose load is under way when the burst is killed leaves its entry
+not valid. Groups whose loads ended before the kill keep their new contents
+and valid records, even when their decodes are cut. A combine burst that
+completes without data (``MISSED``, ``LATE``, ``COEF_MISSING``, aborted in
+the queue) touches no entry. When samples of a burst are lost in the history
+(``DROP``), the controller holds a drop bit for that burst from the overrun
+until its trailer arrives, like a kill bit. A group whose load starts while
+its burst's drop bit is set is decoded as usual, from ``y`` when it
+combines, but changes neither its entry's LLRs nor its record. LLRs that
+depend on lost samples reach the decoder only after the overrun, so groups
+loaded earlier are written back as usual.
+
+Order. Bursts are decoded in their sequence order and the groups of a burst
+in codeword order, so two bursts in the chain that name the same entry use
+it one after the other: each load reads the entry as every earlier load and
+header left it, and each store header clears its range after every group
+of the earlier bursts has been loaded. The completion record of a burst is
+written after all of its groups have updated their entries.
+
+Reset marks every entry not valid, and does not clear the LLRs.
+
 Requests that meet
 ------------------
 
@@ -1142,3 +1251,13 @@ Requests that meet
      - The bit stays set
    * - Counter at 0xFFFFFFFF and its event
      - The counter stays at 0xFFFFFFFF
+   * - Two bursts in the chain naming one soft-buffer entry
+     - They use it in sequence order. A combine reads what the earlier
+       burst's load wrote, and a store header clears the entry after the
+       earlier burst's loads.
+   * - Kill of a burst and the load of one of its soft groups
+     - A load under way at the kill leaves its entry not valid. A load
+       that ended before it keeps its contents.
+   * - History overrun of a burst and the loads of its soft groups
+     - Loads that start after the drop bit is set write nothing back. Loads
+       that started before write back.

@@ -7,6 +7,7 @@ package ssn_pkg;
   localparam int unsigned LLR_W_MAX = 7;
   localparam int unsigned LANES_MAX = 384;
   localparam int unsigned DESC_DEPTH_MAX = 32;
+  localparam int unsigned SOFT_ENTRIES_MAX = 16;
 
   // Sample and bin formats
   localparam int unsigned IQ_W = 16;
@@ -67,6 +68,11 @@ package ssn_pkg;
   localparam int unsigned POOL_COLS = 104;
   localparam int unsigned POOL_COL_W = 7;
   localparam int unsigned CRC_W = 16;
+
+  // Soft buffer: an entry holds every stored column of one codeword group
+  localparam int unsigned SBUF_W = 4;
+  localparam int unsigned SOFT_COLS = BG_COLS - BG_PUNCT_COLS;
+  localparam int unsigned SOFT_COL_W = 6;
   localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
   localparam logic [CRC_W-1:0] CRC_INIT = 16'hFFFF;
 
@@ -130,7 +136,16 @@ package ssn_pkg;
     LIFT_384 = 2'd3
   } lift_e;
 
+  typedef enum logic [1:0] {
+    SOFT_OFF     = 2'd0,
+    SOFT_STORE   = 2'd1,
+    SOFT_COMBINE = 2'd2,
+    SOFT_RSVD    = 2'd3
+  } soft_e;
+
   typedef struct packed {
+    logic [SBUF_W-1:0] sbuf;
+    soft_e             soft;
     logic [SET_W-1:0]  coef;
     logic [ITER_W-1:0] iters;
     logic [NCW_W-1:0]  ncw;
@@ -158,6 +173,8 @@ package ssn_pkg;
   } status_e;
 
   typedef struct packed {
+    logic soft_mismatch;
+    logic combined;
     logic drop;
     logic timeout;
     logic aborted;
