@@ -117,9 +117,12 @@ def draw(count, seed):
     write_table(rows)
 
 
-def add_rows(rows, count, seed):
+def add_rows(rows, count, seed, files=None, test=None):
     rng = random.Random(seed)
     pool = [line for unit in rtl_units() for line in candidate_lines(unit)]
+    if files:
+        # A new module's share is drawn from its own lines only
+        pool = [p for p in pool if p[1] in files]
     used = {(r["file"], int(r["line"])) for r in rows}
     pool = [p for p in pool if (p[1], p[2]) not in used]
     control = [p for p in pool if p[3] == "control"]
@@ -130,7 +133,7 @@ def add_rows(rows, count, seed):
         name, new = apply_operator(code, rng)
         rows.append({"id": str(next_id), "unit": unit, "file": rel, "line": str(number),
                      "class": kind, "operator": name, "old": code.strip(),
-                     "new": new.strip(), "test": default_test(unit)})
+                     "new": new.strip(), "test": test or default_test(unit)})
         next_id += 1
     return rows
 
@@ -284,6 +287,8 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", type=int, default=1)
     draw_cmd.add_argument("--add", action="store_true")
+    draw_cmd.add_argument("--files", nargs="*", help="with --add: draw only from these RTL files")
+    draw_cmd.add_argument("--test", help="with --add: the test of the new rows")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_cmd.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
@@ -291,7 +296,7 @@ def main():
     opts = parser.parse_args()
     if opts.cmd == "draw":
         if opts.add:
-            write_table(add_rows(read_table(), opts.count, opts.seed))
+            write_table(add_rows(read_table(), opts.count, opts.seed, opts.files, opts.test))
         else:
             draw(opts.count, opts.seed)
         return 0
