@@ -689,10 +689,10 @@ package tb_ssn_ctl_pkg;
       if (stamp_action == 2) begin
         int i = chain_index(sched[0].seq);
         // A burst that waited for its last sample counts from the sample's port
-        // cycle, three cycles before its count reaches the controller
+        // cycle, PORT_CTL_LAG cycles before its count reaches the controller
         chain[i].stamped = 1;
         chain[i].stamped_at = c.cycle;
-        chain[i].stamp = sched_waited ? c.cycle - 3 : c.cycle;
+        chain[i].stamp = sched_waited ? c.cycle - PORT_CTL_LAG : c.cycle;
       end
       sched_waited = sched.size() != 0 && sched[0].pushed < c.cycle && stamp_action == 0 &&
           in_chain(sched[0].seq);

@@ -83,6 +83,8 @@ package ssn_pkg;
   localparam int unsigned BANKS = 2;
   // Cycles from a bind request to the controller's registered answer
   localparam int unsigned BIND_LAT = 2;
+  // Port cycle to the controller's sample count
+  localparam int unsigned PORT_CTL_LAG = 3;
   localparam int unsigned AXIL_ADDR_W = 13;
   localparam int unsigned AXIL_DATA_W = 32;
   localparam int unsigned AXIS_DATA_W = 128;

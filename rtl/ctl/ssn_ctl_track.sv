@@ -39,11 +39,6 @@ module ssn_ctl_track
   localparam int unsigned IDX_W = (DESC_DEPTH > 1) ? $clog2(DESC_DEPTH) : 1;
   localparam int unsigned ENTRIES = 1 << IDX_W;
 
-  // The count reaches us three cycles after the sample's port cycle (ingress
-  // register, count register and our input register), so a stamp taken on
-  // the count is moved back by that much.
-  localparam int unsigned PORT_LAG = 3;
-
   logic [TIME_W-1:0] cycle_q;
   logic [ENTRIES-1:0][TIME_W-1:0] stamp_q;
   logic [ENTRIES-1:0] stamped_q;
@@ -102,8 +97,10 @@ module ssn_ctl_track
   assign stamp = sched_valid && sched_live && sched_arrived;
   assign stamp_idx = sched_head.seq[IDX_W-1:0];
 
-  // An entry that waited at the head saw its sample arrive now. One that
-  // arrived on reaching the head (a burst without data) is stamped as it is.
+  // An entry that waited at the head saw its sample arrive now, which is
+  // PORT_CTL_LAG cycles after the sample's port cycle, so its stamp is moved
+  // back by that much. One that arrived on reaching the head (a burst without
+  // data) is stamped as it is.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sched_waited_q <= 1'b0;
@@ -193,7 +190,7 @@ module ssn_ctl_track
 
   always_ff @(posedge clk_i) begin
     if (stamp) begin
-      stamp_q[stamp_idx] <= sched_waited_q ? cycle_q - TIME_W'(PORT_LAG) : cycle_q;
+      stamp_q[stamp_idx] <= sched_waited_q ? cycle_q - TIME_W'(PORT_CTL_LAG) : cycle_q;
     end
   end
 
