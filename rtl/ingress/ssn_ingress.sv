@@ -270,19 +270,28 @@ module ssn_ingress
   assign ingress_ctl_slot_fault_o = slot_fault_q;
 
   // TIME and SAMPLE_COUNT view: slot and sample of the newest set, count of
-  // sets taken. It is loaded beside the stamp, one cycle ahead of the
-  // sync outputs, because the controller registers it on entry.
-  ssn_time_t ctl_time_q;
+  // sets taken. The controller registers it on entry and must see a set
+  // PORT_CTL_LAG cycles after its port cycle. Behind the port flops it
+  // therefore passes PORT_CTL_LAG - 2 registers here, the first loaded beside
+  // the stamp.
+  localparam int unsigned CTL_VIEW_STAGES = PORT_CTL_LAG - 2;
+  ssn_time_t [CTL_VIEW_STAGES-1:0] ctl_time_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_time_q <= '0;
-    end else if (port_valid_q) begin
-      ctl_time_q.slot   <= stamp.slot;
-      ctl_time_q.sample <= stamp.sample;
-      ctl_time_q.count  <= time_count_q + 1'b1;
+    end else begin
+      if (port_valid_q) begin
+        ctl_time_q[0].slot   <= stamp.slot;
+        ctl_time_q[0].sample <= stamp.sample;
+        ctl_time_q[0].count  <= time_count_q + 1'b1;
+      end
+      for (int stage = 1; stage < CTL_VIEW_STAGES; stage++) begin
+        ctl_time_q[stage] <= ctl_time_q[stage-1];
+      end
     end
   end
-  assign ingress_ctl_time_o = ctl_time_q;
+  assign ingress_ctl_time_o = ctl_time_q[CTL_VIEW_STAGES-1];
 
   // History: the write count advances in the cycle the write happens, so a
   // feeder read in any later cycle sees the sample
