@@ -10,3 +10,5 @@
 -F deint/deint_chk.f
 -F ldpc/ldpc_chk.f
 -F out/out_chk.f
+top/ssn_top_chk.sv
+top/ssn_top_bind.sv
