@@ -89,8 +89,10 @@ are one cycle behind the ingress ports. The count holds the sets taken, so the
 last sample has arrived when the count first exceeds its index (index 3015
 arrives as the count goes to 3016). We then store the cycle number in a stamp
 table indexed by the low bits of the sequence number. The count reaches us
-three cycles after the sample's port cycle, so a burst that waited at the head
-is stored three cycles back, at the port cycle. A burst without data has
+``PORT_CTL_LAG`` (3) cycles after the sample's port cycle, so a burst that
+waited at the head is stored that many cycles back, at the port cycle. The lag
+is defined once, in ``ssn_pkg``, and the ingress builds its count path to us
+from the same constant. A burst without data has
 already arrived when it reaches the head and is stored with the current cycle. Outstanding bursts never share an index,
 because there are at most ``DESC_DEPTH`` of them. ``t_done`` is the cycle
 number minus the stamp of the burst at the head of the chain, read from flops
@@ -101,8 +103,8 @@ first, so one walker checks one burst at a time. Its stamp is registered, and
 so is the cycle number less ``TIMEOUT``, so the compare is one subtraction and
 the stamp's read and the subtraction of ``TIMEOUT`` sit in different cycles.
 The price is that a kill lands at least two cycles after the stamp is taken
-(five after the port cycle of a waiting burst) and one cycle after the walker
-reaches the burst. The specification states this exactly.
+(``PORT_CTL_LAG`` + 2 after the port cycle of a waiting burst) and one cycle
+after the walker reaches the burst. The specification states this exactly.
 
 The 256 kill bits are flops. Abort and timeout set them only for sequence
 numbers in the chain, and the trailer clears its bit. The trailer's clear is
@@ -136,7 +138,10 @@ cycle, and reset with an access in the first cycle after it. Random traffic
 follows, with a reset in the middle. Three builds run: the default, 96 lanes
 with 4 entries, and 4 antennas at 192 lanes with 32 entries. ``ssn_ctl_chk``
 checks the handshakes, the queue counts and order, the credit rule, the
-descriptor stream and the kill bits. ``dv/ctl/tb_ssn_ram.sv`` runs both RAM
-wrappers at flop and macro sizes against a plain array.
+descriptor stream and the kill bits. In every top-level test ``ssn_top_chk``
+asserts in every cycle that the count reaching the stamp table holds exactly
+the sets taken on the ports up to ``PORT_CTL_LAG`` cycles before.
+``dv/ctl/tb_ssn_ram.sv`` runs both RAM wrappers at flop and macro sizes
+against a plain array.
 
 Counter saturation at 0xFFFFFFFF is not reached by any test.

@@ -69,8 +69,11 @@ take it, which adds one cycle. The drop mark of a TRL beat is computed when
 the feeder issues it and travels with the beat, so every output of the unit
 leaves from a flop. ``ingress_ctl_time_o`` is loaded beside the stamp, one
 cycle ahead of ``ingress_sync_time_o``, because the controller registers it
-on entry. ``t_done`` and the timeouts therefore still count from the cycle in
-which the sample is accepted on the ports.
+on entry. The lag from a set's port cycle to the controller's count,
+``PORT_CTL_LAG`` (3), is defined once in ``ssn_pkg``, and the view passes
+``PORT_CTL_LAG`` - 2 registers behind the port flops, so ``t_done`` and the
+timeouts still count from the cycle in which the sample is accepted on the
+ports.
 
 Sample path
 -----------
