@@ -1,13 +1,15 @@
 // Control unit: AXI4-Lite registers, descriptor and completion queues,
-// coefficient bank state, burst timing with timeouts, aborts and kill bits.
+// coefficient bank state, burst timing with timeouts, aborts, kill and drop
+// bits.
 module ssn_ctl
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
 #(
-    parameter int unsigned NANT       = 2,
-    parameter int unsigned LLR_W      = 6,
-    parameter int unsigned LANES      = 384,
-    parameter int unsigned DESC_DEPTH = 16
+    parameter int unsigned NANT         = 2,
+    parameter int unsigned LLR_W        = 6,
+    parameter int unsigned LANES        = 384,
+    parameter int unsigned DESC_DEPTH   = 16,
+    parameter int unsigned SOFT_ENTRIES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -35,11 +37,12 @@ module ssn_ctl
     output logic                   irq_o,
 
     // Ingress
-    input ssn_time_t ingress_ctl_time_i,
-    input logic      ingress_ctl_sample_i,
-    input logic      ingress_ctl_overrun_i,
-    input logic      ingress_ctl_skew_i,
-    input logic      ingress_ctl_slot_fault_i,
+    input ssn_time_t             ingress_ctl_time_i,
+    input logic                  ingress_ctl_sample_i,
+    input logic                  ingress_ctl_overrun_i,
+    input logic      [SEQ_W-1:0] ingress_ctl_overrun_seq_i,
+    input logic                  ingress_ctl_skew_i,
+    input logic                  ingress_ctl_slot_fault_i,
 
     // Sync
     output logic                    ctl_sync_valid_o,
@@ -67,6 +70,7 @@ module ssn_ctl
     input ssn_burst_t out_ctl_burst_i,
 
     output logic     [SEQ_N-1:0] ctl_kill_o,
+    output logic     [SEQ_N-1:0] ctl_drop_o,
     output ssn_cfg_t             ctl_cfg_o
 );
 
@@ -177,10 +181,11 @@ module ssn_ctl
   );
 
   ssn_ctl_regs #(
-      .NANT      (NANT),
-      .LLR_W     (LLR_W),
-      .LANES     (LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .NANT        (NANT),
+      .LLR_W       (LLR_W),
+      .LANES       (LANES),
+      .DESC_DEPTH  (DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_regs (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
@@ -232,9 +237,10 @@ module ssn_ctl
   );
 
   ssn_ctl_burst #(
-      .NANT      (NANT),
-      .LANES     (LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .NANT        (NANT),
+      .LANES       (LANES),
+      .DESC_DEPTH  (DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_burst (
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
@@ -273,23 +279,26 @@ module ssn_ctl
   ssn_ctl_track #(
       .DESC_DEPTH(DESC_DEPTH)
   ) u_track (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .ingress_ctl_time_i     (ingress_time_q),
-      .sync_ctl_sched_valid_i (sync_ctl_sched_valid_i),
-      .sync_ctl_sched_seq_i   (sync_ctl_sched_seq_i),
-      .sync_ctl_sched_last_i  (sync_ctl_sched_last_i),
-      .regs_track_timeout_i   (ctl_cfg_o.timeout),
-      .burst_track_head_seq_i (burst_track_head_seq),
-      .burst_track_done_seq_i (burst_track_done_seq),
-      .burst_track_abort_i    (burst_track_abort),
-      .burst_track_abort_seq_i(regs_burst_abort_seq),
-      .out_ctl_valid_i        (out_ctl_valid_i),
-      .out_ctl_seq_i          (out_ctl_burst_i.seq),
-      .track_burst_t_done_o   (track_burst_t_done),
-      .track_burst_aborted_o  (track_burst_aborted),
-      .track_burst_timeout_o  (track_burst_timeout),
-      .ctl_kill_o             (ctl_kill_o)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .ingress_ctl_time_i       (ingress_time_q),
+      .sync_ctl_sched_valid_i   (sync_ctl_sched_valid_i),
+      .sync_ctl_sched_seq_i     (sync_ctl_sched_seq_i),
+      .sync_ctl_sched_last_i    (sync_ctl_sched_last_i),
+      .regs_track_timeout_i     (ctl_cfg_o.timeout),
+      .burst_track_head_seq_i   (burst_track_head_seq),
+      .burst_track_done_seq_i   (burst_track_done_seq),
+      .burst_track_abort_i      (burst_track_abort),
+      .burst_track_abort_seq_i  (regs_burst_abort_seq),
+      .out_ctl_valid_i          (out_ctl_valid_i),
+      .out_ctl_seq_i            (out_ctl_burst_i.seq),
+      .ingress_ctl_overrun_i    (ingress_ctl_overrun_i),
+      .ingress_ctl_overrun_seq_i(ingress_ctl_overrun_seq_i),
+      .track_burst_t_done_o     (track_burst_t_done),
+      .track_burst_aborted_o    (track_burst_aborted),
+      .track_burst_timeout_o    (track_burst_timeout),
+      .ctl_kill_o               (ctl_kill_o),
+      .ctl_drop_o               (ctl_drop_o)
   );
 
   ssn_ctl_coef u_coef (

@@ -7,9 +7,10 @@ module ssn_ctl_burst
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
 #(
-    parameter int unsigned NANT       = 2,
-    parameter int unsigned LANES      = 384,
-    parameter int unsigned DESC_DEPTH = 16
+    parameter int unsigned NANT         = 2,
+    parameter int unsigned LANES        = 384,
+    parameter int unsigned DESC_DEPTH   = 16,
+    parameter int unsigned SOFT_ENTRIES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -81,8 +82,9 @@ module ssn_ctl_burst
   logic check_ok;
 
   ssn_ctl_check #(
-      .NANT (NANT),
-      .LANES(LANES)
+      .NANT        (NANT),
+      .LANES       (LANES),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

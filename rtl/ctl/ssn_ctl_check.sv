@@ -2,13 +2,15 @@
 // rule ncw·E/Qm <= nsym·ndata is checked as ncw·E <= nsym·ndata·Qm, which
 // needs no divider. ncw·E takes the two stages of the shared multiplier,
 // beside them stage 1 forms nsym·ndata and stage 2 the right-hand side, and
-// stage 3 compares. The staging registers hold still while the check runs
-// because the write channel is busy with the post.
+// stage 3 compares. The soft-buffer range runs beside them. The staging
+// registers hold still while the check runs because the write channel is
+// busy with the post.
 module ssn_ctl_check
   import ssn_pkg::*;
 #(
-    parameter int unsigned NANT  = 2,
-    parameter int unsigned LANES = 384
+    parameter int unsigned NANT         = 2,
+    parameter int unsigned LANES        = 384,
+    parameter int unsigned SOFT_ENTRIES = 8
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -24,6 +26,7 @@ module ssn_ctl_check
   localparam int unsigned EMIN_W = E_W;
   localparam logic [NANT_MAX-1:0] ANT_MASK = NANT_MAX'((1 << NANT) - 1);
   localparam int unsigned LANES_CODE = (LANES >= 384) ? 3 : (LANES >= 192) ? 2 : (LANES >= 96) ? 1 : 0;
+  localparam int unsigned ROOM_W = SBUF_W + 2;
 
   logic [2:0] valid_q;
   logic fields_s1_q;
@@ -33,6 +36,11 @@ module ssn_ctl_check
   qam_e qam_s1_q;
   logic [RHS_W-1:0] rhs_s2_q;
   logic ok_s3_q;
+  logic soft_on_s1_q;
+  logic [ROOM_W-1:0] room_s1_q;
+  logic [1:0] group_shift_s1_q;
+  logic [NCW_W-1:0] ncw_s1_q;
+  logic soft_fit_s2_q;
 
   // Residue mod 3 by summing base-4 digits, since 4 = 1 mod 3
   function automatic logic mult_of_3(logic [E_W-1:0] value);
@@ -74,6 +82,9 @@ module ssn_ctl_check
   wire [SLOT_W+SET_W-1:0] unused_desc;
   assign unused_desc = {desc_i.slot, desc_i.coef};
 
+  logic soft_on;
+  assign soft_on = (desc_i.soft_mode == SOFT_STORE) || (desc_i.soft_mode == SOFT_COMBINE);
+
   logic fields_ok;
   always_comb begin
     fields_ok = 1'b1;
@@ -88,6 +99,32 @@ module ssn_ctl_check
     if (!e_multiple(desc_i.e, desc_i.qam)) fields_ok = 1'b0;
     if (desc_i.iters == '0 || desc_i.iters > ITER_W'(ITER_MAX)) fields_ok = 1'b0;
     if (desc_i.ncw == '0) fields_ok = 1'b0;
+    if (desc_i.soft_mode == SOFT_RSVD) fields_ok = 1'b0;
+    if (soft_on && SOFT_ENTRIES == 0) fields_ok = 1'b0;
+  end
+
+  // Soft range: sbuf + ceil(ncw/G) <= SOFT_ENTRIES holds exactly when
+  // ncw <= (SOFT_ENTRIES - sbuf)·G, and G = LANES/Z is a power of two, so
+  // stage 1 takes the room left above sbuf and stage 2 shifts and compares.
+  // A room below zero shows in its top bit.
+  logic [ROOM_W-1:0] room;
+  logic [ NCW_W-1:0] limit_s1;
+  assign room = ROOM_W'(SOFT_ENTRIES) - ROOM_W'(desc_i.sbuf);
+  assign limit_s1 = NCW_W'(room_s1_q[ROOM_W-2:0]) << group_shift_s1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      soft_on_s1_q     <= soft_on;
+      room_s1_q        <= room;
+      group_shift_s1_q <= 2'(LANES_CODE) - 2'(desc_i.z);
+      ncw_s1_q         <= desc_i.ncw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      soft_fit_s2_q <= !soft_on_s1_q || (!room_s1_q[ROOM_W-1] && (ncw_s1_q <= limit_s1));
+    end
   end
 
   // Stages 1 and 2: ncw·E
@@ -134,7 +171,7 @@ module ssn_ctl_check
   // Stage 3: compare
   always_ff @(posedge clk_i) begin
     if (valid_q[1]) begin
-      ok_s3_q <= fields_s2_q && (lhs_s2 <= LHS_W'(rhs_s2_q));
+      ok_s3_q <= fields_s2_q && soft_fit_s2_q && (lhs_s2 <= LHS_W'(rhs_s2_q));
     end
   end
 

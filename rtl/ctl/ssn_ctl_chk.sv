@@ -1,5 +1,5 @@
 // Checker for ssn_ctl: AXI4-Lite handshakes, queue counts and order, the
-// credit rule, the descriptor stream, coefficient banks and the kill bits
+// credit rule, the descriptor stream, coefficient banks, kill and drop bits
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
 module ssn_ctl_chk
@@ -40,6 +40,9 @@ module ssn_ctl_chk
     input logic                   out_ctl_valid_i,
     input ssn_burst_t             out_ctl_burst_i,
     input logic       [SEQ_N-1:0] ctl_kill_o,
+    input logic       [SEQ_N-1:0] ctl_drop_o,
+    input logic                   ingress_ctl_overrun_i,
+    input logic       [SEQ_W-1:0] ingress_ctl_overrun_seq_i,
 
     // Internal state
     input logic [SEQ_W-1:0]            next_seq_i,
@@ -68,6 +71,10 @@ module ssn_ctl_chk
   logic [SEQ_W-1:0] outstanding;
   logic [SEQ_N-1:0] chain_mask;
   logic [SEQ_N-1:0] kill_q;
+  logic [SEQ_N-1:0] drop_q;
+  logic [SEQ_N-1:0] chain_mask_q;
+  logic overrun_q;
+  logic [SEQ_W-1:0] overrun_seq_q;
   logic trailer_q;
   logic [SEQ_W-1:0] trailer_seq_q;
   ssn_burst_t sync_burst_q;
@@ -191,10 +198,18 @@ module ssn_ctl_chk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       kill_q        <= '0;
+      drop_q        <= '0;
+      chain_mask_q  <= '0;
+      overrun_q     <= 1'b0;
+      overrun_seq_q <= '0;
       trailer_q     <= 1'b0;
       trailer_seq_q <= '0;
     end else begin
       kill_q        <= ctl_kill_o;
+      drop_q        <= ctl_drop_o;
+      chain_mask_q  <= chain_mask;
+      overrun_q     <= ingress_ctl_overrun_i;
+      overrun_seq_q <= ingress_ctl_overrun_seq_i;
       trailer_q     <= out_ctl_valid_i;
       trailer_seq_q <= out_ctl_burst_i.seq;
     end
@@ -211,6 +226,35 @@ module ssn_ctl_chk
                    (kill_q & ~ctl_kill_o) == '0 ||
                    (trailer_q && (kill_q & ~ctl_kill_o) == (SEQ_N'(1) << trailer_seq_q)))
   else $error("kill bit cleared without its trailer");
+
+  // Drop bits: set by an overrun of a burst in the chain, held like kill bits
+  logic [SEQ_N-1:0] drop_rise;
+  logic [SEQ_N-1:0] overrun_bit_q;
+  logic overrun_met_trailer_q;
+
+  assign drop_rise = ctl_drop_o & ~drop_q;
+  assign overrun_bit_q = overrun_q ? (SEQ_N'(1) << overrun_seq_q) : '0;
+  assign overrun_met_trailer_q = trailer_q && trailer_seq_q == overrun_seq_q;
+
+  drop_in_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ctl_drop_o & ~chain_mask) == '0)
+  else $error("drop bit set outside the chain");
+  drop_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trailer_q |-> !ctl_drop_o[trailer_seq_q])
+  else $error("drop bit of %0d still set after its trailer", trailer_seq_q);
+  drop_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (drop_q & ~ctl_drop_o) == '0 ||
+                   (trailer_q && (drop_q & ~ctl_drop_o) == (SEQ_N'(1) << trailer_seq_q)))
+  else $error("drop bit cleared without its trailer");
+  drop_only_by_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop_rise & ~overrun_bit_q) == '0)
+  else $error("drop bit set without an overrun of that burst");
+  drop_on_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   overrun_q && chain_mask_q[overrun_seq_q] && !overrun_met_trailer_q |->
+                   ctl_drop_o[overrun_seq_q])
+  else $error("overrun of %0d in the chain left its drop bit clear", overrun_seq_q);
 
   // Coefficient banks
   one_valid_per_set :

@@ -31,7 +31,9 @@ package ssn_ctl_pkg;
     ABORT_DONE    = 2'd3
   } abort_e;
 
-  // Record status: first condition in priority order
+  // Record status: first condition in priority order. The soft combining
+  // flags never change the status.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic status_e cpl_status(ssn_flags_t flags);
     if (flags.missed) return ST_MISSED;
     if (flags.late) return ST_LATE;
@@ -41,6 +43,7 @@ package ssn_ctl_pkg;
     if (flags.drop) return ST_DROP;
     return ST_OK;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Descriptor staging words as read back
   function automatic logic [31:0] desc_word(ssn_desc_t desc, logic [1:0] index);
@@ -51,7 +54,7 @@ package ssn_ctl_pkg;
         4'd0, desc.coef, desc.kb, desc.z, desc.qam, 1'b0, desc.cp, desc.nfft, desc.ant, desc.nsym
       };
       2'd2: return {11'd0, desc.iters, 1'b0, desc.e};
-      default: return {20'd0, desc.ncw};
+      default: return {12'd0, desc.sbuf, 2'd0, desc.soft_mode, desc.ncw};
     endcase
   endfunction
 

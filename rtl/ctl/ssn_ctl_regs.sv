@@ -7,10 +7,11 @@ module ssn_ctl_regs
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
 #(
-    parameter int unsigned NANT       = 2,
-    parameter int unsigned LLR_W      = 6,
-    parameter int unsigned LANES      = 384,
-    parameter int unsigned DESC_DEPTH = 16
+    parameter int unsigned NANT         = 2,
+    parameter int unsigned LLR_W        = 6,
+    parameter int unsigned LANES        = 384,
+    parameter int unsigned DESC_DEPTH   = 16,
+    parameter int unsigned SOFT_ENTRIES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -84,7 +85,7 @@ module ssn_ctl_regs
   localparam int unsigned CNT_COMPLETED = 10;
 
   localparam logic [31:0] BUILD_VALUE = {
-    8'd0, 8'(DESC_DEPTH), 8'(LANES / Z_MIN), 4'(LLR_W), 1'b0, 3'(NANT)
+    3'd0, 5'(SOFT_ENTRIES), 8'(DESC_DEPTH), 8'(LANES / Z_MIN), 4'(LLR_W), 1'b0, 3'(NANT)
   };
   localparam logic [15:0] SLOT_LEN_RESET = 16'd15360;
   localparam logic [SYM_LEN_W-1:0] BACKOFF_RESET = SYM_LEN_W'(8);
@@ -308,7 +309,9 @@ module ssn_ctl_regs
         desc_q.iters <= wr_data[20:16];
       end
       if (wr_hit(wr_ok, axil_regs_wr_addr_i, REG_DESC3)) begin
-        desc_q.ncw <= wr_data[11:0];
+        desc_q.ncw       <= wr_data[11:0];
+        desc_q.soft_mode <= soft_e'(wr_data[13:12]);
+        desc_q.sbuf      <= wr_data[19:16];
       end
       if (wr_hit(wr_ok, axil_regs_wr_addr_i, REG_COEF_BANK)) begin
         coef_bank_q <= wr_data[0];
@@ -341,7 +344,7 @@ module ssn_ctl_regs
       cpl_word[i] = '0;
     end
     if (burst_regs_cpl_valid_i) begin
-      cpl_word[0] = {1'b1, 13'd0, burst_regs_cpl_i.flags, head_status, burst_regs_cpl_i.seq};
+      cpl_word[0] = {1'b1, 11'd0, burst_regs_cpl_i.flags, head_status, burst_regs_cpl_i.seq};
       cpl_word[1] = {11'd0, burst_regs_cpl_i.iters_max, burst_regs_cpl_i.slot};
       cpl_word[2] = {8'd0, burst_regs_cpl_i.cw_done, burst_regs_cpl_i.crc_pass};
       cpl_word[3] = {burst_regs_cpl_i.cfo, burst_regs_cpl_i.snr_db};

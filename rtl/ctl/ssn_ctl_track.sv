@@ -3,8 +3,10 @@
 // table indexed by the low sequence bits (outstanding bursts never share an
 // index). The timeout walks the bursts in the chain in order and looks only at
 // the oldest one not yet killed; its stamp is registered, so a kill lands
-// at the earliest two cycles after the stamp. The trailer of a burst clears
-// its kill bit and wins over an abort or timeout of that burst in its cycle.
+// at the earliest two cycles after the stamp. Drop bits follow a history
+// overrun of a burst in the chain the way kill bits follow its abort. The
+// trailer of a burst clears both bits and wins over an abort, timeout or
+// overrun of that burst in its cycle.
 module ssn_ctl_track
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
@@ -29,11 +31,15 @@ module ssn_ctl_track
     input logic             out_ctl_valid_i,
     input logic [SEQ_W-1:0] out_ctl_seq_i,
 
+    input logic             ingress_ctl_overrun_i,
+    input logic [SEQ_W-1:0] ingress_ctl_overrun_seq_i,
+
     output logic [TIME_W-1:0] track_burst_t_done_o,
     output logic              track_burst_aborted_o,
     output logic              track_burst_timeout_o,
 
-    output logic [SEQ_N-1:0] ctl_kill_o
+    output logic [SEQ_N-1:0] ctl_kill_o,
+    output logic [SEQ_N-1:0] ctl_drop_o
 );
 
   localparam int unsigned IDX_W = (DESC_DEPTH > 1) ? $clog2(DESC_DEPTH) : 1;
@@ -50,6 +56,7 @@ module ssn_ctl_track
   logic [ENTRIES-1:0] why_abort_q;
   logic [ENTRIES-1:0] why_timeout_q;
   logic [SEQ_N-1:0] kill_q;
+  logic [SEQ_N-1:0] drop_q;
 
   logic [SEQ_W-1:0] chain_count;
   logic [IDX_W-1:0] trailer_idx;
@@ -161,7 +168,12 @@ module ssn_ctl_track
   logic abort_kill;
   assign abort_kill = burst_track_abort_i;
 
-  // Stamp table, reasons and kill bits
+  logic overrun_live;
+  assign overrun_live = ingress_ctl_overrun_i && in_chain(
+      ingress_ctl_overrun_seq_i, burst_track_done_seq_i, chain_count
+  );
+
+  // Stamp table, reasons, kill and drop bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cycle_q       <= '0;
@@ -169,6 +181,7 @@ module ssn_ctl_track
       why_abort_q   <= '0;
       why_timeout_q <= '0;
       kill_q        <= '0;
+      drop_q        <= '0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
       if (stamp) begin
@@ -182,8 +195,12 @@ module ssn_ctl_track
         kill_q[walk_seq_q] <= 1'b1;
         why_timeout_q[walk_idx] <= 1'b1;
       end
+      if (overrun_live) begin
+        drop_q[ingress_ctl_overrun_seq_i] <= 1'b1;
+      end
       if (out_ctl_valid_i) begin
         kill_q[out_ctl_seq_i]      <= 1'b0;
+        drop_q[out_ctl_seq_i]      <= 1'b0;
         stamped_q[trailer_idx]     <= 1'b0;
         why_abort_q[trailer_idx]   <= 1'b0;
         why_timeout_q[trailer_idx] <= 1'b0;
@@ -202,6 +219,7 @@ module ssn_ctl_track
   assign track_burst_aborted_o = why_abort_q[trailer_idx];
   assign track_burst_timeout_o = why_timeout_q[trailer_idx];
   assign ctl_kill_o = kill_q;
+  assign ctl_drop_o = drop_q;
 
   wire [SLOT_W+SLOT_SAMPLE_W-1:0] unused_time;
   assign unused_time = {ingress_ctl_time_i.slot, ingress_ctl_time_i.sample};
