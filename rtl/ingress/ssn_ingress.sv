@@ -21,11 +21,12 @@ module ssn_ingress
     output ssn_iq_t   [NANT-1:0] ingress_sync_sample_o,
     output ssn_time_t            ingress_sync_time_o,
 
-    output ssn_time_t ingress_ctl_time_o,
-    output logic      ingress_ctl_sample_o,
-    output logic      ingress_ctl_overrun_o,
-    output logic      ingress_ctl_skew_o,
-    output logic      ingress_ctl_slot_fault_o,
+    output ssn_time_t             ingress_ctl_time_o,
+    output logic                  ingress_ctl_sample_o,
+    output logic                  ingress_ctl_overrun_o,
+    output logic      [SEQ_W-1:0] ingress_ctl_overrun_seq_o,
+    output logic                  ingress_ctl_skew_o,
+    output logic                  ingress_ctl_slot_fault_o,
 
     input  logic       sync_ingress_valid_i,
     output logic       sync_ingress_ready_o,
@@ -316,6 +317,7 @@ module ssn_ingress
   // Feeders. The read strobes and times are watched by the bound checker only.
   logic [NPIPE-1:0] feeder_ready;
   logic [NPIPE-1:0] feeder_overrun;
+  logic [NPIPE-1:0][SEQ_W-1:0] feeder_overrun_seq;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NPIPE-1:0] feeder_rd_valid;
   logic [NPIPE-1:0][TIME_W-1:0] feeder_rd_time;
@@ -374,6 +376,7 @@ module ssn_ingress
         .rd_valid_o(feeder_rd_valid[p]),
         .rd_time_o(feeder_rd_time[p]),
         .overrun_o(feeder_overrun[p]),
+        .overrun_seq_o(feeder_overrun_seq[p]),
         .kill_i(kill_q),
         .feed_valid_o(ingress_fft_valid_o[p]),
         .feed_ready_i(ingress_fft_ready_i[p]),
@@ -381,14 +384,30 @@ module ssn_ingress
     );
   end
 
+  // Every feeder replays the same burst, so any one that overran names it
   logic overrun_q;
+  logic [SEQ_W-1:0] overrun_seq_q;
+  logic [SEQ_W-1:0] overrun_seq;
+
+  always_comb begin
+    overrun_seq = '0;
+    for (int p = 0; p < NPIPE; p++) begin
+      if (feeder_overrun[p]) overrun_seq = feeder_overrun_seq[p];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overrun_q <= 1'b0;
+      overrun_seq_q <= '0;
     end else begin
       overrun_q <= |feeder_overrun;
+      if (|feeder_overrun) begin
+        overrun_seq_q <= overrun_seq;
+      end
     end
   end
   assign ingress_ctl_overrun_o = overrun_q;
+  assign ingress_ctl_overrun_seq_o = overrun_seq_q;
 
 endmodule

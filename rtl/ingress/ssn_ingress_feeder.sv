@@ -26,6 +26,7 @@ module ssn_ingress_feeder
     output logic              rd_valid_o,
     output logic [TIME_W-1:0] rd_time_o,
     output logic              overrun_o,
+    output logic [ SEQ_W-1:0] overrun_seq_o,
 
     input logic [SEQ_N-1:0] kill_i,
 
@@ -143,6 +144,7 @@ module ssn_ingress_feeder
       state_q <= F_IDLE;
       drop_q <= 1'b0;
       overrun_o <= 1'b0;
+      overrun_seq_o <= '0;
       burst_q <= '0;
       ant_active_q <= '0;
       ant_odd_q <= 1'b0;
@@ -183,6 +185,7 @@ module ssn_ingress_feeder
             if (overwritten && !drop_q) begin
               drop_q <= 1'b1;
               overrun_o <= 1'b1;
+              overrun_seq_o <= burst_q.seq;
             end
             if (!ant_odd_q && ant_active_q[1]) begin
               ant_odd_q <= 1'b1;
