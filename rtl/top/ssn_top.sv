@@ -6,6 +6,7 @@ module ssn_top
     parameter int unsigned LLR_W = 6,
     parameter int unsigned LANES = 384,
     parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned SOFT_ENTRIES = 8,
     localparam int unsigned NPIPE = (NANT + 1) / 2
 ) (
     input logic clk_i,
@@ -49,9 +50,10 @@ module ssn_top
     output logic irq_o
 );
 
-  // Settings and kill bits
+  // Settings, kill and drop bits
   ssn_cfg_t ctl_cfg;
   logic [SEQ_N-1:0] ctl_kill;
+  logic [SEQ_N-1:0] ctl_drop;
 
   // Ingress to sync and ctl
   logic ingress_sync_valid;
@@ -60,6 +62,7 @@ module ssn_top
   ssn_time_t ingress_ctl_time;
   logic ingress_ctl_sample;
   logic ingress_ctl_overrun;
+  logic [SEQ_W-1:0] ingress_ctl_overrun_seq;
   logic ingress_ctl_skew;
   logic ingress_ctl_slot_fault;
 
@@ -153,7 +156,8 @@ module ssn_top
       .NANT(NANT),
       .LLR_W(LLR_W),
       .LANES(LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .DESC_DEPTH(DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_ctl (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -180,6 +184,7 @@ module ssn_top
       .ingress_ctl_time_i(ingress_ctl_time),
       .ingress_ctl_sample_i(ingress_ctl_sample),
       .ingress_ctl_overrun_i(ingress_ctl_overrun),
+      .ingress_ctl_overrun_seq_i(ingress_ctl_overrun_seq),
       .ingress_ctl_skew_i(ingress_ctl_skew),
       .ingress_ctl_slot_fault_i(ingress_ctl_slot_fault),
       .ctl_sync_valid_o(ctl_sync_valid),
@@ -202,6 +207,7 @@ module ssn_top
       .out_ctl_valid_i(out_ctl_valid),
       .out_ctl_burst_i(out_ctl_burst),
       .ctl_kill_o(ctl_kill),
+      .ctl_drop_o(ctl_drop),
       .ctl_cfg_o(ctl_cfg)
   );
 
@@ -220,6 +226,7 @@ module ssn_top
       .ingress_ctl_time_o(ingress_ctl_time),
       .ingress_ctl_sample_o(ingress_ctl_sample),
       .ingress_ctl_overrun_o(ingress_ctl_overrun),
+      .ingress_ctl_overrun_seq_o(ingress_ctl_overrun_seq),
       .ingress_ctl_skew_o(ingress_ctl_skew),
       .ingress_ctl_slot_fault_o(ingress_ctl_slot_fault),
       .sync_ingress_valid_i(sync_ingress_valid),
@@ -399,6 +406,10 @@ module ssn_top
       .ldpc_out_bits_o(ldpc_out_bits),
       .ctl_kill_i(ctl_kill)
   );
+
+  // Until the decoder takes the drop bits
+  wire unused_drop;
+  assign unused_drop = ^ctl_drop;
 
   ssn_out #(
       .LANES(LANES)
