@@ -13,7 +13,7 @@ MACRO_MODELS := $(addprefix rtl/common/macros/,$(shell cat $(MACRO_LIST)))
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # Shipped builds: name and parameter overrides
-BUILDS := default lanes96 lanes192 ant1 ant4 llr5 llr7 depth4 depth32
+BUILDS := default lanes96 lanes192 ant1 ant4 llr5 llr7 depth4 depth32 soft0 soft16
 PARAMS_default :=
 PARAMS_lanes96 := LANES=96
 PARAMS_lanes192 := LANES=192
@@ -23,6 +23,8 @@ PARAMS_llr5 := LLR_W=5
 PARAMS_llr7 := LLR_W=7
 PARAMS_depth4 := DESC_DEPTH=4
 PARAMS_depth32 := DESC_DEPTH=32
+PARAMS_soft0 := SOFT_ENTRIES=0
+PARAMS_soft16 := SOFT_ENTRIES=16
 
 .PHONY: all lint lint-verilator lint-slang test coverage regress elab mutants fer synth synth-units gls pnr pnr-unit clean \
   check-tools
