@@ -64,6 +64,8 @@
 #define SSN_BUILD_LANES48_MASK     0x0000FF00u
 #define SSN_BUILD_DESC_DEPTH_SHIFT 16
 #define SSN_BUILD_DESC_DEPTH_MASK  0x00FF0000u
+#define SSN_BUILD_SOFT_ENTRIES_SHIFT 24
+#define SSN_BUILD_SOFT_ENTRIES_MASK  0x1F000000u
 
 /* SLOT_NEXT, SLOT_LEN, TIME, BACKOFF, DETECT */
 #define SSN_SLOT_NEXT_SHIFT        0
@@ -111,6 +113,10 @@
 #define SSN_DESC2_ITERS_MASK  0x001F0000u
 #define SSN_DESC3_NCW_SHIFT   0
 #define SSN_DESC3_NCW_MASK    0x00000FFFu
+#define SSN_DESC3_SOFT_SHIFT  12
+#define SSN_DESC3_SOFT_MASK   0x00003000u
+#define SSN_DESC3_SBUF_SHIFT  16
+#define SSN_DESC3_SBUF_MASK   0x000F0000u
 
 /* Descriptor codes */
 #define SSN_NFFT_512   0u
@@ -126,6 +132,9 @@
 #define SSN_LIFT_96    1u
 #define SSN_LIFT_192   2u
 #define SSN_LIFT_384   3u
+#define SSN_SOFT_OFF     0u
+#define SSN_SOFT_STORE   1u
+#define SSN_SOFT_COMBINE 2u
 
 /* QUEUE */
 #define SSN_QUEUE_QUEUED_SHIFT      0
@@ -143,7 +152,7 @@
 #define SSN_CPL0_STATUS_SHIFT     8
 #define SSN_CPL0_STATUS_MASK      0x00000F00u
 #define SSN_CPL0_FLAGS_SHIFT      12
-#define SSN_CPL0_FLAGS_MASK       0x0003F000u
+#define SSN_CPL0_FLAGS_MASK       0x000FF000u
 #define SSN_CPL0_VALID_SHIFT      31
 #define SSN_CPL0_VALID_MASK       0x80000000u
 #define SSN_CPL1_SLOT_SHIFT       0
@@ -172,6 +181,8 @@
 #define SSN_FLAG_ABORTED      (1u << 3)
 #define SSN_FLAG_TIMEOUT      (1u << 4)
 #define SSN_FLAG_DROP         (1u << 5)
+#define SSN_FLAG_COMBINED     (1u << 6)
+#define SSN_FLAG_SOFT_MISMATCH (1u << 7)
 
 /* Status codes, in priority order after OK */
 #define SSN_STATUS_OK           0u

@@ -106,7 +106,8 @@ def main():
         expect("SSN_STATUS_" + item[3:], value, "ssn_pkg status_e")
     for bit, name in enumerate(flag_order):
         expect("SSN_FLAG_" + name.upper(), 1 << bit, "ssn_pkg ssn_flags_t")
-    for enum, prefix in (("nfft_e", "NFFT"), ("cp_e", "CP"), ("qam_e", "QAM"), ("lift_e", "LIFT")):
+    for enum, prefix in (("nfft_e", "NFFT"), ("cp_e", "CP"), ("qam_e", "QAM"), ("lift_e", "LIFT"),
+                         ("soft_e", "SOFT")):
         for item, value in enums[enum].items():
             name = "SSN_" + prefix + item[len(prefix):]
             if name.endswith("RSVD"):
@@ -117,18 +118,19 @@ def main():
     widths = {"SLOT": "SLOT_W", "NSYM": "SYM_W", "ANT": "NANT_MAX", "KB": "KB_W", "COEF": "SET_W",
               "E": "E_W", "ITERS": "ITER_W", "NCW": "NCW_W", "SEQ": "SEQ_W", "ITERS_MAX": "ITER_W",
               "CRC_PASS": "NCW_W", "CW_DONE": "NCW_W", "SNR_DB": "SNR_W", "CFO": "CFO_W",
-              "T_DONE": "TIME_W", "NOISE": "NOISE_W", "SAT_COUNT": "SAT_W"}
+              "T_DONE": "TIME_W", "NOISE": "NOISE_W", "SAT_COUNT": "SAT_W", "SBUF": "SBUF_W",
+              "FLAGS": "ssn_flags_t"}
     for (register, name), (high, low) in spec.items():
         field(f"SSN_{register}_{name}", high, low, f"interface table {register}.{name}")
         if name in widths:
-            width = evaluate(widths[name], params)
+            width = len(flag_order) if widths[name] == "ssn_flags_t" else evaluate(widths[name], params)
             if high - low + 1 != width:
                 failures.append(f"{register}.{name} is {high - low + 1} bits, ssn_pkg {widths[name]} is {width}")
 
     # Register fields of the register map, as its Fields column lists them
     register_fields = {
         "SSN_BUILD_NANT": (2, 0), "SSN_BUILD_LLR_W": (7, 4), "SSN_BUILD_LANES48": (15, 8),
-        "SSN_BUILD_DESC_DEPTH": (23, 16), "SSN_SLOT_NEXT": (15, 0), "SSN_SLOT_LEN": (15, 0),
+        "SSN_BUILD_DESC_DEPTH": (23, 16), "SSN_BUILD_SOFT_ENTRIES": (28, 24), "SSN_SLOT_NEXT": (15, 0), "SSN_SLOT_LEN": (15, 0),
         "SSN_TIME_SAMPLE": (15, 0), "SSN_TIME_SLOT": (31, 16), "SSN_BACKOFF": (10, 0),
         "SSN_DETECT_THRESHOLD": (15, 0), "SSN_DETECT_MIN_POWER": (31, 16),
         "SSN_QUEUE_QUEUED": (5, 0), "SSN_QUEUE_OUTSTANDING": (13, 8), "SSN_QUEUE_WAITING": (21, 16),
@@ -148,6 +150,8 @@ def main():
         expect("SSN_ABORT_" + result, value, "register map")
     if evaluate("SET_W", params) != 4 or evaluate("SEQ_W", params) != 8:
         failures.append("set or sequence width in ssn_pkg differs from the register map")
+    if (1 << 5) - 1 < evaluate("SOFT_ENTRIES_MAX", params):
+        failures.append("BUILD.SOFT_ENTRIES cannot hold ssn_pkg SOFT_ENTRIES_MAX")
 
     unchecked = sorted(set(header) - checked)
     for name in unchecked:

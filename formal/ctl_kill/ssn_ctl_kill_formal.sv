@@ -1,4 +1,4 @@
-// Proof harness: kill bits of the control unit
+// Proof harness: kill and drop bits of the control unit
 module ssn_ctl_kill_formal
   import ssn_pkg::*;
   import ssn_ctl_pkg::*;
@@ -21,13 +21,16 @@ module ssn_ctl_kill_formal
     input logic                    sched_valid_i,
     input logic       [ SEQ_W-1:0] sched_seq_i,
     input logic       [TIME_W-1:0] sched_last_i,
-    input logic       [TIME_W-1:0] timeout_i
+    input logic       [TIME_W-1:0] timeout_i,
+    input logic                    overrun_i,
+    input logic       [ SEQ_W-1:0] overrun_seq_i
 );
 
   logic [TIME_W-1:0] t_done_i;
   logic              track_aborted_i;
   logic              track_timeout_i;
   logic [ SEQ_N-1:0] kill;
+  logic [ SEQ_N-1:0] drop;
 
   localparam int unsigned IDX_W = $clog2(DESC_DEPTH);
   localparam int unsigned CHECK_CYCLES = 3;
@@ -94,23 +97,26 @@ module ssn_ctl_kill_formal
   ssn_ctl_track #(
       .DESC_DEPTH(DESC_DEPTH)
   ) u_track (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .ingress_ctl_time_i     (time_i),
-      .sync_ctl_sched_valid_i (sched_valid_i),
-      .sync_ctl_sched_seq_i   (sched_seq_i),
-      .sync_ctl_sched_last_i  (sched_last_i),
-      .regs_track_timeout_i   (timeout_i),
-      .burst_track_head_seq_i (head_seq),
-      .burst_track_done_seq_i (done_seq),
-      .burst_track_abort_i    (track_abort),
-      .burst_track_abort_seq_i(abort_seq_i),
-      .out_ctl_valid_i        (out_valid_i),
-      .out_ctl_seq_i          (out_burst_i.seq),
-      .track_burst_t_done_o   (t_done_i),
-      .track_burst_aborted_o  (track_aborted_i),
-      .track_burst_timeout_o  (track_timeout_i),
-      .ctl_kill_o             (kill)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .ingress_ctl_time_i       (time_i),
+      .sync_ctl_sched_valid_i   (sched_valid_i),
+      .sync_ctl_sched_seq_i     (sched_seq_i),
+      .sync_ctl_sched_last_i    (sched_last_i),
+      .regs_track_timeout_i     (timeout_i),
+      .burst_track_head_seq_i   (head_seq),
+      .burst_track_done_seq_i   (done_seq),
+      .burst_track_abort_i      (track_abort),
+      .burst_track_abort_seq_i  (abort_seq_i),
+      .out_ctl_valid_i          (out_valid_i),
+      .out_ctl_seq_i            (out_burst_i.seq),
+      .ingress_ctl_overrun_i    (overrun_i),
+      .ingress_ctl_overrun_seq_i(overrun_seq_i),
+      .track_burst_t_done_o     (t_done_i),
+      .track_burst_aborted_o    (track_aborted_i),
+      .track_burst_timeout_o    (track_timeout_i),
+      .ctl_kill_o               (kill),
+      .ctl_drop_o               (drop)
   );
 
   // Reset in the first cycle
@@ -250,6 +256,10 @@ module ssn_ctl_kill_formal
   // Kill bits seen by the chain
   logic [SEQ_N-1:0] chain_mask;
   logic [SEQ_N-1:0] kill_q;
+  logic [SEQ_N-1:0] drop_q;
+  logic [SEQ_N-1:0] chain_mask_q;
+  logic overrun_q;
+  logic [SEQ_W-1:0] overrun_seq_q;
   logic trailer_q;
   logic [SEQ_W-1:0] trailer_seq_q;
   logic abort_at_trailer_q;
@@ -267,6 +277,10 @@ module ssn_ctl_kill_formal
       trailers_q <= '0;
       popped_q <= '0;
       kill_q <= '0;
+      drop_q <= '0;
+      chain_mask_q <= '0;
+      overrun_q <= 1'b0;
+      overrun_seq_q <= '0;
       trailer_q <= 1'b0;
       trailer_seq_q <= '0;
       abort_at_trailer_q <= 1'b0;
@@ -276,6 +290,10 @@ module ssn_ctl_kill_formal
       if (out_valid_i) trailers_q <= trailers_q + 1'b1;
       if (pop) popped_q <= popped_q + 1'b1;
       kill_q <= kill;
+      drop_q <= drop;
+      chain_mask_q <= chain_mask;
+      overrun_q <= overrun_i;
+      overrun_seq_q <= overrun_seq_i;
       trailer_q <= out_valid_i;
       trailer_seq_q <= out_burst_i.seq;
       abort_at_trailer_q <= out_valid_i && abort_i && abort_seq_i == out_burst_i.seq;
@@ -304,6 +322,20 @@ module ssn_ctl_kill_formal
 
       // an abort of a burst in the chain kills it in the next cycle
       assert (!track_abort || abort_result == ABORT_CHAIN);
+
+      // drop bits: only in the chain, held until the trailer, clear after it
+      assert ((drop & ~chain_mask) == '0);
+      assert ((drop_q & ~drop) == '0 ||
+              (trailer_q && (drop_q & ~drop) == (SEQ_N'(1) << trailer_seq_q)));
+      assert (!trailer_q || !drop[trailer_seq_q]);
+
+      // set only by an overrun of that burst, and always by one in the chain
+      // unless its trailer came in the same cycle
+      assert ((drop & ~drop_q & ~(overrun_q ? (SEQ_N'(1) << overrun_seq_q) : '0)) == '0);
+      if (overrun_q && chain_mask_q[overrun_seq_q] &&
+          !(trailer_q && trailer_seq_q == overrun_seq_q)) begin
+        assert (drop[overrun_seq_q]);
+      end
     end
   end
 
@@ -314,6 +346,8 @@ module ssn_ctl_kill_formal
       cover (abort_at_trailer_q);
       cover (track_timeout_i && out_valid_i);
       cover (track_abort && !out_valid_i);
+      cover (trailer_q && drop_q[trailer_seq_q]);
+      cover (overrun_q && trailer_q && overrun_seq_q == trailer_seq_q && chain_mask_q[overrun_seq_q]);
     end
   end
 
