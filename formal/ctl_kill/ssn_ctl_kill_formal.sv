@@ -300,6 +300,9 @@ module ssn_ctl_kill_formal
     end
   end
 
+  logic overrun_met_trailer_q;
+  assign overrun_met_trailer_q = overrun_q && trailer_q && trailer_seq_q == overrun_seq_q;
+
   // Properties
   always_comb begin
     if (rst_ni) begin
@@ -332,8 +335,7 @@ module ssn_ctl_kill_formal
       // set only by an overrun of that burst, and always by one in the chain
       // unless its trailer came in the same cycle
       assert ((drop & ~drop_q & ~(overrun_q ? (SEQ_N'(1) << overrun_seq_q) : '0)) == '0);
-      if (overrun_q && chain_mask_q[overrun_seq_q] &&
-          !(trailer_q && trailer_seq_q == overrun_seq_q)) begin
+      if (overrun_q && chain_mask_q[overrun_seq_q] && !overrun_met_trailer_q) begin
         assert (drop[overrun_seq_q]);
       end
     end
@@ -347,7 +349,7 @@ module ssn_ctl_kill_formal
       cover (track_timeout_i && out_valid_i);
       cover (track_abort && !out_valid_i);
       cover (trailer_q && drop_q[trailer_seq_q]);
-      cover (overrun_q && trailer_q && overrun_seq_q == trailer_seq_q && chain_mask_q[overrun_seq_q]);
+      cover (overrun_met_trailer_q && chain_mask_q[overrun_seq_q]);
     end
   end
 
