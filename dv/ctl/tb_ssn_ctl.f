@@ -10,3 +10,4 @@ tb_ssn_ctl.sv
 tb_ctl_default.sv
 tb_ctl_lanes96.sv
 tb_ctl_depth32.sv
+tb_ctl_soft0.sv

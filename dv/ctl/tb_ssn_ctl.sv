@@ -9,6 +9,7 @@ module tb_ssn_ctl
     parameter int unsigned LLR_W = 6,
     parameter int unsigned LANES = 384,
     parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned SOFT_ENTRIES = 8,
     parameter int unsigned RANDOM_OPS = 400
 );
 
@@ -23,7 +24,8 @@ module tb_ssn_ctl
       .NANT(NANT),
       .LLR_W(LLR_W),
       .LANES(LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .DESC_DEPTH(DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_dut (
       .clk_i(clk),
       .rst_ni(vif.rst_n),
@@ -50,6 +52,7 @@ module tb_ssn_ctl
       .ingress_ctl_time_i(vif.time_now),
       .ingress_ctl_sample_i(vif.sample),
       .ingress_ctl_overrun_i(vif.overrun),
+      .ingress_ctl_overrun_seq_i(vif.overrun_seq),
       .ingress_ctl_skew_i(vif.skew),
       .ingress_ctl_slot_fault_i(vif.slot_fault),
       .ctl_sync_valid_o(vif.sync_valid),
@@ -72,6 +75,7 @@ module tb_ssn_ctl
       .out_ctl_valid_i(vif.trailer_valid),
       .out_ctl_burst_i(vif.trailer),
       .ctl_kill_o(vif.kill),
+      .ctl_drop_o(vif.drop),
       .ctl_cfg_o(vif.cfg)
   );
 
@@ -101,6 +105,8 @@ module tb_ssn_ctl
   // The unit meets a bind request with a write one cycle after the request
   bit bind_prev = 0;
   int same_cycle_timeout_trailer = 0;
+  int same_cycle_overrun_trailer = 0;
+  int soft_refusals = 0;
   int first_cycle_access = 0;
   int refused_fields = 0;
   int writes_open = 0;
@@ -144,9 +150,11 @@ module tb_ssn_ctl
     c.trailer_valid = vif.trailer_valid;
     c.trailer = vif.trailer;
     c.kill = vif.kill;
+    c.drop = vif.drop;
     c.cfg = vif.cfg;
     c.time_now = vif.time_now;
     c.overrun = vif.overrun;
+    c.overrun_seq = vif.overrun_seq;
     c.skew = vif.skew;
     c.slot_fault = vif.slot_fault;
     if (vif.rst_n) begin
@@ -337,8 +345,9 @@ module tb_ssn_ctl
   task automatic test_registers();
     bit [31:0] value;
     expect_read(A_ID, 32'h5353_4E01, '1, "ID");
-    expect_read(A_BUILD, {8'd0, 8'(DESC_DEPTH), 8'(LANES / 48), 4'(LLR_W), 1'b0, 3'(NANT)}, '1,
-                "BUILD");
+    expect_read(A_BUILD, {
+                3'd0, 5'(SOFT_ENTRIES), 8'(DESC_DEPTH), 8'(LANES / 48), 4'(LLR_W), 1'b0, 3'(NANT)
+                }, '1, "BUILD");
     expect_read(A_SLOT_LEN, 15360, '1, "SLOT_LEN reset");
     expect_read(A_BACKOFF, 8, '1, "BACKOFF reset");
     expect_read(A_DETECT, 32'h0010_8000, '1, "DETECT reset");
@@ -356,6 +365,10 @@ module tb_ssn_ctl
       drv.wr(13'(A_DESC0 + 4 * i), $urandom);
       drv.rd(13'(A_DESC0 + 4 * i), value);
     end
+    expect_write(A_DESC0 + 12, 32'hFFFF_FFFF, OKAY, "DESC3 all ones");
+    expect_read(A_DESC0 + 12, 32'h000F_3FFF, '1, "DESC3 reads back ncw, soft and sbuf only");
+    expect_write(A_DESC0 + 12, 32'hABC9_E123, OKAY, "DESC3 with combine and sbuf 9");
+    expect_read(A_DESC0 + 12, 32'h0009_2123, '1, "DESC3 soft and sbuf read back");
     foreach (int_addrs_rw[i]) begin
       drv.wr(13'(int_addrs_rw[i]), $urandom);
       drv.rd(13'(int_addrs_rw[i]), value);
@@ -641,7 +654,7 @@ module tb_ssn_ctl
         vif.trailer_valid = 0;
       end
     join
-    expect_read(A_CPL0, 32'h8002_0600 | 32'(b.seq), 32'h8003_FFFF, "record written at the pop");
+    expect_read(A_CPL0, 32'h8002_0600 | 32'(b.seq), 32'h800F_FFFF, "record written at the pop");
     pop_all();
     expect_write(A_ERROR, 32'h1FF, OKAY, "ERROR clear");
   endtask
@@ -921,7 +934,7 @@ module tb_ssn_ctl
     check(vif.kill[b.seq] == 1, "kill bit after the timeout");
     repeat (5) @(negedge clk);
     send_trailer(b);
-    expect_read(A_CPL0, {1'b1, 13'd0, 6'b010000, 4'd5, b.seq}, '1, "TIMEOUT record");
+    expect_read(A_CPL0, {1'b1, 11'd0, 8'b0001_0000, 4'd5, b.seq}, '1, "TIMEOUT record");
 
     // Trailer in the cycle the timeout would fire: the trailer wins
     take_next(b);
@@ -948,6 +961,156 @@ module tb_ssn_ctl
     vif.trailer_valid = 0;
     pop_all();
     drv.wr(13'(A_TIMEOUT), 0);
+  endtask
+
+  // Smallest codewords at 256-QAM over 255 symbols of 1024 points, which
+  // hold up to 4090 codewords at Z=48 and 511 at Z=384
+  function automatic desc_words_t soft_desc(int z, int ncw, int mode, int sbuf);
+    return make_desc(1184, 256, 255, 1, 1, 1, 3, z, 6, 2, 8 * (48 << z), 10, ncw, mode, sbuf);
+  endfunction
+
+  task automatic expect_soft_post(input int z, input int ncw, input int mode, input int sbuf,
+                                  input bit [1:0] expected);
+    string what;
+    what = $sformatf("soft %0d, sbuf %0d, ncw %0d at Z=%0d (g=%0d)", mode, sbuf, ncw, 48 << z,
+                     soft_groups(ncw, 48 << z, LANES));
+    if (expected == OKAY) begin
+      expect_post_retire(soft_desc(z, ncw, mode, sbuf), expected, what);
+    end else begin
+      expect_post(soft_desc(z, ncw, mode, sbuf), expected, what);
+      soft_refusals++;
+    end
+  endtask
+
+  // Soft-buffer fields: the reserved mode, a build without a soft buffer, and
+  // sbuf + g against SOFT_ENTRIES at and one past the limit, at every lifting
+  // size the build takes
+  task automatic test_soft_refusals();
+    expect_write(A_ERROR, 32'h1FF, OKAY, "ERROR clear");
+    expect_soft_post(0, 1, 3, 0, SLVERR);
+    expect_soft_post(0, 1, MODE_OFF, 15, OKAY);
+    expect_soft_post(0, 4090, MODE_OFF, 15, OKAY);
+    expect_soft_post(0, 4090, MODE_STORE, 0, SLVERR);
+    expect_soft_post(0, 4090, MODE_COMBINE, 15, SLVERR);
+    for (int z = 0; (48 << z) <= LANES; z++) begin
+      int group = LANES / (48 << z);
+      for (int mode = MODE_STORE; mode <= MODE_COMBINE; mode++) begin
+        if (SOFT_ENTRIES == 0) begin
+          expect_soft_post(z, 1, mode, 0, SLVERR);
+          expect_soft_post(z, group, mode, 0, SLVERR);
+          expect_soft_post(z, 1, MODE_OFF, 0, OKAY);
+        end else begin
+          int middle = SOFT_ENTRIES / 2;
+          // One group in the last entry, then one codeword more
+          expect_soft_post(z, 1, mode, SOFT_ENTRIES - 1, OKAY);
+          expect_soft_post(z, group, mode, SOFT_ENTRIES - 1, OKAY);
+          expect_soft_post(z, group + 1, mode, SOFT_ENTRIES - 1, SLVERR);
+          // Every entry from 0, the last group full or with one codeword
+          expect_soft_post(z, group * SOFT_ENTRIES, mode, 0, OKAY);
+          expect_soft_post(z, group * SOFT_ENTRIES + 1, mode, 0, SLVERR);
+          expect_soft_post(z, group * (SOFT_ENTRIES - 1) + 1, mode, 0, OKAY);
+          // From the middle entry to the last
+          expect_soft_post(z, group * (SOFT_ENTRIES - middle), mode, middle, OKAY);
+          expect_soft_post(z, group * (SOFT_ENTRIES - middle) + 1, mode, middle, SLVERR);
+          // A first entry at or past the end
+          if (SOFT_ENTRIES <= 15) expect_soft_post(z, 1, mode, SOFT_ENTRIES, SLVERR);
+          if (SOFT_ENTRIES < 15) expect_soft_post(z, 1, mode, 15, SLVERR);
+        end
+      end
+    end
+    expect_read(A_ERROR, 1 << E_FIELD, '1, "ERROR.FIELD only after the soft refusals");
+    expect_write(A_ERROR, 32'h1FF, OKAY, "ERROR clear");
+    expect_write(A_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear");
+  endtask
+
+  // Flags 6 and 7 of a trailer reach CPL0 and leave the status alone
+  task automatic test_soft_flags();
+    ssn_burst_t b;
+    desc_words_t d;
+    bit [7:0] flags;
+    d = base_desc();
+    d.w[3] = 1;
+    for (int i = 0; i < 6; i++) begin
+      expect_post(d, OKAY, "post for the soft flags");
+      take_next(b);
+      b.flags = '0;
+      b.flags.combined = i[0];
+      b.flags.soft_mismatch = i[1];
+      b.flags.drop = i[2];
+      flags = b.flags;
+      send_trailer(b);
+      expect_read(A_CPL0, {1'b1, 11'd0, flags, 4'(i[2] ? 6 : 0), b.seq}, '1, $sformatf(
+                  "CPL0 with combined %0d, soft mismatch %0d, drop %0d", i[0], i[1], i[2]));
+      drv.wr(13'(A_CPL_POP), 0);
+    end
+    expect_write(A_IRQ_STATUS, 32'h3F, OKAY, "IRQ_STATUS clear");
+  endtask
+
+  task automatic pulse_overrun(input bit [7:0] seq);
+    @(negedge clk);
+    vif.overrun = 1;
+    vif.overrun_seq = seq;
+    @(negedge clk);
+    vif.overrun = 0;
+    vif.overrun_seq = 8'($urandom);
+  endtask
+
+  // Drop bits: set from the cycle after an overrun of a burst in the chain,
+  // never for one outside it, cleared by the burst's trailer and by reset
+  task automatic test_drop_bits();
+    ssn_burst_t b0;
+    ssn_burst_t b1;
+    ssn_burst_t b2;
+    desc_words_t d;
+    d = base_desc();
+    d.w[3] = 1;
+    for (int i = 0; i < 4; i++) expect_post(d, OKAY, "drop set-up");
+    take_next(b0);
+    take_next(b1);
+    check(vif.drop == '0, "no drop bit before an overrun");
+    pulse_overrun(b1.seq);
+    check(vif.drop == (256'(1) << b1.seq), "drop bit of a burst in the chain, in the next cycle");
+    pulse_overrun(b1.seq + 8'd1);
+    check(vif.drop == (256'(1) << b1.seq), "no drop bit for a queued burst");
+    pulse_overrun(b1.seq + 8'd100);
+    check(vif.drop == (256'(1) << b1.seq), "no drop bit for a number not outstanding");
+    repeat (5) @(negedge clk);
+    check(vif.drop == (256'(1) << b1.seq), "drop bit held");
+    send_trailer(b0);
+    check(vif.drop == (256'(1) << b1.seq), "drop bit kept over another burst's trailer");
+    pulse_overrun(b0.seq);
+    check(vif.drop == (256'(1) << b1.seq), "no drop bit for a completed burst");
+    pulse_overrun(b1.seq);
+    check(vif.drop == (256'(1) << b1.seq), "second overrun of a dropped burst");
+    send_trailer(b1);
+    check(vif.drop == '0, "drop bit cleared by its trailer");
+
+    // Overrun and trailer of one burst in one cycle: the trailer wins
+    take_next(b2);
+    @(negedge clk);
+    vif.overrun = 1;
+    vif.overrun_seq = b2.seq;
+    vif.trailer_valid = 1;
+    vif.trailer = b2;
+    @(negedge clk);
+    vif.overrun = 0;
+    vif.trailer_valid = 0;
+    check(vif.drop == '0, "overrun meeting its trailer sets no drop bit");
+    same_cycle_overrun_trailer++;
+    pop_all();
+
+    // Reset clears a drop bit
+    take_next(b2);
+    pulse_overrun(b2.seq);
+    check(vif.drop[b2.seq], "drop bit before reset");
+    @(negedge clk);
+    vif.rst_n = 0;
+    repeat (3) @(negedge clk);
+    check(vif.drop == '0, "drop bits clear in reset");
+    vif.rst_n = 1;
+    repeat (2) @(negedge clk);
+    check(vif.drop == '0, "drop bits clear after reset");
+    expect_read(A_QUEUE, 0, '1, "queues empty after reset");
   endtask
 
   // Counters near saturation
@@ -1077,6 +1240,9 @@ module tb_ssn_ctl
     int nsym = $urandom_range(4, 40);
     int ncw;
     int e;
+    int mode = $urandom_range(MODE_OFF, MODE_COMBINE);
+    int sbuf = (SOFT_ENTRIES == 0 || $urandom_range(0, 7) == 0) ? $urandom_range(0, 15) :
+        $urandom_range(0, SOFT_ENTRIES - 1);
     e = ((kb + 2) * (48 << z) + qm - 1) / qm * qm + qm * $urandom_range(0, 200);
     if (e > 18432) e = 18432 / qm * qm;
     ncw = (nsym * (nfft ? 770 : 385) * qm) / e;
@@ -1106,7 +1272,9 @@ module tb_ssn_ctl
         $urandom_range(
             1, 16
         ),
-        ncw
+        ncw,
+        mode,
+        sbuf
     );
     // One field in five out of range
     case ($urandom_range(
@@ -1119,7 +1287,8 @@ module tb_ssn_ctl
       4: d.w[1][19:18] = 2'($urandom_range(0, 3));
       5: d.w[2][14:0] = d.w[2][14:0] + 15'(2);
       6: d.w[2][20:16] = $urandom_range(0, 1) ? 5'd0 : 5'(17 + $urandom_range(0, 14));
-      7: d.w[3] = $urandom_range(0, 1) ? 0 : 32'(ncw + 100);
+      7: d.w[3][11:0] = $urandom_range(0, 1) ? 12'd0 : 12'(ncw + 100);
+      8: d.w[3][13:12] = 2'd3;
       default: ;
     endcase
   endtask
@@ -1196,6 +1365,7 @@ module tb_ssn_ctl
     vif.time_now = '0;
     vif.sample = 0;
     vif.overrun = 0;
+    vif.overrun_seq = 0;
     vif.skew = 0;
     vif.slot_fault = 0;
     vif.sync_ready = 0;
@@ -1208,12 +1378,12 @@ module tb_ssn_ctl
     vif.release_bank = 0;
     vif.trailer_valid = 0;
     vif.trailer = '0;
-    model = new(NANT, LLR_W, LANES, DESC_DEPTH);
+    model = new(NANT, LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
     drv = new(vif);
     emu = new(vif);
     emu.run();
-    $display("tb_ssn_ctl: NANT=%0d LLR_W=%0d LANES=%0d DESC_DEPTH=%0d", NANT, LLR_W, LANES,
-             DESC_DEPTH);
+    $display("tb_ssn_ctl: NANT=%0d LLR_W=%0d LANES=%0d DESC_DEPTH=%0d SOFT_ENTRIES=%0d", NANT,
+             LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
 
     if ($test$plusargs("saturate")) begin
       for (int i = 0; i < 11; i++) test_saturation(i);
@@ -1233,6 +1403,9 @@ module tb_ssn_ctl
     test_coefficients();
     test_aborts();
     test_timeouts();
+    test_soft_refusals();
+    test_soft_flags();
+    test_drop_bits();
     test_random(RANDOM_OPS);
     reset_with_access(3);
     emu.clear();
@@ -1249,11 +1422,17 @@ module tb_ssn_ctl
     check(same_cycle_commit_bind > 0, "a commit met a window opening");
     check(same_cycle_window_bind > 0, "a window write met a binding");
     check(same_cycle_timeout_trailer > 0, "a timeout met its trailer");
+    check(same_cycle_overrun_trailer > 0, "an overrun met its trailer");
+    check(soft_refusals >= 5, "soft fields refused");
+    check(model.drops_set > 1 && model.drops_ignored > 2 && model.drops_met_trailer > 0,
+          "drop bits set, ignored and met by a trailer");
     check(first_cycle_access == 2, "accesses in the first cycle after reset");
     check(model.posts_accepted > 20 && model.completions > 20 && model.posts_refused > 20,
           "traffic volume");
     $display("posts %0d accepted, %0d refused; %0d completions; emulated takes %0d, binds %0d",
              model.posts_accepted, model.posts_refused, model.completions, emu.takes, emu.binds);
+    $display("drop bits: %0d set, %0d overruns outside the chain, %0d met the trailer",
+             model.drops_set, model.drops_ignored, model.drops_met_trailer);
     if (errors == 0 && checks > 1000) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED (%0d of %0d checks failed)", errors, checks);
     $finish;

@@ -102,6 +102,7 @@ package tb_ssn_ctl_env;
     int binds = 0;
     int coef_missing = 0;
     int generation = 0;
+    bit [7:0] taken_seq = 0;
 
     function new(virtual tb_ssn_ctl_if vif);
       this.vif = vif;
@@ -137,6 +138,7 @@ package tb_ssn_ctl_env;
           int outcome;
           int born = generation;
           f.burst = vif.sync_burst;
+          taken_seq = f.burst.seq;
           f.data = 0;
           f.bound = 0;
           f.bank = 0;
@@ -213,6 +215,8 @@ package tb_ssn_ctl_env;
           flight_t f = flight.pop_front();
           ssn_burst_t t = f.burst;
           t.flags.drop = ($urandom_range(0, 9) == 0);
+          t.flags.combined = ($urandom_range(0, 3) == 0);
+          t.flags.soft_mismatch = ($urandom_range(0, 3) == 0);
           t.iters_max = f.data ? 5'($urandom_range(1, 16)) : 0;
           t.crc_pass = 12'($urandom);
           t.cw_done = 12'($urandom);
@@ -231,7 +235,8 @@ package tb_ssn_ctl_env;
       end
     endtask
 
-    // Sample time and the input fault pulses
+    // Sample time and the input fault pulses. An overrun names one of the
+    // latest bursts taken, which may have left the chain, or any number.
     task automatic ingress_proc();
       int gap = 0;
       forever begin
@@ -239,6 +244,7 @@ package tb_ssn_ctl_env;
         if (!ingress_enabled) continue;
         vif.sample = 0;
         vif.overrun = 0;
+        vif.overrun_seq = 8'($urandom);
         vif.skew = 0;
         vif.slot_fault = 0;
         if (gap == 0) begin
@@ -249,6 +255,7 @@ package tb_ssn_ctl_env;
         end
         if (enabled) begin
           vif.overrun = ($urandom_range(0, 999) < event_permille);
+          if ($urandom_range(0, 4) != 0) vif.overrun_seq = taken_seq - 8'($urandom_range(0, 3));
           vif.skew = ($urandom_range(0, 999) < event_permille);
           vif.slot_fault = ($urandom_range(0, 999) < event_permille);
         end

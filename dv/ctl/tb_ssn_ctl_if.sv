@@ -28,6 +28,7 @@ interface tb_ssn_ctl_if
   ssn_time_t time_now;
   logic sample;
   logic overrun;
+  logic [SEQ_W-1:0] overrun_seq;
   logic skew;
   logic slot_fault;
 
@@ -53,5 +54,6 @@ interface tb_ssn_ctl_if
   logic trailer_valid;
   ssn_burst_t trailer;
   logic [SEQ_N-1:0] kill;
+  logic [SEQ_N-1:0] drop;
   ssn_cfg_t cfg;
 endinterface

@@ -77,6 +77,13 @@ package tb_ssn_ctl_pkg;
   localparam int F_ABORTED = 3;
   localparam int F_TIMEOUT = 4;
   localparam int F_DROP = 5;
+  localparam int F_COMBINED = 6;
+  localparam int F_SOFT_MISMATCH = 7;
+
+  // Soft combining modes
+  localparam int MODE_OFF = 0;
+  localparam int MODE_STORE = 1;
+  localparam int MODE_COMBINE = 2;
 
   int unsigned checks = 0;
   int unsigned errors = 0;
@@ -94,17 +101,23 @@ package tb_ssn_ctl_pkg;
 
   function automatic desc_words_t make_desc(int slot, int win, int nsym, int ant, int nfft, int cp,
                                             int qam, int z, int kb, int coef, int e, int iters,
-                                            int ncw);
+                                            int ncw, int mode = 0, int sbuf = 0);
     desc_words_t d;
     d.w[0] = {16'(win), 16'(slot)};
     d.w[1] = {4'd0, 4'(coef), 4'(kb), 2'(z), 2'(qam), 1'b0, 2'(cp), 1'(nfft), 4'(ant), 8'(nsym)};
     d.w[2] = {11'd0, 5'(iters), 1'b0, 15'(e)};
-    d.w[3] = {20'd0, 12'(ncw)};
+    d.w[3] = {12'd0, 4'(sbuf), 2'd0, 2'(mode), 12'(ncw)};
     return d;
   endfunction
 
+  // Codeword groups of a burst, g = ceil(ncw/G) with G = LANES/Z
+  function automatic int soft_groups(int ncw, int z, int lanes);
+    int g_size = lanes / z;
+    return (ncw + g_size - 1) / g_size;
+  endfunction
+
   // Static checks of a descriptor, from the descriptor field table
-  function automatic bit desc_legal(desc_words_t d, int nant, int lanes);
+  function automatic bit desc_legal(desc_words_t d, int nant, int lanes, int soft_entries);
     int win = d.w[0][31:16];
     int nsym = d.w[1][7:0];
     int ant = d.w[1][11:8];
@@ -116,6 +129,8 @@ package tb_ssn_ctl_pkg;
     int e = d.w[2][14:0];
     int iters = d.w[2][20:16];
     int ncw = d.w[3][11:0];
+    int mode = d.w[3][13:12];
+    int sbuf = d.w[3][19:16];
     int qm = 2 * (qam + 1);
     longint ndata = nfft ? 770 : 385;
     if (win < 1) return 0;
@@ -129,6 +144,9 @@ package tb_ssn_ctl_pkg;
     if (iters < 1 || iters > 16) return 0;
     if (ncw < 1) return 0;
     if (longint'(ncw) * longint'(e) / qm > longint'(nsym) * ndata) return 0;
+    if (mode == 3) return 0;
+    if (mode != 0 && soft_entries == 0) return 0;
+    if (mode != 0 && sbuf + soft_groups(ncw, z, lanes) > soft_entries) return 0;
     return 1;
   endfunction
 
@@ -171,6 +189,8 @@ package tb_ssn_ctl_pkg;
     ssn_cfg_t cfg;
     ssn_time_t time_now;
     bit overrun;
+    bit [7:0] overrun_seq;
+    bit [255:0] drop;
     bit skew;
     bit slot_fault;
   endclass
@@ -211,6 +231,7 @@ package tb_ssn_ctl_pkg;
     int llr_w;
     int lanes;
     int depth;
+    int soft_entries;
 
     bit [15:0] slot_next;
     bit [15:0] slot_len;
@@ -231,6 +252,10 @@ package tb_ssn_ctl_pkg;
     chain_t chain[$];
     record_t cpl[$];
     bit [255:0] kill;
+    bit [255:0] drop;
+    int drops_set;
+    int drops_ignored;
+    int drops_met_trailer;
     bit bank_valid[2];
     bit [3:0] bank_set[2];
     bit [1:0] bank_look[2];
@@ -267,11 +292,12 @@ package tb_ssn_ctl_pkg;
     int completions;
     int last_abort_result;
 
-    function new(int nant, int llr_w, int lanes, int depth);
-      this.nant  = nant;
+    function new(int nant, int llr_w, int lanes, int depth, int soft_entries);
+      this.nant = nant;
       this.llr_w = llr_w;
       this.lanes = lanes;
       this.depth = depth;
+      this.soft_entries = soft_entries;
       reset();
     endfunction
 
@@ -295,6 +321,7 @@ package tb_ssn_ctl_pkg;
       chain.delete();
       cpl.delete();
       kill = '0;
+      drop = '0;
       foreach (bank_valid[b]) begin
         bank_valid[b] = 0;
         bank_set[b]   = 0;
@@ -330,10 +357,10 @@ package tb_ssn_ctl_pkg;
     endfunction
 
     function bit [31:0] build_word();
-      return {8'd0, 8'(depth), 8'(lanes / 48), 4'(llr_w), 1'b0, 3'(nant)};
+      return {3'd0, 5'(soft_entries), 8'(depth), 8'(lanes / 48), 4'(llr_w), 1'b0, 3'(nant)};
     endfunction
 
-    function int status_of(bit [5:0] flags);
+    function int status_of(bit [7:0] flags);
       if (flags[F_MISSED]) return 1;
       if (flags[F_LATE]) return 2;
       if (flags[F_COEF]) return 3;
@@ -444,6 +471,7 @@ package tb_ssn_ctl_pkg;
       bit fire;
       bit advance;
       int stamp_action;
+      bit drop_now;
       resp_t r;
 
       if (!c.rst_n) begin
@@ -470,6 +498,12 @@ package tb_ssn_ctl_pkg;
           foreach (queue[i]) if (queue[i].seq == abort_target) abort_res = R_QUEUED;
         end
       end
+
+      // Drop bit: an overrun of a burst in the chain, seen before this edge's
+      // take and trailer
+      drop_now = c.overrun && in_chain(c.overrun_seq);
+      if (c.overrun && !drop_now) drops_ignored++;
+      if (drop_now && c.trailer_valid && c.trailer.seq == c.overrun_seq) drops_met_trailer++;
 
       // Timeout: one burst at a time, the oldest in the chain not yet killed
       w = walk_seq;
@@ -514,6 +548,7 @@ package tb_ssn_ctl_pkg;
             "head results zero");
       end
       check(c.kill == kill, "kill bits");
+      check(c.drop == drop, "drop bits");
       check(c.irq == |(irq_status & irq_enable), $sformatf(
             "irq_o %0d, status %h enable %h", c.irq, irq_status, irq_enable));
       check(c.coef_we == coef_expect, $sformatf(
@@ -637,7 +672,7 @@ package tb_ssn_ctl_pkg;
         bit legal;
         bit full;
         bit credit;
-        legal = desc_legal(staged, nant, lanes);
+        legal = desc_legal(staged, nant, lanes, soft_entries);
         full = queue.size() >= depth;
         credit = outstanding() >= depth;
         r.check_data = 0;
@@ -698,10 +733,15 @@ package tb_ssn_ctl_pkg;
           in_chain(sched[0].seq);
       if (stamp_action != 0) void'(sched.pop_front());
 
+      if (drop_now) begin
+        drop[c.overrun_seq] = 1;
+        drops_set++;
+      end
+
       // Completion written
       if (c.trailer_valid) begin
         record_t rec;
-        bit [5:0] flags;
+        bit [7:0] flags;
         longint unsigned t_done;
         check(chain.size() != 0 && chain[0].seq == c.trailer.seq, $sformatf(
               "trailer %0d out of order", c.trailer.seq));
@@ -711,7 +751,7 @@ package tb_ssn_ctl_pkg;
           if (head.why_abort) flags[F_ABORTED] = 1;
           if (head.why_timeout) flags[F_TIMEOUT] = 1;
           t_done   = (head.stamped && head.stamped_at < c.cycle) ? c.cycle - head.stamp : 0;
-          rec.w[0] = {1'b1, 13'd0, flags, 4'(status_of(flags)), c.trailer.seq};
+          rec.w[0] = {1'b1, 11'd0, flags, 4'(status_of(flags)), c.trailer.seq};
           rec.w[1] = {11'd0, c.trailer.iters_max, c.trailer.desc.slot};
           rec.w[2] = {8'd0, c.trailer.cw_done, c.trailer.crc_pass};
           rec.w[3] = {c.trailer.cfo, c.trailer.snr_db};
@@ -720,6 +760,7 @@ package tb_ssn_ctl_pkg;
           cpl.push_back(rec);
           completions++;
           kill[c.trailer.seq] = 0;
+          drop[c.trailer.seq] = 0;
           irq_set[I_CPL] = 1;
           irq_set[I_DROP] = flags[F_DROP];
           irq_set[I_TIMEOUT] = flags[F_TIMEOUT];
@@ -792,7 +833,7 @@ package tb_ssn_ctl_pkg;
           A_DESC0: staged.w[0] = wdata;
           A_DESC0 + 4: staged.w[1] = wdata & 32'h0FFF_7FFF;
           A_DESC0 + 8: staged.w[2] = wdata & 32'h001F_7FFF;
-          A_DESC0 + 12: staged.w[3] = wdata & 32'h0000_0FFF;
+          A_DESC0 + 12: staged.w[3] = wdata & 32'h000F_3FFF;
           A_COEF_BANK: coef_bank = wdata[0];
           A_IRQ_ENABLE: irq_enable = wdata[5:0];
           default: ;
@@ -809,7 +850,7 @@ package tb_ssn_ctl_pkg;
           d.ant == w.w[1][11:8] && d.nfft == w.w[1][12] && d.cp == w.w[1][14:13] &&
           d.qam == w.w[1][17:16] && d.z == w.w[1][19:18] && d.kb == w.w[1][23:20] &&
           d.coef == w.w[1][27:24] && d.e == w.w[2][14:0] && d.iters == w.w[2][20:16] &&
-          d.ncw == w.w[3][11:0];
+          d.ncw == w.w[3][11:0] && d.soft_mode == w.w[3][13:12] && d.sbuf == w.w[3][19:16];
     endfunction
   endclass
 
