@@ -3,10 +3,12 @@ Control unit
 
 ``ssn_ctl`` is where firmware meets the chain. It owns the AXI4-Lite
 registers, the descriptor and completion queues, the coefficient bank state,
-the per-burst timing that gives ``t_done`` and the timeouts, and the kill bits.
+the per-burst timing that gives ``t_done`` and the timeouts, and the kill and
+drop bits.
 Everything it does is specified in the interface specification (sections
 Descriptors, Completions, AXI4-Lite, Register map, Aborts and timeouts,
-Coefficients, Reset and Requests that meet). This note explains how the RTL
+Coefficients, Soft combining, Reset and Requests that meet). This note
+explains how the RTL
 does it.
 
 Structure
@@ -26,14 +28,16 @@ Structure
        status, the eleven counters and the read mux. It hands posts, pops,
        aborts and coefficient accesses to the modules below.
    * - ``ssn_ctl_check``
-     - Static descriptor checks, three register stages.
+     - Static descriptor checks and the soft-buffer range, three register
+       stages.
    * - ``ssn_ctl_burst``
      - Sequence counters, both queues, abort marks, completion records.
    * - ``ssn_ctl_queue``
      - First-word-fall-through queue on ``ssn_ram_1r1w`` with a two-entry
        output buffer in flops. It is used three times.
    * - ``ssn_ctl_track``
-     - Schedule queue, last-sample stamps, timeout walker, kill bits.
+     - Schedule queue, last-sample stamps, timeout walker, kill and drop
+       bits.
    * - ``ssn_ctl_coef``
      - Valid bit, set, lookahead and holder count of each bank.
 
@@ -50,6 +54,18 @@ it. The verdict in the third cycle after acceptance compares the queue and
 outstanding counts with ``DESC_DEPTH``. A descriptor stays
 outstanding until firmware pops its completion, so the completion queue can
 never overflow and ``out_ctl`` needs no ready.
+
+The soft-buffer fields are checked beside the others. ``soft`` = 3 is refused
+at once, and so is ``soft`` = 1 or 2 when ``SOFT_ENTRIES`` is 0. The range
+rule ``sbuf`` + ceil(``ncw``/G) <= ``SOFT_ENTRIES`` is checked in its
+equivalent form ``ncw`` <= (``SOFT_ENTRIES`` - ``sbuf``)·G, because G =
+``LANES``/Z is a power of two and the right-hand side is then a shift of a
+5-bit difference. The first stage registers that difference (its sign shows
+an ``sbuf`` past the last entry) and the shift amount, the second compares,
+and the verdict takes the result in the third stage with the other checks.
+For example, at 384 lanes and Z = 48 (G = 8) with ``SOFT_ENTRIES`` = 8,
+``sbuf`` = 4 takes up to 32 codewords and 33 are refused. The package names
+the descriptor field ``soft_mode`` because ``soft`` is a reserved word.
 
 The queues keep their two oldest entries in flops. This lets the head change
 in the cycle after a pop and a record written into an empty queue be readable
@@ -78,8 +94,8 @@ Sync's bind request and the estimator's release are registered on entry, so
 pulses ``BIND_LAT`` (2) cycles after the request. A refused request gives no
 pulse, and sync reads the answer at that fixed distance.
 
-Timing, timeouts and kill
--------------------------
+Timing, timeouts, kill and drop
+-------------------------------
 
 Sync reports each burst's last sample index in order. The schedule queue holds
 these, and its head is compared with the live sample count every cycle. The
@@ -109,6 +125,17 @@ numbers in the chain, and the trailer clears its bit. The trailer's clear is
 written last, so it wins over a set in the same cycle. The reason bits for the
 record live in the stamp table.
 
+The 256 drop bits (``ctl_drop_o``) sit beside them and follow the same rules.
+Ingress reports a history overrun with the sequence number of the burst it
+was feeding (``ingress_ctl_overrun_seq_i``). We take that pulse straight from
+the port, not from the entry register of the counters, so the bit is set in
+the cycle after the overrun when the burst is in the chain, and an overrun of
+a burst that has left the chain, or was never taken, is ignored. The burst's
+trailer clears the bit and wins over an overrun of that burst in its cycle.
+The decoder reads the bit when a soft group's load starts and writes nothing
+back into the soft buffer while it is set. The completion's ``drop`` flag
+still comes from the trailer, not from this bit.
+
 RAM mapping
 -----------
 
@@ -132,11 +159,20 @@ response. Directed cases cover every register and refused access, each static
 check alone (the smallest E at every ``kb`` and Z, z above ``LANES``, an
 antenna the build lacks, ``nsym`` = 3), full queue and credit, each row of
 the meeting table, aborts in every state, timeouts at and after the trailer's
-cycle, and reset with an access in the first cycle after it. Random traffic
-follows, with a reset in the middle. Three builds run: the default, 96 lanes
-with 4 entries, and 4 antennas at 192 lanes with 32 entries. ``ssn_ctl_chk``
-checks the handshakes, the queue counts and order, the credit rule, the
-descriptor stream and the kill bits. ``dv/ctl/tb_ssn_ram.sv`` runs both RAM
+cycle, and reset with an access in the first cycle after it. The soft
+checks are run at every Z the build takes, each with ``sbuf`` + g exactly at
+``SOFT_ENTRIES`` and one codeword past it, beside ``soft`` = 3 and a
+4090-codeword burst. Further cases read back ``DESC3``, pass flags 6 and 7
+from a trailer to ``CPL0``, and drive overruns of bursts in the chain,
+queued, completed or unknown, one that meets its trailer, and a reset. Random
+traffic follows, with a reset in the middle, and its overruns name recent or
+random sequence numbers. Four builds run: the default (8 soft-buffer
+entries), 96 lanes with 4 queue entries and 16 soft-buffer entries, 4
+antennas at 192 lanes with 32 queue entries and 1 soft-buffer entry, and the
+default without a soft buffer. ``ssn_ctl_chk`` checks the handshakes, the
+queue counts and order, the credit rule, the descriptor stream, and the kill
+and drop bits. The kill proof (``formal/ctl_kill``) covers the drop bits as
+well. ``dv/ctl/tb_ssn_ram.sv`` runs both RAM
 wrappers at flop and macro sizes against a plain array.
 
 Counter saturation at 0xFFFFFFFF is not reached by any test.

@@ -49,6 +49,10 @@ Ports
      - out
      - 1 each
      - Event pulses for the counters and ``ERROR``
+   * - ``ingress_ctl_overrun_seq_o``
+     - out
+     - ``SEQ_W``
+     - Sequence number of the burst that overran, valid with ``ingress_ctl_overrun_o``
    * - ``sync_ingress_valid_i``, ``sync_ingress_ready_o``, ``sync_ingress_burst_i``
      - in, out, in
      - 1, 1, ``ssn_burst_t``
@@ -149,8 +153,10 @@ when ``lead > 0``, so it never reads a sample before it is written. While it is
 behind real time it reads one sample per cycle (one beat per cycle), then it
 follows the port rate. When ``lead`` exceeds 2048 the sample it needs has been
 overwritten. The feeder reads it anyway and carries on, raises
-``ingress_ctl_overrun_o`` once for that burst and sets ``flags.drop`` in the
-TRL. Overruns are therefore counted once per FFT pipeline and burst.
+``ingress_ctl_overrun_o`` once for that burst, with the burst's sequence
+number on ``ingress_ctl_overrun_seq_o``, and sets ``flags.drop`` in the TRL.
+Overruns are therefore counted once per FFT pipeline and burst. All feeders
+replay the same burst, so the number is the same whichever feeder overran.
 
 When ``ctl_kill_i[burst.seq]`` is set the feeder issues no more data and sends
 the TRL. The trailer keeps its flags (``ssn_ctl`` knows why the burst was
