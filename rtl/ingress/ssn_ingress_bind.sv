@@ -17,5 +17,9 @@ bind ssn_ingress ssn_ingress_chk #(
     .burst_valid(burst_valid),
     .feeder_ready(feeder_ready),
     .burst(burst),
-    .burst_take(burst_take)
+    .burst_take(burst_take),
+    .feeder_overrun(feeder_overrun),
+    .feeder_overrun_seq(feeder_overrun_seq),
+    .ingress_ctl_overrun_o(ingress_ctl_overrun_o),
+    .ingress_ctl_overrun_seq_o(ingress_ctl_overrun_seq_o)
 );

@@ -20,7 +20,11 @@ module ssn_ingress_chk
     input logic                                burst_valid,
     input logic       [ NPIPE-1:0]             feeder_ready,
     input ssn_burst_t                          burst,
-    input logic                                burst_take
+    input logic                                burst_take,
+    input logic       [ NPIPE-1:0]             feeder_overrun,
+    input logic       [ NPIPE-1:0][ SEQ_W-1:0] feeder_overrun_seq,
+    input logic                                ingress_ctl_overrun_o,
+    input logic       [  SEQ_W-1:0]            ingress_ctl_overrun_seq_o
 );
 
   // Ports take samples in every cycle outside reset
@@ -79,5 +83,20 @@ module ssn_ingress_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         moved && in_burst_q |-> ingress_fft_beat_o[p].kind inside {BEAT_DATA, BEAT_TRL});
   end
+
+  // An overrun names the burst that the feeders took last
+  logic [SEQ_W-1:0] taken_seq_q;
+  always_ff @(posedge clk_i) begin
+    if (burst_take) taken_seq_q <= burst.seq;
+  end
+
+  for (genvar p = 0; p < NPIPE; p++) begin : g_overrun
+    a_overrun_seq :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        feeder_overrun[p] |-> feeder_overrun_seq[p] == taken_seq_q);
+  end
+  a_overrun_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingress_ctl_overrun_o |-> ingress_ctl_overrun_seq_o == $past(taken_seq_q));
 
 endmodule
