@@ -1385,7 +1385,7 @@ package ssn_top_ctl_pkg;
       axil.read_check(REG_DESC0, 32'hFFFF_FFFF, '1, "DESC0 after all ones");
       axil.read_check(REG_DESC0 + 13'h004, 32'h0FFF_7FFF, '1, "DESC1 after all ones");
       axil.read_check(REG_DESC0 + 13'h008, 32'h001F_7FFF, '1, "DESC2 after all ones");
-      axil.read_check(REG_DESC0 + 13'h00C, 32'h0000_0FFF, '1, "DESC3 after all ones");
+      axil.read_check(REG_DESC0 + 13'h00C, 32'h000F_3FFF, '1, "DESC3 after all ones");
 
       // A read and a write offered in one cycle: the read sees the state before the write
       axil.lock.get();
