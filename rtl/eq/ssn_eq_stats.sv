@@ -2,8 +2,9 @@
 // summed over the burst, and the trailer brings the preamble's empty-bin sum
 // and its term count. At the trailer the sums are normalized, the power over
 // noise ratio is formed from base-2 logarithms and the noise as the empty-bin
-// sum times the reciprocal of its count. A last table step takes the noise
-// out of the pilot power.
+// sum times the reciprocal of its count. That quotient runs a little low, so
+// the remainder of the empty-bin sum after it decides how many units to add.
+// A last table step takes the noise out of the pilot power.
 module ssn_eq_stats
   import ssn_pkg::*;
   import ssn_eq_pkg::*;
@@ -29,11 +30,34 @@ module ssn_eq_stats
   localparam int unsigned LOG_W = EXP_W + LOG_FRAC + 1;
   localparam int unsigned SNR_PROD_W = LOG_W + 16;
   localparam int unsigned NP_W = MANT_W + RECIP_W;
-  localparam int unsigned TRAIL_STAGES = 12;
+  localparam int unsigned TRAIL_STAGES = 17;
+  localparam int unsigned REM_W = 15;
+  localparam int unsigned STEPS = 6;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned TALLY_DELAY = 11;
+  localparam int unsigned TALLY_MUL = 8;
+  localparam int unsigned QUOT_WAIT = 2;
+  localparam int unsigned SIDE_WAIT = 5;
   localparam int unsigned ONE_IDX_W = 9;
   localparam logic signed [SNR_W-1:0] SNR_MAX = SNR_W'((1 << (SNR_W - 1)) - 1);
   localparam logic signed [SNR_W-1:0] SNR_MIN = -SNR_MAX - 1;
   localparam logic signed [SNR_W-1:0] ONE_LAST = SNR_W'(ssn_eq_tables_pkg::ONE_ENTRIES - 1);
+
+  typedef struct packed {
+    logic [REM_W-1:0]       sum_low;
+    logic [NOISE_CNT_W-1:0] count;
+  } tally_t;
+
+  typedef struct packed {
+    logic               over;
+    logic [NOISE_W-1:0] value;
+  } quot_t;
+
+  typedef struct packed {
+    logic signed [SNR_W-1:0] snr;
+    logic [2:0]              zero;
+    logic                    level_low;
+  } trail_side_t;
 
   // Accumulation
   logic [ACC_P_W-1:0] acc_p_q;
@@ -187,6 +211,17 @@ module ssn_eq_stats
     end
   end
 
+  // The empty-bin sum's low bits and the count wait for the remainder
+  tally_t tally_d[TALLY_DELAY];
+
+  always_ff @(posedge clk_i) begin
+    for (int d = 0; d < TALLY_DELAY; d++) begin
+      if (valid_q[1+d]) begin
+        tally_d[d] <= (d == 0) ? tally_t'({q_t2[REM_W-1:0], c_t2}) : tally_d[d-1];
+      end
+    end
+  end
+
   // T4: logarithms; the reciprocal of the noise count runs alongside. The
   // empty-bin terms are in units of 256, which the ratio takes off as eight
   // octaves.
@@ -312,57 +347,150 @@ module ssn_eq_stats
     end
   end
 
-  // T11: noise scaling, SNR with the noise taken off
-  localparam logic [NOISE_W-1:0] NOISE_MAX = '1;
+  // T11: quotient estimate, SNR with the noise taken off. The mantissa and
+  // the reciprocal are both truncated, so the estimate is the floor of a value
+  // up to 7.5e-5 below Q/C and never above it.
   logic signed [EXP_W:0] shift_t10;
   logic [2:0] zero_t10;
-  logic [NP_W:0] np_rounded;
-  logic [NOISE_W-1:0] noise_d;
-  logic [NOISE_W-1:0] noise_t11;
-  logic signed [SNR_W-1:0] snr_t11;
-  logic [2:0] zero_t11;
-  logic level_low_t11;
+  logic [NP_W-1:0] np_shifted;
+  quot_t quot_d;
+  quot_t quot_t11;
+  trail_side_t side_t11;
 
   assign shift_t10 = shift_d[SIDE_DELAY-1];
   assign zero_t10  = zero_d[SIDE_DELAY-1];
 
   always_comb begin
-    noise_d = NOISE_MAX;
-    np_rounded = '0;
+    np_shifted  = '0;
+    quot_d.over = 1'b0;
     if (shift_t10 <= 0) begin
-      noise_d = NOISE_MAX;
-    end else if (shift_t10 > (EXP_W + 1)'(NP_W)) begin
-      noise_d = '0;
-    end else begin
-      np_rounded = ((NP_W + 1)'(np_t10) + ((NP_W + 1)'(1) << (shift_t10 - 1))) >> shift_t10;
-      noise_d = (np_rounded > (NP_W + 1)'(NOISE_MAX)) ? NOISE_MAX : NOISE_W'(np_rounded);
+      quot_d.over = 1'b1;
+    end else if (shift_t10 <= (EXP_W + 1)'(NP_W)) begin
+      np_shifted  = np_t10 >> shift_t10;
+      quot_d.over = (np_shifted[NP_W-1:NOISE_W] != '0);
     end
+    quot_d.value = np_shifted[NOISE_W-1:0];
   end
 
   always_ff @(posedge clk_i) begin
     if (valid_q[9]) begin
-      noise_t11 <= noise_d;
-      snr_t11 <= level_t10 - SNR_W'(one_t10);
-      zero_t11 <= zero_t10;
-      level_low_t11 <= level_low_t10;
+      quot_t11 <= quot_d;
+      side_t11.snr <= level_t10 - SNR_W'(one_t10);
+      side_t11.zero <= zero_t10;
+      side_t11.level_low <= level_low_t10;
     end
   end
 
-  // T12: special cases
+  // T12 and T13: estimate times count. The estimate and the side values
+  // wait for the product.
+  logic [NOISE_W+NOISE_CNT_W-1:0] quot_count_t13;
+  quot_t quot_d_line[QUOT_WAIT];
+  trail_side_t side_d[SIDE_WAIT];
+
+  ssn_mul #(
+      .A_W     (NOISE_W),
+      .B_W     (NOISE_CNT_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_remainder (
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (quot_t11.value),
+      .b_i  (tally_d[TALLY_MUL].count),
+      .p_o  (quot_count_t13)
+  );
+
   always_ff @(posedge clk_i) begin
-    if (valid_q[10]) begin
-      if (zero_t11[2]) begin
+    for (int d = 0; d < QUOT_WAIT; d++) begin
+      if (valid_q[10+d]) begin
+        quot_d_line[d] <= (d == 0) ? quot_t11 : quot_d_line[d-1];
+      end
+    end
+    for (int d = 0; d < SIDE_WAIT; d++) begin
+      if (valid_q[10+d]) begin
+        side_d[d] <= (d == 0) ? side_t11 : side_d[d-1];
+      end
+    end
+  end
+
+  // T14: remainder, and the odd multiples of the count that it is held
+  // against. Wherever the estimate fits 16 bits the remainder lies below
+  // 6·C < 2^14, so only its low bits are formed.
+  logic [REM_W-1:0] remainder_t14;
+  logic [REM_W:0] odd_count_t14[STEPS];
+  quot_t quot_t14;
+  tally_t tally_t13;
+
+  assign tally_t13 = tally_d[TALLY_DELAY-1];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[12]) begin
+      remainder_t14 <= tally_t13.sum_low - quot_count_t13[REM_W-1:0];
+      quot_t14 <= quot_d_line[QUOT_WAIT-1];
+      for (int j = 0; j < STEPS; j++) begin
+        odd_count_t14[j] <= (REM_W + 1)'(2 * j + 1) * (REM_W + 1)'(tally_t13.count);
+      end
+    end
+  end
+
+  logic unused_product_bits;
+  assign unused_product_bits = ^quot_count_t13[NOISE_W+NOISE_CNT_W-1:REM_W];
+
+  // T15: one unit up for every odd multiple of C that twice the remainder
+  // reaches, which rounds halves up. Near 65535 the estimate can be five
+  // units low, so a single step up or down would not do.
+  logic [STEPS-1:0] step_t15;
+  quot_t quot_t15;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[13]) begin
+      quot_t15 <= quot_t14;
+      for (int j = 0; j < STEPS; j++) begin
+        step_t15[j] <= ({remainder_t14, 1'b0} >= odd_count_t14[j]);
+      end
+    end
+  end
+
+  // T16: corrected quotient, saturated
+  localparam logic [NOISE_W-1:0] NOISE_MAX = '1;
+  logic [ STEP_W-1:0] step_count;
+  logic [  NOISE_W:0] quot_sum;
+  logic [NOISE_W-1:0] noise_t16;
+
+  always_comb begin
+    step_count = '0;
+    for (int j = 0; j < STEPS; j++) begin
+      step_count = step_count + STEP_W'(step_t15[j]);
+    end
+  end
+
+  assign quot_sum = (NOISE_W + 1)'(quot_t15.value) + (NOISE_W + 1)'(step_count);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[14]) begin
+      noise_t16 <= (quot_t15.over || quot_sum[NOISE_W]) ? NOISE_MAX : quot_sum[NOISE_W-1:0];
+    end
+  end
+
+  // T17: special cases
+  trail_side_t side_t16;
+
+  assign side_t16 = side_d[SIDE_WAIT-1];
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[15]) begin
+      if (side_t16.zero[2]) begin
         result_o.noise  <= '0;
         result_o.snr_db <= '0;
-      end else if (zero_t11[1]) begin
+      end else if (side_t16.zero[1]) begin
         result_o.noise  <= '0;
         result_o.snr_db <= SNR_MAX;
-      end else if (zero_t11[0] || level_low_t11) begin
-        result_o.noise  <= noise_t11;
+      end else if (side_t16.zero[0] || side_t16.level_low) begin
+        result_o.noise  <= noise_t16;
         result_o.snr_db <= SNR_MIN;
       end else begin
-        result_o.noise  <= noise_t11;
-        result_o.snr_db <= snr_t11;
+        result_o.noise  <= noise_t16;
+        result_o.snr_db <= side_t16.snr;
       end
     end
   end
