@@ -134,6 +134,24 @@ def make_burst(rng, nant, spec, pilots):
                 h=h, y=y)
 
 
+def noise_cases(nant, rng):
+    """Empty-bin sums at the largest quotients and where the rounding flips, as
+    (nfft, mask, k, halves, delta): Q = k*C + halves*C/2 + delta, or the largest
+    34-bit sum where k is None. C is even at every mask."""
+    masks = sorted({(1 << a) - 1 for a in range(1, nant + 1)} | {1 << (nant - 1)})
+    k = int(rng.integers(30000, 65534))
+    cases = [(None, 0, 0),
+             (65535, 0, 0), (65535, 1, -1), (65535, 1, 0), (65536, 0, -1),
+             (65534, 1, -1), (65534, 1, 0),
+             (k, 1, -1), (k, 1, 0), (k, 1, 1)]
+    return [(i % 2, masks[i // 2 % len(masks)], *case) for i, case in enumerate(cases)]
+
+
+def noise_report(pre_noise, terms):
+    """round(Q/C) with halves rounded up, saturated to the 16-bit field."""
+    return min(65535, (2 * pre_noise + terms) // (2 * terms))
+
+
 def float_model(burst):
     act = burst["active"]
     hq_ = burst["hi"][:, :, act] + 1j * burst["hq"][:, :, act]
@@ -203,6 +221,11 @@ def main():
     if opts.long_nsym:
         specs.append(dict(nfft=1, nsym=opts.long_nsym, ant=full, qm=6, sigma2=snr30, weak=False,
                           kill=-1, reset=-1, evm=0))
+    # Then the noise report's largest quotients and rounding boundaries, each burst
+    # with its empty-bin sum set directly. Their own generator leaves the draws above alone.
+    for nfft, mask, k, halves, delta in noise_cases(nant, np.random.default_rng([opts.seed, nant])):
+        specs.append(dict(nfft=nfft, nsym=4, ant=mask, qm=2, sigma2=snr30, weak=False, kill=-1,
+                          reset=-1, evm=0, noise_sum=(k, halves, delta)))
     out = pathlib.Path(opts.out)
     stim = [f"NB {len(specs)}"]
     exp = []
@@ -210,18 +233,35 @@ def main():
     evm_true = [0.0, 0.0]
     for index, spec in enumerate(specs):
         spec["amp"] = amp * (0.25 + rng.random())
+        if "noise_sum" in spec:
+            spec["amp"] = 8000.0
         if spec["sigma2"] == snr30:
             spec["sigma2"] = spec["amp"] ** 2 / 1000.0
-        burst = make_burst(rng, nant, spec, pilots)
+        # The preamble's empty bins of every active antenna (the odd bins beyond bin 3)
+        terms = ((420 if spec["nfft"] else 210) - 4) * bin(spec["ant"] & full).count("1")
+        if "noise_sum" in spec:
+            k, halves, delta = spec["noise_sum"]
+            noise_sum = (1 << 34) - 1 if k is None else k * terms + halves * terms // 2 + delta
+        while True:
+            burst = make_burst(rng, nant, spec, pilots)
+            xf, den, p_sum, s_true, count, x_true = float_model(burst)
+            if "noise_sum" not in spec:
+                break
+            # A level this close to 0 dB would leave the SNR undecided, so the burst is
+            # drawn again 6 dB weaker
+            level = 160 * math.log10(p_sum * terms / (NOISE_UNIT * noise_sum * count))
+            if not -4 <= level <= 12:
+                break
+            spec["amp"] /= 2
+            spec["sigma2"] /= 4
         seq = (17 * index + opts.seed) & 0xFF
-        xf, den, p_sum, s_true, count, x_true = float_model(burst)
-        # The preamble's empty bins of every active antenna (the odd bins beyond bin 3),
-        # squared and summed as the FFT does
-        terms = (burst["nu"] // 2 - 4) * len(burst["active"])
+        # The empty bins squared and summed as the FFT does
         pre_sigma2 = spec["sigma2"] * spec.get("pre_scale", 1.0)
         pre_i, pre_q = quantize(np.sqrt(pre_sigma2 / 2) * (rng.standard_normal(terms)
                                                            + 1j * rng.standard_normal(terms)))
         pre_noise = int(np.sum((pre_i.astype(np.int64) ** 2 + pre_q.astype(np.int64) ** 2 + 128) >> 8))
+        if "noise_sum" in spec:
+            pre_noise = noise_sum
         stim.append(f"B {seq} {spec['nfft']} {spec['nsym']} {spec['ant']} {spec['kill']} "
                     f"{spec['reset']} {spec['evm']} {pre_noise}")
         for n in range(burst["nsym"]):
@@ -260,14 +300,14 @@ def main():
                     evm_true[1] += abs(tx) ** 2
         if count == 0:
             # A burst without data, as a missed or late burst passes the chain
-            exp.append("T 0 0 0 0 0 0")
+            exp.append("T 0 0 0 0 0 0 0")
             continue
         # Exact figures from the same sums. The level L carries the logarithm tables' error
         # of about one unit, which the noise correction enlarges near 0 dB.
-        noise = min(65535.0, pre_noise / terms)
+        noise = noise_report(pre_noise, terms)
         snr_tol = 0.0
         if pre_noise == 0:
-            noise, snr = 0.0, 32767.0
+            noise, snr = 0, 32767.0
         else:
             level = 160 * math.log10(p_sum * terms / (NOISE_UNIT * pre_noise * count)) if p_sum else -1e9
             if level < -2:
@@ -281,14 +321,14 @@ def main():
         # standard deviations of the estimate
         rho = s_true / spec["sigma2"] if spec["sigma2"] > 0 else 0.0
         if pre_noise == 0 or rho <= 0 or spec.get("pre_scale", 1.0) != 1.0 or noise >= 65535 \
-                or spec.get("outliers"):
+                or spec.get("outliers") or "noise_sum" in spec:
             known_noise = known_snr = tol_db = -1.0
         else:
             known_noise = spec["sigma2"] / NOISE_UNIT
             known_snr = 160 * math.log10(rho)
             spread = math.sqrt((1 + 2 * rho) / (rho ** 2 * count) + (1 + 1 / rho) ** 2 / terms)
             tol_db = 4 * 10 / math.log(10) * spread + 0.1
-        exp.append(f"T {noise:.6f} {snr:.6f} {snr_tol:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
+        exp.append(f"T {noise} {pre_noise / terms:.6f} {snr:.6f} {snr_tol:.6f} {known_noise:.6f} {known_snr:.6f} {tol_db:.6f}")
     (out / "eq_stim.txt").write_text("\n".join(stim) + "\n")
     (out / "eq_exp.txt").write_text("\n".join(exp) + "\n")
     print(f"float EVM {10 * math.log10(evm_float[0] / evm_float[1]):.2f} dB, "

@@ -49,13 +49,15 @@ module ssn_eq_tb
   );
 
   // Stimulus and expected values
-  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_pre_noise[$], b_sym_base[$];
+  int b_seq[$], b_nfft[$], b_nsym[$], b_ant[$], b_kill[$], b_reset[$], b_evm[$], b_sym_base[$];
+  longint b_pre_noise[$];
   int s_cpe[$], s_slope[$], s_base[$];
   int carrier_data[$];
   int e_base[$], e_count[$];
   int e_sym[$], e_k[$], e_last[$], e_pair[$], e_csi[$];
   real e_xr[$], e_xi[$], e_tr[$], e_ti[$], e_tol[$];
-  real t_noise[$], t_snr[$], t_snr_tol[$], t_known_noise[$], t_known_snr[$], t_tol_db[$];
+  int t_noise[$];
+  real t_quotient[$], t_snr[$], t_snr_tol[$], t_known_noise[$], t_known_snr[$], t_tol_db[$];
   int nbursts;
 
   task automatic load_files();
@@ -67,9 +69,10 @@ module ssn_eq_tb
     if (fd == 0) $fatal(1, "cannot open %s/eq_stim.txt", path);
     code = $fscanf(fd, "%s %d", tag, nbursts);
     for (int b = 0; b < nbursts; b++) begin
-      int f[8];
-      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", tag, f[0], f[1], f[2], f[3], f[4], f[5], f[6],
-                     f[7]);
+      int f[7];
+      longint pre_noise;
+      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d", tag, f[0], f[1], f[2], f[3], f[4], f[5],
+                     f[6], pre_noise);
       b_seq.push_back(f[0]);
       b_nfft.push_back(f[1]);
       b_nsym.push_back(f[2]);
@@ -77,7 +80,7 @@ module ssn_eq_tb
       b_kill.push_back(f[4]);
       b_reset.push_back(f[5]);
       b_evm.push_back(f[6]);
-      b_pre_noise.push_back(f[7]);
+      b_pre_noise.push_back(pre_noise);
       b_sym_base.push_back(s_cpe.size());
       nu = f[1] ? 840 : 420;
       for (int n = 0; n < f[2]; n++) begin
@@ -124,8 +127,10 @@ module ssn_eq_tb
         e_tol.push_back(r);
       end
       e_count.push_back(e_sym.size() - e_base[b]);
+      code = $fscanf(fd, "%d", value);
+      t_noise.push_back(value);
       code = $fscanf(fd, "%f", r);
-      t_noise.push_back(r);
+      t_quotient.push_back(r);
       code = $fscanf(fd, "%f", r);
       t_snr.push_back(r);
       code = $fscanf(fd, "%f", r);
@@ -438,9 +443,13 @@ module ssn_eq_tb
         end else begin
           check(mon_i == e_count[mon_b], $sformatf(
                 "burst %0d: %0d carriers, expected %0d", mon_b, mon_i, e_count[mon_b]));
-          // noise is Q/C rounded, either way at an exact half
-          check(noise >= t_noise[mon_b] - 0.5 && noise <= t_noise[mon_b] + 0.5, $sformatf(
-                "burst %0d: noise %0.0f, expected %f rounded", mon_b, noise, t_noise[mon_b]));
+          check(out_beat.burst.noise == NOISE_W'(t_noise[mon_b]), $sformatf(
+                "burst %0d: noise %0d, expected %0d (Q/C %f)",
+                mon_b,
+                out_beat.burst.noise,
+                t_noise[mon_b],
+                t_quotient[mon_b]
+                ));
           check(snr >= t_snr[mon_b] - t_snr_tol[mon_b] && snr <= t_snr[mon_b] + t_snr_tol[mon_b],
                 $sformatf("burst %0d: snr %0.0f, expected %f", mon_b, snr, t_snr[mon_b]));
           if (t_tol_db[mon_b] >= 0.0) begin
