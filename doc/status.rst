@@ -320,15 +320,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * ``noise`` keeps its unit of 256 squared FFT output units and saturates at
   65535, which the FFT's scaling rule allows only below about 4.4 dB SNR
   (computed, not measured). ``snr_db`` does not use it.
-* ``noise`` falls one unit short of ``round(Q/C)`` where the quotient is
-  large: on burst 7 of ``eq_ant2`` (one antenna of two, 512 points, near
-  7 dB) it reads 14,632 for 14,632.67, 14,004 for 14,004.78 and 16,852 for
-  16,852.63 at seeds 1 to 3, a quotient about 3e-5 low, in both simulators.
-  The equalizer forms the quotient from a truncated mantissa of ``Q`` times
-  the reciprocal of ``C`` from its Newton step, which is not exact, and the
-  specification asks for the exact quotient. Every smaller report of
-  the equalizer tests is exact, and ``snr_db`` does not use ``noise``.
-  ``eq_ant2`` is a listed failure.
 * A burst killed after its preamble and before its first data symbol has no
   pilot terms and reports 0 for ``noise`` and ``snr_db`` by the
   specification's rule, but no test kills a burst in that gap. The tests

@@ -1586,7 +1586,8 @@ Tiers and simulators of the other tests:
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
        ``model_snr_accuracy``, ``model_snr_scenario``, ``model_snr_spread``,
-       ``ldpc_table``, ``deint_pool_budget`` and ``regs_header``
+       ``ldpc_table``, ``deint_pool_budget``, ``eq_quotient`` and
+       ``regs_header``
    * - CI, both simulators
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
        ``top_ctl_full``
@@ -1983,7 +1984,7 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today five tests are
+crash or a new error among them, fails as usual. Today four tests are
 listed, and no coverage figure or bin:
 
 .. list-table::
@@ -2004,11 +2005,6 @@ listed, and no coverage figure or bin:
      - One codeword converges in 2 iterations in the block and in 3 in the
        model's decoder, which gets the floating-point receiver's LLRs, so the
        expected ``iters_max`` is off by one. Data and CRC are exact.
-   * - ``eq_ant2``, seeds 1 to 3, both simulators
-     - CI
-     - Burst 7 reports ``noise`` one below ``round(Q/C)`` (14,632 for
-       14,632.67 at seed 1), a quotient about 3e-5 low. Every smaller
-       report is exact.
    * - ``top_snr_spread_nant1``, both simulators
      - long
      - At 0 dB on one antenna the block places eight of the 100 bursts 12 to

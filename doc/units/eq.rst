@@ -253,21 +253,39 @@ At the trailer the number of preamble terms is ``C = A·(Nu/2 - 4)`` (416 or
    L = 10\log_{10}\frac{P\,C}{256\,Q\,T}
 
 so one unit of ``noise`` is 256 FFT output units squared, a noise of 16 LSB
-rms per carrier and antenna reading as 1. The division by ``C`` is a
-multiplication by its reciprocal from the same seed table and Newton step as
-the combiner's. ``L`` is the pilot power over the noise. Each of the four
-values is normalized by its leading-zero count, and ``log2`` is the bit
-position plus a 128-entry table of ``log2(1 + f)`` in 10 fraction bits. The sum
-of the logarithms times ``160·log10(2) = 49321/1024`` is rounded to 1/16 dB.
+rms per carrier and antenna reading as 1, with halves rounded up. ``L`` is the
+pilot power over the noise. Each of the four values is normalized by its
+leading-zero count, and ``log2`` is the bit position plus a 128-entry table of
+``log2(1 + f)`` in 10 fraction bits. The sum of the logarithms times
+``160·log10(2) = 49321/1024`` is rounded to 1/16 dB.
+
+The division by ``C`` starts as a multiplication of the top 16 bits of ``Q``
+by the reciprocal of ``C`` from the same seed table and Newton step as the
+combiner's. Both are truncated, so the product lies up to 7.5e-5 below
+``Q/C`` and never above it. Its integer part ``q`` can therefore fall up to
+five units short near 65535 (four at the counts that the antenna masks
+give), so a correction step follows. The remainder ``r = Q - q·C`` comes
+from one more product. It stays below ``6·C``, so only its low 15 bits are
+formed. ``q`` then goes up by one for every odd multiple ``C``, ``3C``, ...
+``11C`` that ``2r`` reaches, which gives ``round(Q/C)`` with halves up, and
+the sum saturates at 65535, as does an estimate beyond 16 bits. For example
+``Q = 13,390,589`` on one antenna at 512 points (``C = 206``,
+``Q/C = 65002.86``) gives ``q = 65000`` and ``r = 589``. ``2r = 1178``
+reaches ``C``, ``3C`` and ``5C`` but not ``7C = 1442``, so the report is
+65003. ``eq_quotient`` holds a bit-exact model of this arithmetic to
+``round(Q/C)`` for every ``C`` up to 2047, at the rounding boundaries near
+65535, at random quotients and at random sums up to 2^34, and checks the
+reciprocal's bound over every mantissa.
 
 The pilot power holds the noise as well, so one more stage takes it off:
 ``snr_db = L - D[L]`` for ``0 < L < 344``, where ``D`` is a generated table
 of ``-round(160·log10(1 - 10^(-L/160)))`` (``ONE_TABLE``, 9 bits, padded with
 zeros to 512 entries), and ``snr_db = L`` from 344 (21.5 dB) on, where the
 correction rounds to zero. For example ``L = 48`` (3 dB, pilot power twice
-the noise) gives ``D = 48`` and 0 dB. The trailer arithmetic takes twelve
-pipeline stages, five of them in the reciprocal and two in its product with
-the noise sum.
+the noise) gives ``D = 48`` and 0 dB. The trailer arithmetic takes 17
+pipeline stages: five in the reciprocal, two in its product with the noise
+sum, and the correction's estimate, product, remainder, comparisons and
+sum in one, two, one, one and one.
 
 A burst without pilot terms reports 0 for both. Otherwise ``Q`` of zero
 reports noise 0 and SNR 32767, and ``L <= 0``, a pilot power not above the
@@ -374,22 +392,23 @@ the output range. The testbench checks every carrier against it within
 
 with ``A`` active antennas, the last term being one LSB of rotation rounding
 carried through the combiner. It checks ``csi`` exactly, the packing, the
-symbol numbers and ``last``. It checks the noise within 1% plus one unit and
-the SNR against the floating-point formula on the same pilot bins and the
-trailer's ``pre_noise``, within 1.5 units of ``L`` carried through the noise
-correction plus one. Where the report is neither saturated nor degenerate it
-checks both against the noise variance and the mean pilot channel power that
-the generator used, within four standard deviations of the estimate. The
-generator draws each trailer's ``pre_noise`` from the empty preamble bins of
-every active antenna, with the burst's noise, rounded and summed as the FFT
-does.
+symbol numbers and ``last``. It checks the noise exactly, against
+``round(Q/C)`` with halves up in integer arithmetic on the trailer's
+``pre_noise``, and the SNR against the floating-point formula on the same
+pilot bins and ``pre_noise``, within 1.5 units of ``L`` carried through the
+noise correction plus one. Where the report is neither saturated nor
+degenerate it checks both against the noise variance and the mean pilot
+channel power that the generator used, within four standard deviations of the
+estimate. The generator draws each trailer's ``pre_noise`` from the empty
+preamble bins of every active antenna, with the burst's noise, rounded and
+summed as the FFT does.
 
 The testbench emulates the ring as the FFT fills it: a symbol is written into
 its slot only while the slot is free, at random delays, and the chest sends a
-symbol only once it is in the ring. Ring reads answer two cycles later.
-Reads of an empty slot, reads out of pair order and frees before the last read
-fail the test. Each run has fourteen bursts: two at 30 dB with 256-QAM for the
-EVM, one with the second antenna 30 dB down on the middle third of the
+symbol only once it is in the ring. Ring reads answer two cycles later. Reads
+of an empty slot, reads out of pair order and frees before the last read fail
+the test. Each run starts with fourteen bursts: two at 30 dB with 256-QAM for
+the EVM, one with the second antenna 30 dB down on the middle third of the
 carriers, one on a single antenna of the mask at 512 points, two without data
 back to back (as a missed burst passes the chain, reporting noise and SNR 0),
 one killed at its second symbol, one cut by a reset at its third symbol, one
@@ -399,19 +418,30 @@ one with noise in the bins (SNR -32768) and one silent (noise 0, SNR 32767),
 one with pilot bins near full scale in both lanes, and one whose preamble is
 silent (noise 0, SNR 32767). The burst whose noise saturates the report and
 the one with noise in the bins have a preamble noise a quarter and twice that
-of the data, so that their level is far from 0 dB. Every burst has at least four symbols, so pilots of every phase are seen. The
-demapper side stalls at random, sometimes for over 100 cycles. The test runs at
-one, two and four antennas (``eq_ant1``, ``eq_ant2``, ``eq_ant4``).
+of the data, so that their level is far from 0 dB. Every burst has at least
+four symbols, so pilots of every phase are seen.
 
-``eq_nsym255`` takes the four-antenna run and appends one more burst of 255
-symbols, the largest ``nsym``, at 1024 points with 64-QAM at 30 dB on every
-antenna. With 70 pilots per symbol on four antennas its term count ``T``
-reaches 71,400, the largest any burst can give, and its carriers and trailer
-are checked like those of the other bursts. The burst cannot be made cheaper
-by sending fewer carriers, because the equalizer reads every pair of a symbol
-from its slot and the pilots are spread over the whole band. At 1024 points
-each symbol is 420 pairs, and the run takes about 219,000 cycles, about 4 CPU
-seconds in the simulator and 7 to 10 in Verilator.
+Ten more bursts follow, with four QPSK symbols each and ``pre_noise`` set
+directly. They cover the largest sum (2^34 - 1, far beyond saturation),
+``Q/C`` of exactly 65535, just below and at 65535.5 and just below 65536, just
+below and at 65534.5 (the last boundary before saturation), and just below, at
+and just above ``k + 1/2`` for a random ``k`` from 30,000 to 65,533. They take
+turns over both FFT sizes and the antenna masks, so every count that the
+build's masks give is seen, and a channel level that would leave the SNR
+undecided is drawn again 6 dB weaker. The demapper side stalls at random,
+sometimes for over 100 cycles. The test runs at one, two and four antennas
+(``eq_ant1``, ``eq_ant2``, ``eq_ant4``).
+
+``eq_nsym255`` takes the four-antenna run and puts one more burst of 255
+symbols ahead of the ten noise bursts, the largest ``nsym``, at 1024 points
+with 64-QAM at 30 dB on every antenna. With 70 pilots per symbol on four
+antennas its term count ``T`` reaches 71,400, the largest any burst can give,
+and its carriers and trailer are checked like those of the other bursts. The
+burst cannot be made cheaper by sending fewer carriers, because the equalizer
+reads every pair of a symbol from its slot and the pilots are spread over the
+whole band. At 1024 points each symbol is 420 pairs, and with the ten noise
+bursts the run takes about 241,000 cycles, about 3 CPU seconds in the
+simulator and 5 to 7 in Verilator.
 
 The bound checker ``ssn_eq_chk`` asserts the handshakes, the beat order on the
 output, that no internal queue overflows, that ring reads go pair by pair, and
