@@ -3,11 +3,14 @@
 // by the layered engine until every codeword has converged or the iteration
 // cap is reached, and its information hard decisions are copied into an
 // output buffer. Header and trailer beats travel in order with the groups.
+// With SOFT_ENTRIES above zero, groups of bursts with soft combining on pass
+// their columns through the soft buffer on the way into the APP memory.
 module ssn_ldpc
   import ssn_pkg::*;
 #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned LLR_W = 6
+    parameter int unsigned LLR_W = 6,
+    parameter int unsigned SOFT_ENTRIES = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +34,8 @@ module ssn_ldpc
     output ssn_hard_t             ldpc_out_beat_o,
     output logic      [LANES-1:0] ldpc_out_bits_o,
 
-    input logic [SEQ_N-1:0] ctl_kill_i
+    input logic [SEQ_N-1:0] ctl_kill_i,
+    input logic [SEQ_N-1:0] ctl_drop_i
 );
 
   localparam int unsigned APP_W = ssn_ldpc_pkg::app_width(LLR_W);
@@ -75,6 +79,13 @@ module ssn_ldpc
   ssn_burst_t                               job_burst;
   logic       [      LANES-1:0]             copy_bits;
 
+  // Soft buffer
+  logic       [      LANES-1:0][ LLR_W-1:0] arr_llr;
+  logic       [      LANES-1:0][ LLR_W-1:0] app_llr;
+  logic                                     soft_idle;
+  logic                                     soft_combined;
+  logic                                     soft_mismatch;
+
   // APP memory ports
   logic                                     app_re;
   logic       [ APP_ADDR_W-1:0]             app_raddr;
@@ -112,7 +123,8 @@ module ssn_ldpc
 
   // Input beats: header and trailer go straight to the job queue, a group
   // is taken only while the decoder is idle and frees no columns
-  assign in_ready = (state_q == ST_IDLE) && job_ready && running_q && !ldpc_deint_free_valid_o;
+  assign in_ready = (state_q == ST_IDLE) && job_ready && running_q && !ldpc_deint_free_valid_o &&
+      soft_idle;
   assign accept = in_valid && in_ready;
   assign accept_group = accept && (in_beat.kind == BEAT_DATA);
 
@@ -216,10 +228,65 @@ module ssn_ldpc
       .rd_data_i    (deint_ldpc_rd_data_i),
       .free_valid_o (ldpc_deint_free_valid_o),
       .free_cols_o  (ldpc_deint_free_cols_o),
+      .arr_llr_o    (arr_llr),
+      .app_llr_i    (app_llr),
       .app_we_o     (load_we),
       .app_waddr_o  (load_waddr),
       .app_wdata_o  (load_wdata)
   );
+
+  // Soft buffer beside the loader. Drop bits are registered on entry like the
+  // kill bits. The next group is taken only once the last write-backs of
+  // this one have drained.
+  if (SOFT_ENTRIES > 0) begin : g_soft
+    logic [SEQ_N-1:0] drop_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        drop_q <= '0;
+      end else begin
+        drop_q <= ctl_drop_i;
+      end
+    end
+
+    ssn_ldpc_soft #(
+        .LANES       (LANES),
+        .LLR_W       (LLR_W),
+        .SOFT_ENTRIES(SOFT_ENTRIES)
+    ) u_soft (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .hdr_valid_i  (accept && (in_beat.kind == BEAT_HDR)),
+        .hdr_soft_i   (in_beat.burst.desc.soft_mode),
+        .hdr_sbuf_i   (in_beat.burst.desc.sbuf),
+        .hdr_ncw_i    (in_beat.burst.desc.ncw),
+        .hdr_z_i      (in_beat.burst.desc.z),
+        .start_i      (load_start && !load_drop),
+        .soft_i       (in_beat.burst.desc.soft_mode),
+        .sbuf_i       (in_beat.burst.desc.sbuf),
+        .z_i          (in_beat.burst.desc.z),
+        .kb_i         (in_beat.burst.desc.kb),
+        .cw_base_i    (in_beat.cw_base),
+        .group_cw_i   (in_beat.group_cw),
+        .stored_cols_i(in_beat.stored_cols),
+        .drop_i       (drop_q[in_beat.burst.seq]),
+        .kill_i       (group_killed),
+        .done_i       (core_start),
+        .read_i       (ldpc_deint_rd_valid_o && ldpc_deint_rd_ready_i),
+        .new_llr_i    (arr_llr),
+        .app_llr_o    (app_llr),
+        .idle_o       (soft_idle),
+        .combined_o   (soft_combined),
+        .mismatch_o   (soft_mismatch)
+    );
+  end else begin : g_no_soft
+    wire [SEQ_N-1:0] unused_drop;
+    assign unused_drop = ctl_drop_i;
+    assign app_llr = arr_llr;
+    assign soft_idle = 1'b1;
+    assign soft_combined = 1'b0;
+    assign soft_mismatch = 1'b0;
+  end
 
   ssn_ldpc_core #(
       .LANES(LANES),
@@ -293,7 +360,15 @@ module ssn_ldpc
   assign job_valid = (accept && (in_beat.kind != BEAT_DATA)) ||
       ((state_q == ST_PUSH) && !copy_write_q);
   assign job_kind = (state_q == ST_PUSH) ? BEAT_DATA : in_beat.kind;
-  assign job_burst = (state_q == ST_PUSH) ? group_q.burst : in_beat.burst;
+
+  // The trailer takes the burst's soft flags
+  always_comb begin
+    job_burst = (state_q == ST_PUSH) ? group_q.burst : in_beat.burst;
+    if ((state_q != ST_PUSH) && (in_beat.kind == BEAT_TRL)) begin
+      job_burst.flags.combined = in_beat.burst.flags.combined || soft_combined;
+      job_burst.flags.soft_mismatch = in_beat.burst.flags.soft_mismatch || soft_mismatch;
+    end
+  end
 
   ssn_ldpc_out #(
       .LANES(LANES)

@@ -32,6 +32,10 @@ module ssn_ldpc_load
     output logic                             free_valid_o,
     output logic [     COL_W-1:0]            free_cols_o,
 
+    // Arrived column, and the LLRs that go into the APP memory in its place
+    output logic [LANES-1:0][LLR_W-1:0] arr_llr_o,
+    input  logic [LANES-1:0][LLR_W-1:0] app_llr_i,
+
     // APP memory write
     output logic                   app_we_o,
     output logic [ APP_ADDR_W-1:0] app_waddr_o,
@@ -160,10 +164,13 @@ module ssn_ldpc_load
   end
 
   // Pool data arrives two cycles after the accepted read and is registered
-  // on entry, so the wide path to the APP memory starts from flops
+  // on entry, so the wide path to the APP memory starts from flops. The soft
+  // buffer may replace it with the combined LLRs in the same cycle.
+  assign arr_llr_o = ret3_data_q;
+
   always_comb begin
     for (int unsigned r = 0; r < LANES; r++) begin
-      pool_app[r] = $unsigned(APP_W'($signed(ret3_data_q[r]))) << SHIFT;
+      pool_app[r] = $unsigned(APP_W'($signed(app_llr_i[r]))) << SHIFT;
     end
   end
 

@@ -397,7 +397,8 @@ module ssn_top
       .ldpc_out_ready_i(ldpc_out_ready),
       .ldpc_out_beat_o(ldpc_out_beat),
       .ldpc_out_bits_o(ldpc_out_bits),
-      .ctl_kill_i(ctl_kill)
+      .ctl_kill_i(ctl_kill),
+      .ctl_drop_i('0)
   );
 
   ssn_out #(
