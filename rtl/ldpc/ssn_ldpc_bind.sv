@@ -28,3 +28,33 @@ bind ssn_ldpc ssn_ldpc_chk #(
     .wr1_pos_i              (u_core.wr1_pos_q[0]),
     .wr1_stored_pos_i       (u_core.qram_rdata.side.pos)
 );
+
+bind ssn_ldpc_soft ssn_ldpc_soft_chk #(
+    .LANES       (LANES),
+    .SOFT_ENTRIES(SOFT_ENTRIES)
+) u_soft_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .hdr_valid_i   (hdr_valid_i),
+    .hdr_soft_i    (hdr_soft_i),
+    .hdr_sbuf_i    (hdr_sbuf_i),
+    .hdr_ncw_i     (hdr_ncw_i),
+    .hdr_z_i       (hdr_z_i),
+    .start_i       (start),
+    .soft_i        (soft_i),
+    .sbuf_i        (sbuf_i),
+    .z_i           (z_i),
+    .cw_base_i     (cw_base_i),
+    .load_end_i    (load_end),
+    .entry_i       (entry_q),
+    .claim_i       (p1_valid_q && write_back_q),
+    .claim_col_i   (p1_col_q),
+    .bank_read_i   (bank_read),
+    .read_addr_i   (read_addr),
+    .bank_write_i  (bank_write),
+    .write_addr_i  (write_addr),
+    .write_lagged_i(write_lagged),
+    .write_back_i  (write_back_q),
+    .queued_i      (queued_q),
+    .valid_i       (valid_q)
+);
