@@ -13,7 +13,9 @@ bins into a four-slot ring per antenna and pass pilot and preamble bins to
 equalized symbols to ``ssn_demap``. ``ssn_deint`` undoes the interleaver and the
 rate matching into the column pool, ``ssn_ldpc`` decodes codeword groups from the
 pool, and ``ssn_out`` packs and checks the payload and hands each burst's
-trailer to ``ssn_ctl``, which writes the completion record.
+trailer to ``ssn_ctl``, which writes the completion record. When firmware asks
+for soft combining, the decoder adds the LLRs that its soft buffer kept from
+earlier transmissions of the same codewords before it decodes.
 
 ::
 
@@ -138,6 +140,9 @@ before the beat moves and never changes the beat while valid is high.
    * - ctl to every unit
      - ``ctl_kill[256]``, ``ctl_cfg``
      - Kill bit per sequence number, settings from the registers
+   * - ctl to ldpc
+     - ``ctl_drop[256]``
+     - Drop bit per sequence number, from a history overrun until the trailer
 
 A group's pool layout is fixed. Stored column ``t`` of a group (``t`` from 0 to
 ``stored_cols - 1``) sits at pool column ``(first_col + t) mod 104``. It holds

@@ -9,7 +9,9 @@ iteration cap is reached, and copies the information columns' hard decisions
 into one of two output buffers. While that buffer drains to ``ssn_out`` the
 next group loads and decodes. A group of ``LANES/Z`` codewords decodes side by
 side, each in its own ``Z``-lane slice, so the cycle count of a group is that
-of one codeword at every lifting size.
+of one codeword at every lifting size. For bursts with soft combining on, the
+soft buffer beside the loader adds the LLRs kept from earlier transmissions
+to each column on its way into the APP memory.
 
 Ports
 -----
@@ -47,8 +49,15 @@ Ports
    * - ``ctl_kill_i``
      - in
      - Kill bit per sequence number
+   * - ``ctl_drop_i``
+     - in
+     - Drop bit per sequence number, set from a history overrun until the
+       burst's trailer arrives
 
-Parameters are ``LANES`` (96, 192 or 384) and ``LLR_W`` (5 to 7).
+Parameters are ``LANES`` (96, 192 or 384), ``LLR_W`` (5 to 7) and
+``SOFT_ENTRIES`` (0 to 16, default 8). With ``SOFT_ENTRIES`` = 0 the soft
+buffer, its RAM and the drop-bit register are not built, and ``ctl_drop_i``
+is ignored.
 
 Arithmetic
 ----------
@@ -165,8 +174,67 @@ queue (two entries) are ``ssn_fifo_ram`` queues. The two oldest jobs sit in
 flops and the others in a two-port RAM. The output queue lives entirely in the
 flops of its output stage, so the beat and bits on ``ldpc_out`` come straight
 from registers. The trailer carries ``iters_max``, the
-largest iteration count among the codewords sent for its burst. Every other
-field of the header and trailer passes unchanged.
+largest iteration count among the codewords sent for its burst, and the
+burst's ``combined`` and ``soft_mismatch`` flags ORed into its flags. Every
+other field of the header and trailer passes unchanged.
+
+Soft buffer
+-----------
+
+``ssn_ldpc_soft`` holds ``SOFT_ENTRIES`` entries of 50 buffer columns, each
+column ``LANES`` LLRs of ``LLR_W`` bits. Even buffer columns live in one
+single-port bank and odd ones in another, each ``SOFT_ENTRIES·25`` words deep,
+and column ``b`` of entry ``e`` is word ``25·e + b/2`` of its bank. Stored
+column ``t`` of a group is buffer column ``t``, so the loader's pool reads
+walk the entry in order. The records (valid, ``z``, ``kb``, codeword count
+and ``H``, the columns held) are flops.
+
+When a group of a store or combine burst is taken, its entry
+``sbuf + ceil(cw_base/G)`` is registered, and in the next cycle the record is
+compared with the group. A combine whose record is valid and equal in ``z``,
+``kb`` and codeword count combines, and anything else is handled as a store.
+Each pool read the loader issues in cycle ``t`` is followed by the read of
+the same buffer column in ``t + 1``, skipped for a store and for columns at or
+beyond ``H``, which then read as zero. The entry's data is registered in
+``t + 2``, and in ``t + 3``, the loader's arrival stage, the soft buffer hands
+back ``sat(entry + new)`` at ``LLR_W`` bits for a combine or the new LLRs for
+a store, and the loader writes that value into the APP memory. The 7-bit
+saturating add starts from two flops and adds no cycle, so the load takes as
+long as without combining.
+
+The same value goes into a three-word write-back queue. The write-back of
+column ``i - 3`` is issued in the cycle that reads column ``i``, so the lag is
+counted in columns read, not in cycles. Columns ``i`` and ``i - 3`` always lie
+in different banks, so a read and a write never meet on one bank, even when
+the pool port is busy or the column stream stops. An even lag would put them
+on one bank whenever the reads run back to back, and a lag of one would need
+the sum before it exists. After the group's last read the remaining three
+write-backs drain one per cycle. With reads back to back the last one is
+issued four cycles after the last pool read, which is the earliest cycle in
+which the load can end, so the drain costs nothing. The decoder still takes
+no beat until the soft buffer is idle, so no group reads an entry before the
+one before it has written every column back.
+
+The record is updated when the group's load ends. A store sets ``H = S``, a
+combine sets ``H = max(H, S)``, and the record becomes valid with the group's
+``z``, ``kb`` and codeword count. If the burst's kill bit was seen during the
+load, the record is left not valid. A group whose load started while its
+burst's drop bit was set reads and combines as usual but writes nothing back
+and leaves the record as it was. The drop bit wins over a kill, because a
+load that writes nothing cannot leave stale LLRs valid. A header of a store
+burst clears the valid bits of ``sbuf`` to ``sbuf + ceil(ncw/G) - 1`` in the
+cycle it is taken. Headers are taken only while the decoder is idle, so the
+clear comes after every earlier load and before the burst's own.
+
+Drop bits are registered on entry like the kill bits. The kill seen during a
+load is the decoder's registered copy of the group's bit, two cycles after the
+port, from the second cycle after the group is taken until its load ends. The ``combined`` and
+``soft_mismatch`` flags of a combine burst are set when the record is compared
+and cleared by the next header.
+
+At 384 lanes, 6-bit LLRs and eight entries the banks hold 460,800 bits each.
+The write-back queue and the entry register add 9,216 flops and the records
+136.
 
 Decoding pipeline
 -----------------
@@ -248,6 +316,10 @@ Memories
    * - Hard decisions
      - 32 x 384 bits, two buffers of 16 rows
      - 1R1W
+   * - Soft buffer
+     - Two banks of 200 x 2,304 bits (``SOFT_ENTRIES`` = 8), even and odd
+       buffer columns
+     - 1 port each
 
 In general an APP word holds ``LANES·(D + 3)`` bits, a check bank word
 ``96·(2·D + 15)`` bits and a Q word ``2·LANES·(D + 3) + 21`` bits. At
@@ -494,3 +566,15 @@ taken and no group taken while columns are still held, and, with its own copy
 of the pending set, that no decode read hits a column with a write in flight
 and that the APP memory never sees a read and a write of one column in one
 cycle.
+
+``ssn_ldpc_soft_chk`` checks that no bank is asked for a read and a write in
+one cycle, that a write-back is never due before its column's sum is queued,
+and, with its own set of columns owed a write-back per bank word, that no
+entry column is read while an earlier group still owes its write-back, that
+every write-back was owed and that no group starts before the drain is done.
+It also checks that a record turns valid only in the cycle after its group's
+load ended, and that a store group finds its own entry and the rest of its
+burst's range not valid. Each of these assertions was seen to fire on a copy
+of the RTL broken for it (an even or a short lag, a drain after the load's
+end, a wrong write address, a record made valid at the load's start, no
+header clear).
