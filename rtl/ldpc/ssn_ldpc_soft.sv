@@ -95,6 +95,7 @@ module ssn_ldpc_soft
   logic [NCW_W:0] start_entry;
   logic start;
   record_t rec_read;
+  logic rec_valid;
   logic rec_match;
 
   // Group state
@@ -129,6 +130,7 @@ module ssn_ldpc_soft
 
   // Write-back queue and bank ports
   logic [LAG-1:0][WORD_W-1:0] slot_q;
+  logic [WORD_W-1:0] write_data;
   logic [QUEUE_W-1:0] push_slot_q;
   logic [QUEUE_W-1:0] pop_slot_q;
   logic [QUEUE_W-1:0] queued_q;
@@ -154,9 +156,21 @@ module ssn_ldpc_soft
   assign start = start_i && (start_entry < (NCW_W + 1)'(SOFT_ENTRIES)) &&
       ((soft_i == SOFT_STORE) || (soft_i == SOFT_COMBINE));
 
-  assign rec_read = rec_q[entry_q];
-  assign rec_match = valid_q[entry_q] && (rec_read.z == group_q.z) &&
-      (rec_read.kb == group_q.kb) && (rec_read.cw == group_q.cw);
+  // Selects are loops so that no read passes the last entry of a build
+  // whose entry count is not a power of two
+  always_comb begin
+    rec_read  = rec_q[0];
+    rec_valid = valid_q[0];
+    for (int unsigned e = 1; e < SOFT_ENTRIES; e++) begin
+      if (entry_q == ENTRY_W'(e)) begin
+        rec_read  = rec_q[e];
+        rec_valid = valid_q[e];
+      end
+    end
+  end
+
+  assign rec_match = rec_valid && (rec_read.z == group_q.z) && (rec_read.kb == group_q.kb) &&
+      (rec_read.cw == group_q.cw);
 
   assign load_end = busy_q && !done_seen_q && done_i;
   assign killed = killed_q || (kill_i && !first_q);
@@ -165,27 +179,28 @@ module ssn_ldpc_soft
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      if (load_end && write_back_q) begin
-        valid_q[entry_q] <= !killed;
-      end
-      if (hdr_valid_i && (hdr_soft_i == SOFT_STORE)) begin
-        for (int unsigned e = 0; e < SOFT_ENTRIES; e++) begin
-          if (((NCW_W + 1)'(e) >= (NCW_W + 1)'(hdr_sbuf_i)) && ((NCW_W + 1)'(e) < hdr_end)) begin
-            valid_q[e] <= 1'b0;
-          end
+      for (int unsigned e = 0; e < SOFT_ENTRIES; e++) begin
+        if (load_end && write_back_q && (entry_q == ENTRY_W'(e))) begin
+          valid_q[e] <= !killed;
+        end
+        if (hdr_valid_i && (hdr_soft_i == SOFT_STORE) &&
+            ((NCW_W + 1)'(e) >= (NCW_W + 1)'(hdr_sbuf_i)) && ((NCW_W + 1)'(e) < hdr_end)) begin
+          valid_q[e] <= 1'b0;
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load_end && write_back_q) begin
-      rec_q[entry_q] <= '{
-          z: group_q.z,
-          kb: group_q.kb,
-          cw: group_q.cw,
-          held: (combine_q && (held_q > group_q.held)) ? held_q : group_q.held
-      };
+    for (int unsigned e = 0; e < SOFT_ENTRIES; e++) begin
+      if (load_end && write_back_q && (entry_q == ENTRY_W'(e))) begin
+        rec_q[e] <= '{
+            z: group_q.z,
+            kb: group_q.kb,
+            cw: group_q.cw,
+            held: (combine_q && (held_q > group_q.held)) ? held_q : group_q.held
+        };
+      end
     end
   end
 
@@ -333,8 +348,19 @@ module ssn_ldpc_soft
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
-      slot_q[push_slot_q] <= app_llr_o;
+    for (int unsigned q = 0; q < LAG; q++) begin
+      if (push && (push_slot_q == QUEUE_W'(q))) begin
+        slot_q[q] <= app_llr_o;
+      end
+    end
+  end
+
+  always_comb begin
+    write_data = slot_q[0];
+    for (int unsigned q = 1; q < LAG; q++) begin
+      if (pop_slot_q == QUEUE_W'(q)) begin
+        write_data = slot_q[q];
+      end
     end
   end
 
@@ -354,7 +380,7 @@ module ssn_ldpc_soft
         .en_i   (bank_read[b] || bank_write[b]),
         .we_i   (bank_write[b]),
         .addr_i (addr),
-        .wdata_i(slot_q[pop_slot_q]),
+        .wdata_i(write_data),
         .rdata_o(bank_rdata[b])
     );
   end
