@@ -420,6 +420,17 @@ Results). The 96-lane build of ``make pnr`` is routed with 383.2 ps of setup
 slack at the slow corner. The 5-bit and 7-bit builds have not been
 synthesized on the release's RTL.
 
+With the soft buffer (eight entries, commit ``9cd9438``) the unit
+synthesized alone by the same script with ``SYNTH_THREADS=2`` has 410,962
+cells, 72,891 flops and 1,384 RAM macros, 714 of them the soft buffer's
+(each bank is tiled from 32 x 46 macros). Its estimate meets the period by
+8.8 ps between registers, on the same check-node path as before, and by
+212 ps at its ports. No path of the soft buffer is among the worst. Alone,
+the soft buffer's estimate meets it by 134 ps between registers, and its
+saturating add with the output select takes about 590 ps of the loader's
+arrival stage. The soft buffer has not been through the whole-design
+synthesis or layout.
+
 Convergence
 -----------
 
