@@ -387,7 +387,8 @@ module ssn_top
 
   ssn_ldpc #(
       .LANES(LANES),
-      .LLR_W(LLR_W)
+      .LLR_W(LLR_W),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_ldpc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -405,12 +406,8 @@ module ssn_top
       .ldpc_out_beat_o(ldpc_out_beat),
       .ldpc_out_bits_o(ldpc_out_bits),
       .ctl_kill_i(ctl_kill),
-      .ctl_drop_i('0)
+      .ctl_drop_i(ctl_drop)
   );
-
-  // Until the decoder takes the drop bits
-  wire unused_drop;
-  assign unused_drop = ^ctl_drop;
 
   ssn_out #(
       .LANES(LANES)
