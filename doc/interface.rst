@@ -1188,7 +1188,8 @@ sets neither. A burst with ``soft`` off touches no entry and sets neither.
 Kills, drops and bursts without data. A group that a kill or timeout drops
 before its load starts touches its entry no further than the header did.
 A group whose load is under way when the burst is killed leaves its entry
-not valid. Groups whose loads ended before the kill keep their new contents
+not valid, unless the load started while the burst's drop bit was set (see
+below), in which case it changes nothing. Groups whose loads ended before the kill keep their new contents
 and valid records, even when their decodes are cut. A combine burst that
 completes without data (``MISSED``, ``LATE``, ``COEF_MISSING``, aborted in
 the queue) touches no entry. When samples of a burst are lost in the history
