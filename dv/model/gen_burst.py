@@ -22,6 +22,8 @@ N512 = "slot=1190 win=256 ant=0b11 nfft=512 cp=1/8 nsym=4 qam=16 z=96 kb=10 ncw=
 SPREAD = {1024: "win=256 nfft=1024 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=6000 iters=10",
           512: "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=48 kb=6 ncw=1 e=3080 iters=10"}
 SPREAD_BURSTS = 100
+# QPSK at rate 480/2400 on one 512-point burst, which decodes near 0 dB
+RATE5_512 = "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=2400 iters=10"
 
 LEAD = 200
 RMS = 2048
@@ -134,6 +136,13 @@ def plan(name, rng, count=SPREAD_BURSTS):
         text = SPREAD[512 if name == "snr_spread_512" else 1024]
         bursts = [(d, o, replace(ch, extra={"spread": True}))
                   for d, o, ch in listed([text] * count, 1, slot_len, 0.0, 1000, rng)]
+        detect = 0x0010_2000
+    elif name == "rate5_512":
+        # the bursts of snr_spread_512 with a rate 1/5 codeword, for the payload at the fine
+        # timing's start
+        slot_len = 128
+        bursts = [(d, o, replace(ch, extra={"spread": True}))
+                  for d, o, ch in listed([RATE5_512] * count, 1, slot_len, 0.0, 1000, rng)]
         detect = 0x0010_2000
     elif name == "late":
         # the middle descriptor is posted after its window opened, with its burst on the air
@@ -286,7 +295,7 @@ def main():
                         help="lookahead L of each coefficient set in order of first use, comma separated; "
                              "the last value serves the sets after it")
     parser.add_argument("--bursts", type=int, default=SPREAD_BURSTS,
-                        help="bursts of scenarios snr_spread and snr_spread_512")
+                        help="bursts of scenarios snr_spread, snr_spread_512 and rate5_512")
     parser.add_argument("--dc", type=float, default=0.0,
                         help="DC offset on the ports from the first sample, in LSB, another phase per antenna")
     parser.add_argument("--dc-residual", type=float, default=None, metavar="DB",

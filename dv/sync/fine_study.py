@@ -13,6 +13,7 @@ LANES = 96
 STRONG_FIRST = -64
 WEAK_FIRST = -48
 MARGIN = 13.0
+FLOOR = 16.0
 STEP = 0.7
 BOUND = 2
 
@@ -59,8 +60,10 @@ def coarse(rx, nfft, threshold):
         n = len(y) - nfft
         p = p + c[lag:lag + n] - c[:n]
         r = r + e[nfft:nfft + n] - e[lag:lag + n]
+    energy = sum(np.convolve(np.abs(y) ** 2, np.ones(nfft), mode="valid")[:len(y) - nfft] for y in rx)
     pp = np.abs(p) ** 2
     d = int(np.argmax(pp >= threshold * r ** 2))
+    kept = d
     strong = pp[d] >= r[d] ** 2 / 2
     peak = pp[d]
     last = d
@@ -75,16 +78,22 @@ def coarse(rx, nfft, threshold):
             miss = 0
         else:
             miss += 1
-    return last - nfft // 16, strong
+        if energy[d] ** 2 - 4 * pp[d] < energy[kept] ** 2 - 4 * pp[kept]:
+            kept = d
+    noise = max(float(energy[kept] - 2 * np.sqrt(pp[kept])), 0.0) / nfft
+    return last - nfft // 16, strong, noise
 
 
-def fine(rx, nfft, anchor, strong):
-    """Earliest candidate within MARGIN dB of the largest that is not below its later neighbour."""
+def fine(rx, nfft, anchor, strong, noise=0.0):
+    """Earliest candidate within MARGIN dB of the largest and FLOOR times the noise floor above
+    it that is not below its later neighbour; noise is the noise power per sample summed over
+    the antennas."""
     lag = nfft // 2
     count = LANES
     first = anchor + (STRONG_FIRST if strong else WEAK_FIRST)
     window = first + lag
-    spectrum = np.conj(np.fft.fft(reference(nfft)))
+    ref = reference(nfft)
+    spectrum = np.conj(np.fft.fft(ref))
     metric = np.zeros(count)
     cands = first + np.arange(count)
     for y in rx:
@@ -92,7 +101,8 @@ def fine(rx, nfft, anchor, strong):
         metric += np.abs(corr[(cands - window) % lag]) ** 2
     largest = metric.max()
     later = np.append(metric[1:], 0.0)
-    ok = (metric * 10 ** (MARGIN / 10) >= largest) & (metric >= later)
+    floor = FLOOR * noise * np.sum(np.abs(ref) ** 2)
+    ok = (metric * 10 ** (MARGIN / 10) >= largest) & (metric >= later) & ((metric >= floor) | (metric == largest))
     return int(cands[np.argmax(ok)])
 
 
@@ -134,20 +144,22 @@ def errors(nfft, cp_code, paths, snr_db, nant, trials, rng, rayleigh=False):
     out = []
     for _ in range(trials):
         rx, useful = burst(nfft, cp, paths, snr_db, nant, rng.uniform(-0.45, 0.45), rng, rayleigh)
-        anchor, strong = coarse(rx, nfft, threshold)
-        out.append(fine(rx, nfft, anchor, strong) - useful)
+        anchor, strong, noise = coarse(rx, nfft, threshold)
+        out.append(fine(rx, nfft, anchor, strong, noise) - useful)
     return np.array(out)
 
 
 def main():
-    global MARGIN
+    global MARGIN, FLOOR
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--margin", type=float, default=13.0)
+    parser.add_argument("--floor", type=float, default=16.0)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     MARGIN = args.margin
+    FLOOR = args.floor
     failed = 0
 
     print("Sidelobes of the reference (dB below the peak, at |lag| >= 2, 3, 5, 10, 32)")
@@ -159,7 +171,7 @@ def main():
             failed += 1
 
     print(f"Timing error, chosen minus true first-path useful start (samples), "
-          f"{MARGIN:.0f} dB rule, bound -{BOUND}..+{BOUND}")
+          f"{MARGIN:.0f} dB rule, {FLOOR:g} times the noise floor, bound -{BOUND}..+{BOUND}")
     cases = [("one path", ((0.5, 0.0),), 20),
              ("first 10 dB weaker", ((0.3, -10.0), (31.7, 0.0)), 20),
              ("second 10 dB weaker", ((0.6, 0.0), (31.2, -10.0)), 20),
