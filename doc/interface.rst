@@ -347,9 +347,24 @@ and those samples lie inside it for every candidate, so ``M`` is the cyclic
 correlation of the reference with the preamble. Beyond one sample from its
 peak it stays 25.0 dB (``N`` = 512) and 25.7 dB (``N`` = 1024) below the
 peak, as computed from the reference without noise and not measured by a
-test. The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
-(13 dB) and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
-as 0. The burst start is the chosen candidate minus ``CP``, the first sample
+test. Noise adds a floor to ``M``. With ``E(d)`` the energy of the ``N``
+samples from ``d``, summed over the burst's antennas, and ``d_n`` the
+position of the run where ``E(d) - 2|P(d)|`` is smallest, the floor is
+
+.. math::
+
+   F = \frac{E(d_n) - 2|P(d_n)|}{N} \sum_{n=0}^{N/2-1} |q(n)|^2
+
+The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
+(13 dB), ``M(c) >= 16·F`` (12 dB above the floor) unless ``M(c) = max M``,
+and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
+as 0. The floor term matters only at low SNR. At 0 dB on one antenna at
+``N`` = 512, ``16·F`` lies about 9.5 dB below the peak, where the 13 dB rule alone
+lets one of the 96 noise values through in several percent of bursts. With
+3 dB left for noise it admits an earliest path 10 dB below the strongest
+from about 3.5 dB SNR on one antenna at ``N`` = 512, and from 0.5 dB at
+``N`` = 1024 or on two antennas (computed from the reference). The burst start is
+the chosen candidate minus ``CP``, the first sample
 of the preamble's prefix on the earliest path. A start outside the window
 gives ``MISSED``.
 

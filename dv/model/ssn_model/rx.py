@@ -28,9 +28,11 @@ def autocorrelation(streams, nfft):
     return p, rr
 
 
-# Fine timing takes the earliest candidate within PATH_DB of the strongest one that is
-# not below its next later neighbour, and the FFT window starts BACKOFF samples early.
+# Fine timing takes the earliest candidate within PATH_DB of the strongest one and at
+# least FLOOR times the correlation's noise floor that is not below its next later
+# neighbour, and the FFT window starts BACKOFF samples early.
 PATH_DB = 10 * np.log10(20)
+FLOOR = 16
 BACKOFF = 8
 
 
@@ -69,8 +71,9 @@ def detect(streams, desc, window_start, threshold=0x8000, min_power=0x10, path_d
         values.append(float((np.abs(seg @ np.conj(ref)) ** 2).sum()))
     values = np.array(values)
 
-    # earliest path peak within path_db of the strongest
-    near = values >= values.max() * 10 ** (-path_db / 10)
+    # earliest path peak within path_db of the strongest and well above the noise floor
+    floor = FLOOR * noise * r.shape[0] * float(np.sum(np.abs(ref) ** 2))
+    near = (values >= values.max() * 10 ** (-path_db / 10)) & ((values >= floor) | (values == values.max()))
     near[:-1] &= values[:-1] >= values[1:]
     best = positions[int(np.flatnonzero(near)[0])]
     if not first <= best <= window_start + desc.win - 1 + cp:
