@@ -238,8 +238,9 @@ the start of the earlier paths' next symbol into the FFT, so we place the
 start on the earliest path and let the FFT's ``BACKOFF`` move the window into
 the prefix. The rule, the reference and the error bound are those of the
 interface specification, section Burst timing and detection. The earliest
-candidate whose metric is within 13 dB of the largest and not below its later
-neighbour wins.
+candidate whose metric is within 13 dB of the largest, 12 dB above the
+metric's noise floor and not below its later neighbour wins. The largest is
+exempt from the floor, so a burst always gets a start.
 
 The reference is one preamble half (``N/2`` samples) built from the
 preamble's spectrum with a Hamming weight and rounded to -2 to 2 per
@@ -301,7 +302,20 @@ After the ``N/2`` samples the lanes shift out towards the last lane, one
 candidate per cycle from the latest to the earliest. Each antenna squares its
 last lane, and the squares of the antennas in the burst's mask are added.
 Ranked in that order, a new largest metric is always the new first path, so
-one pass finds the winner and no metric is kept. The squares take two cycles,
+one pass finds the winner and no metric is kept.
+
+The floor comes from the plateau's noise ``E - 2|P|``, which the unit also
+reports as ``sync_noise``. We form it while the lanes still accumulate: the
+CORDIC's magnitude of the kept ``P`` starts at the same time as the fine
+timing, and the subtraction follows in four steps, long before the
+``N/2`` reads are done. The noise is shifted right by ``log2 N`` and by twice
+the sample shift, which gives the noise of one scaled sample summed over the
+antennas, and saturated to 18 bits (``FINE_FLOOR_W``). One ``ssn_mul`` takes
+it times the reference's energy, ``sum |q|^2`` (807 at ``N`` = 512 and 1,788
+at 1024, summed from the table at elaboration). The product is the noise in
+``|lane|^2``, 16 times the floor of the metric, whose lanes lose two bits
+before the square, so it is compared with the metric as it stands. The
+compare is registered beside the metric one stage ahead of the ranking. The squares take two cycles,
 and a candidate is ranked seven cycles after it leaves its lane. The search
 takes ``N/2`` buffer reads, which wait while the autocorrelation owns the
 buffer (3 of every 18 or 19 cycles), and 96 cycles of ranking. That is about
@@ -396,9 +410,11 @@ Limits
   0.005 of the interface specification. The tests allow 0.005 or four
   standard deviations, whichever is larger.
 * At 0 dB on one antenna the falling edge moves by tens of samples, and the
-  metric's noise floor stands only about 17 dB below the peak at ``N`` = 512,
-  4 dB beyond the 13 dB rule. In the study 3 of 120 such bursts were placed
-  19 to 98 samples early.
+  largest of the metric's noise values stands only about 17 dB below the peak
+  at ``N`` = 512, 4 dB beyond the 13 dB rule. The floor term keeps those
+  values out. In the study 1 of 120 such bursts was placed 48 samples early
+  (``N`` = 1024, prefix 1/4), against 3 of 120 placed 19 to 98 samples early
+  by the 13 dB rule alone.
 * A first path more than 13 dB below the strongest is not taken, and one
   that leads the strongest by more than about 40 samples can fall outside
   the candidates. On a weak plateau the candidates reach only 48 samples
@@ -444,11 +460,15 @@ sample and the decision time of 4,000 cycles. The bound checker
 ``ssn_sync_chk`` asserts the handshakes, single bind and schedule pulses, one
 schedule pulse per decision and that a burst without data carries no start.
 
+``dv/sync/fine_payload.py`` decodes 0 dB bursts with a rate 1/5 QPSK codeword
+in the model's fixed-point receiver at the start that the rule gives and at the
+true start (see the Status page for its figures).
+
 ``dv/sync/fine_study.py`` is the floating-point study of the fine timing rule
 (the reference's sidelobes, and the timing error on one- and two-path channels
 with fractional delays, both sizes, prefixes 1/16 and 1/4, one to four
 antennas, 0 to 20 dB, 30 bursts each). It is not part of the unit tests and
-takes about five minutes. In its last run every burst above 0 dB stayed
+takes about five minutes. In its last run, with the floor term, every burst above 0 dB stayed
 within 0 to +1 sample, and none of 60 bursts on the two-path Rayleigh
 channel of 0 and -3 dB at 28 dB was placed on the second path. It exits non-zero when a sidelobe beyond one sample stands less than
 24.9 dB below the peak or a timing error above 0 dB leaves ±2 samples.

@@ -279,6 +279,8 @@ module ssn_sync
   logic [5:0] fine_shift_q;
   logic [5:0] power_top;
   logic [6:0] rms_log;
+  logic floor_valid_q;
+  logic [FINE_FLOOR_W-1:0] floor_noise_q;
 
   assign fine_start  = (state_q == S_SEARCH) && detect_done && detect_found && !killed;
   assign fine_lead   = peak_strong ? TIME_W'(FINE_STRONG_LEAD) : TIME_W'(FINE_WEAK_LEAD);
@@ -313,6 +315,8 @@ module ssn_sync
       .nfft_i(burst_q.desc.nfft),
       .mask_i(burst_q.desc.ant),
       .shift_i(fine_shift_q),
+      .floor_valid_i(floor_valid_q),
+      .floor_noise_i(floor_noise_q),
       .rd_req_o(fine_req),
       .rd_addr_o(fine_addr),
       .rd_gnt_i(fine_gnt),
@@ -370,11 +374,15 @@ module ssn_sync
   logic signed [SUM_W-1:0] noise_sum_q;
   logic [TIME_W-1:0] last_offset_q;
   logic [SUM_W-1:0] noise_shifted;
+  logic [SUM_W-1:0] floor_shifted;
   logic [SUM_W-1:0] power_shifted;
   logic [3:0] scale_stages;
 
   // E - 2|P| in two halves over two steps, the upper one formed with and
   // without the borrow of the lower
+  localparam int unsigned NOISE_STEP_W = 3;
+  localparam int unsigned NOISE_LAST = 5;
+  logic [NOISE_STEP_W-1:0] noise_step_q;
   localparam int unsigned NOISE_LOW_W = SUM_W / 2;
   localparam int unsigned NOISE_HIGH_W = SUM_W - NOISE_LOW_W;
   logic [SUM_W-1:0] peak_abs_twice;
@@ -385,10 +393,50 @@ module ssn_sync
   assign peak_abs_twice = peak_abs_q <<< 1;
 
   always_ff @(posedge clk_i) begin
-    if (state_q == S_FINISH && finish_step_q == FINISH_STEP_W'(1)) begin
+    if (noise_step_q == NOISE_STEP_W'(3)) begin
       noise_low_q <= {1'b0, peak_e[NOISE_LOW_W-1:0]} - {1'b0, peak_abs_twice[NOISE_LOW_W-1:0]};
       noise_high_q <= peak_e[SUM_W-1:NOISE_LOW_W] - peak_abs_twice[SUM_W-1:NOISE_LOW_W];
       noise_high_borrow_q <= peak_e[SUM_W-1:NOISE_LOW_W] + ~peak_abs_twice[SUM_W-1:NOISE_LOW_W];
+    end
+  end
+
+  // Noise of the plateau, ready long before the fine timing ranks its
+  // candidates, because its floor takes part in the ranking
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      noise_step_q <= '0;
+      magnitude_gain_q <= '0;
+      peak_abs_q <= '0;
+      noise_sum_q <= '0;
+      floor_valid_q <= 1'b0;
+      floor_noise_q <= '0;
+    end else begin
+      floor_valid_q <= 1'b0;
+      if (vector_valid) begin
+        noise_step_q <= NOISE_STEP_W'(1);
+      end else if (noise_step_q != '0) begin
+        noise_step_q <= (noise_step_q == NOISE_STEP_W'(NOISE_LAST)) ? '0 : noise_step_q + 1'b1;
+      end
+      case (noise_step_q)
+        NOISE_STEP_W'(1): magnitude_gain_q <= magnitude_q * INV_GAIN;
+        NOISE_STEP_W'(2): peak_abs_q <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
+        NOISE_STEP_W'(4): begin
+          noise_sum_q <= {
+            noise_low_q[NOISE_LOW_W] ? noise_high_borrow_q : noise_high_q,
+            noise_low_q[NOISE_LOW_W-1:0]
+          };
+        end
+        NOISE_STEP_W'(NOISE_LAST): begin
+          floor_valid_q <= 1'b1;
+          if (noise_sum_q < 0) begin
+            floor_noise_q <= '0;
+          end else begin
+            floor_noise_q <= (floor_shifted > SUM_W'(2 ** FINE_FLOOR_W - 1)) ? '1 :
+                floor_shifted[FINE_FLOOR_W-1:0];
+          end
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -396,6 +444,7 @@ module ssn_sync
   assign cfo_round = -(angle_q + ANGLE_W'(1 << (log2_lag - 1))) >>> (log2_lag);
   assign cfo_wide = cfo_round;
   assign noise_shifted = noise_sum_q >>> (6'(log2_lag) + 6'd9);
+  assign floor_shifted = noise_sum_q >>> (6'(log2_lag) + 6'd1 + (fine_shift_q << 1));
   assign power_shifted = peak_r_max >>> (6'(log2_lag) + 6'd12);
 
   always_comb begin
@@ -414,18 +463,14 @@ module ssn_sync
       in_window_q <= 1'b0;
       window_offset_q <= '0;
       cfo_q <= '0;
-      magnitude_gain_q <= '0;
-      peak_abs_q <= '0;
       noise_q <= '0;
       power_q <= '0;
       scale_q <= '0;
       last_sample_q <= '0;
-      noise_sum_q <= '0;
       last_offset_q <= '0;
     end else if (state_q == S_FINE && fine_done) begin
       finish_step_q <= '0;
       start_q <= fine_base_q + TIME_W'(fine_best) - TIME_W'(cp_len);
-      magnitude_gain_q <= magnitude_q * INV_GAIN;
       if (cfo_wide > ANGLE_W'(2 ** (CFO_W - 1) - 1)) begin
         cfo_q <= CFO_W'(2 ** (CFO_W - 1) - 1);
       end else if (cfo_wide < -ANGLE_W'(2 ** (CFO_W - 1))) begin
@@ -440,18 +485,11 @@ module ssn_sync
       case (finish_step_q)
         FINISH_STEP_W'(0): begin
           window_offset_q <= start_q - window_start_q;
-          peak_abs_q <= SUM_W'(magnitude_gain_q >> 16) << magnitude_shift_q;
           last_offset_q <= TIME_W'(burst_len) - 1'b1;
         end
         FINISH_STEP_W'(1): begin
           in_window_q   <= window_offset_q < TIME_W'(burst_q.desc.win);
           last_sample_q <= start_q + last_offset_q;
-        end
-        FINISH_STEP_W'(2): begin
-          noise_sum_q <= {
-            noise_low_q[NOISE_LOW_W] ? noise_high_borrow_q : noise_high_q,
-            noise_low_q[NOISE_LOW_W-1:0]
-          };
         end
         default: begin
           if (noise_sum_q < 0) begin

@@ -4,7 +4,9 @@
 // lane i of antenna a correlates them with the reference rotated by i, fed
 // from a shift register, so the lanes only select, shift and add. The lanes
 // then shift out one candidate per cycle, latest first, and the earliest
-// candidate within 13 dB of the largest that is a local peak wins.
+// candidate within 13 dB of the largest that is a local peak wins. Where the
+// noise is high, a candidate other than the largest must also stand 12 dB
+// above the metric's noise floor.
 module ssn_sync_fine
   import ssn_pkg::*;
   import ssn_sync_pkg::*;
@@ -21,6 +23,9 @@ module ssn_sync_fine
     input nfft_e                  nfft_i,
     input logic  [  NANT_MAX-1:0] mask_i,
     input logic  [           5:0] shift_i,
+
+    input logic                    floor_valid_i,
+    input logic [FINE_FLOOR_W-1:0] floor_noise_i,
 
     output logic                     rd_req_o,
     output logic    [BUF_ADDR_W-1:0] rd_addr_o,
@@ -84,6 +89,25 @@ module ssn_sync_fine
     end
     return pattern;
   endfunction
+
+  // Energy of the reference, sum of |q|^2 over the half
+  function automatic int unsigned ref_energy(logic [FINE_REF_W*NFFT_MAX/2-1:0] table_bits,
+                                             int unsigned half_len);
+    int unsigned total;
+    level_t level;
+    total = 0;
+    for (int n = 0; n < half_len; n++) begin
+      level = table_bits[FINE_REF_W*n+:FINE_REF_W];
+      total += int'(level.i) * int'(level.i) + int'(level.q) * int'(level.q);
+    end
+    return total;
+  endfunction
+
+  localparam int unsigned FLOOR_GAIN_W = 12;
+  localparam logic [FLOOR_GAIN_W-1:0] ENERGY_1024 = FLOOR_GAIN_W'(ref_energy(PRE_1024, NFFT_MAX / 2));
+  localparam logic [FLOOR_GAIN_W-1:0] ENERGY_512 = FLOOR_GAIN_W'(ref_energy(
+      (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4
+  ));
 
   localparam logic [PATTERN_W-1:0] FILL_1024 = fill_pattern(PRE_1024, NFFT_MAX / 2);
   localparam logic [PATTERN_W-1:0] FILL_512 = fill_pattern(
@@ -350,6 +374,40 @@ module ssn_sync_fine
     );
   end
 
+  // Floor: the noise of a scaled sample times the reference's energy is the
+  // noise in |lane|^2, 16 times the floor of the metric, which takes the
+  // lanes less two bits. The product settles long before the ranking.
+  logic floor_second_q;
+  logic [FINE_FLOOR_W+FLOOR_GAIN_W-1:0] floor_metric;
+  logic pick_above_floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_second_q <= 1'b0;
+    end else begin
+      floor_second_q <= floor_valid_i;
+    end
+  end
+
+  ssn_mul #(
+      .A_W(FINE_FLOOR_W),
+      .B_W(FLOOR_GAIN_W),
+      .A_SIGNED(1'b0),
+      .B_SIGNED(1'b0)
+  ) u_floor (
+      .clk_i(clk_i),
+      .en_i (floor_valid_i || floor_second_q),
+      .a_i  (floor_noise_i),
+      .b_i  ((nfft_i == NFFT_1024) ? ENERGY_1024 : ENERGY_512),
+      .p_o  (floor_metric)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (e_valid_q) begin
+      pick_above_floor_q <= e_metric_q >= FINE_METRIC_W'(floor_metric);
+    end
+  end
+
   // Peak pick from the latest candidate to the earliest. Going backwards, a
   // new largest metric is always the new first path, so one pass is enough.
   logic [FINE_METRIC_W-1:0] later_metric_q;
@@ -395,7 +453,8 @@ module ssn_sync_fine
       if (pick_valid_q && pick_is_largest) begin
         largest_metric_q <= pick_metric_q;
       end
-      if (pick_valid_q && pick_in_margin && pick_is_peak) begin
+      if (pick_valid_q && pick_in_margin && pick_is_peak &&
+          (pick_above_floor_q || pick_metric_q >= largest_metric_q)) begin
         best_o <= pick_index_q;
       end
       if (cancel_i) begin

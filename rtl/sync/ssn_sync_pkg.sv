@@ -41,6 +41,10 @@ package ssn_sync_pkg;
   localparam int unsigned FINE_METRIC_W = FINE_POWER_W + ANT_W;
   localparam int unsigned FINE_SCALE_LOG = 4;
 
+  // Noise per scaled sample summed over the antennas, for the metric's floor.
+  // It is about 128 per antenna at 0 dB.
+  localparam int unsigned FINE_FLOOR_W = 18;
+
   // Candidates start this far before the coarse start. A later strong path
   // pulls the coarse start of a strong plateau late, and a weak plateau's end
   // moves either way.
