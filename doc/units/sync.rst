@@ -307,7 +307,7 @@ one pass finds the winner and no metric is kept.
 The floor comes from the plateau's noise ``E - 2|P|``, which the unit also
 reports as ``sync_noise``. We form it while the lanes still accumulate: the
 CORDIC's magnitude of the kept ``P`` starts at the same time as the fine
-timing, and the subtraction follows in four steps, long before the
+timing, and the subtraction, shift and saturation follow in six steps, long before the
 ``N/2`` reads are done. The noise is shifted right by ``log2 N`` and by twice
 the sample shift, which gives the noise of one scaled sample summed over the
 antennas, and saturated to 18 bits (``FINE_FLOOR_W``). One ``ssn_mul`` takes

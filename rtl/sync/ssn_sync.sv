@@ -378,11 +378,13 @@ module ssn_sync
   logic [SUM_W-1:0] power_shifted;
   logic [3:0] scale_stages;
 
+  localparam int unsigned NOISE_STEP_W = 3;
+  localparam int unsigned NOISE_LAST = 6;
+  logic [NOISE_STEP_W-1:0] noise_step_q;
+  logic [SUM_W-1:0] floor_wide_q;
+
   // E - 2|P| in two halves over two steps, the upper one formed with and
   // without the borrow of the lower
-  localparam int unsigned NOISE_STEP_W = 3;
-  localparam int unsigned NOISE_LAST = 5;
-  logic [NOISE_STEP_W-1:0] noise_step_q;
   localparam int unsigned NOISE_LOW_W = SUM_W / 2;
   localparam int unsigned NOISE_HIGH_W = SUM_W - NOISE_LOW_W;
   logic [SUM_W-1:0] peak_abs_twice;
@@ -408,6 +410,7 @@ module ssn_sync
       magnitude_gain_q <= '0;
       peak_abs_q <= '0;
       noise_sum_q <= '0;
+      floor_wide_q <= '0;
       floor_valid_q <= 1'b0;
       floor_noise_q <= '0;
     end else begin
@@ -426,14 +429,11 @@ module ssn_sync
             noise_low_q[NOISE_LOW_W-1:0]
           };
         end
+        NOISE_STEP_W'(5): floor_wide_q <= (noise_sum_q < 0) ? '0 : floor_shifted;
         NOISE_STEP_W'(NOISE_LAST): begin
           floor_valid_q <= 1'b1;
-          if (noise_sum_q < 0) begin
-            floor_noise_q <= '0;
-          end else begin
-            floor_noise_q <= (floor_shifted > SUM_W'(2 ** FINE_FLOOR_W - 1)) ? '1 :
-                floor_shifted[FINE_FLOOR_W-1:0];
-          end
+          floor_noise_q <= (floor_wide_q > SUM_W'(2 ** FINE_FLOOR_W - 1)) ? '1 :
+              floor_wide_q[FINE_FLOOR_W-1:0];
         end
         default: ;
       endcase
@@ -485,7 +485,7 @@ module ssn_sync
       case (finish_step_q)
         FINISH_STEP_W'(0): begin
           window_offset_q <= start_q - window_start_q;
-          last_offset_q <= TIME_W'(burst_len) - 1'b1;
+          last_offset_q   <= TIME_W'(burst_len) - 1'b1;
         end
         FINISH_STEP_W'(1): begin
           in_window_q   <= window_offset_q < TIME_W'(burst_q.desc.win);

@@ -16,7 +16,8 @@ bind ssn_sync ssn_sync_chk #(
     .emit(emit),
     .out_in_ready(out_in_ready),
     .detect_arm(detect_arm),
-    .fine_start(fine_start)
+    .fine_start(fine_start),
+    .floor_valid_q(floor_valid_q)
 );
 
 // Antenna picks of the autocorrelation and the detector

@@ -18,7 +18,8 @@ module ssn_sync_chk
     input logic       emit,
     input logic       out_in_ready,
     input logic       detect_arm,
-    input logic       fine_start
+    input logic       fine_start,
+    input logic       floor_valid_q
 );
 
   // Handshakes
@@ -70,6 +71,11 @@ module ssn_sync_chk
   ));
   a_fine_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fine_start |=> !fine_start);
+
+  // The noise floor must reach the fine timing before it ranks, which is at
+  // least N/2 = 256 buffer reads after its start
+  a_floor_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fine_start |-> ##[1:64] floor_valid_q);
 
   // Bursts without data never carry a start for the feeders to read
   a_no_start_without_data :

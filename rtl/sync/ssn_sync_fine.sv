@@ -104,7 +104,9 @@ module ssn_sync_fine
   endfunction
 
   localparam int unsigned FLOOR_GAIN_W = 12;
-  localparam logic [FLOOR_GAIN_W-1:0] ENERGY_1024 = FLOOR_GAIN_W'(ref_energy(PRE_1024, NFFT_MAX / 2));
+  localparam logic [FLOOR_GAIN_W-1:0] ENERGY_1024 = FLOOR_GAIN_W'(ref_energy(
+      PRE_1024, NFFT_MAX / 2
+  ));
   localparam logic [FLOOR_GAIN_W-1:0] ENERGY_512 = FLOOR_GAIN_W'(ref_energy(
       (FINE_REF_W * NFFT_MAX / 2)'(PRE_512), NFFT_MAX / 4
   ));
