@@ -340,16 +340,59 @@ Each line is one open item and its reason. Tests that fail today are listed in
   leaves the CFO of a burst unchecked where the floating-point receiver
   misses the bound.
 * Fine timing takes an earliest path only when it lies within 13 dB of the
-  strongest and no more than about 40 samples ahead of it. At 0 dB on one
-  antenna 3 of 120 bursts in the fine-timing study were placed 19 to 98
-  samples early, and in ``top_snr_spread_nant1`` (one antenna, 512 points,
-  0 dB, long tier) the block placed 8 of 100 bursts 12 to 58 samples early.
-  Those bursts decode, but their ``t_done`` reads long by as much and three
-  of them report ``noise`` outside the model's range, so that line is a
-  listed failure. The new fine timing needs 96 correlator lanes per antenna, so
+  strongest and no more than about 40 samples ahead of it, and at low SNR
+  only when it stands 12 dB above the correlation's noise floor. With the
+  13 dB rule alone, the block placed 8 of the 100 bursts of
+  ``top_snr_spread_nant1`` (one antenna, 512 points, 0 dB) 12 to 58 samples
+  early, one of them beyond the prefix less ``BACKOFF`` (56 samples), so its
+  FFT windows reached into the previous symbol. The floor term was added for
+  that, and the line now passes. At 0 dB on one antenna at 1024 points the
+  rule with the floor still places about 1 % of bursts tens of samples early
+  (3 of 300 in the measurement below, 1 of 60 in the fine-timing study).
+  The fine timing needs 96 correlator lanes per antenna, so
   ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas when it
   was added (commit ``4a0bee9``). On commit ``99a248d`` it has 99,056 cells in
-  the whole design and 98,230 alone.
+  the whole design and 98,230 alone. The floor adds one 18 x 12 ``ssn_mul``
+  and about 150 flops, and the unit has not been synthesized since.
+* ``python3 dv/sync/fine_payload.py --floor 0 --sweep`` measures what the
+  early starts cost. It sends 300 bursts per format at 0 dB with QPSK
+  codewords of rate 1/5 (Z = 48, kb = 10, E = 2,400, one codeword at 512
+  points and two at 1024) and decodes each in the model's fixed-point
+  receiver at the rule's start and at the true one. Without the floor, 26 of
+  the 300 one-antenna bursts at 512 points were placed 4 to 55 samples early
+  and lost no more codewords than at the true start (2 and 2). At 1024
+  points 3 bursts were placed 97 and 98 samples early, and two of them lost
+  both codewords, which decode at the true start. Decoded at fixed early
+  starts, the 512-point bursts lose 6 to 19 codewords of 300 from 8 to 52
+  samples early, 115 at 56 and 299 from 60 on. On two antennas no burst was
+  placed early. With the floor (``python3 dv/sync/fine_payload.py``) no
+  512-point burst is placed more than 2 samples early, and the three early
+  1024-point bursts (13, 47 and 91 samples) keep their codewords. Both
+  outputs are kept in ``dv/sync/fine_payload_results.txt``.
+* In the block, the 100 bursts of scenario ``rate5_512`` of ``gen_burst.py``
+  (the same stream as ``top_snr_spread_nant1`` with the rate 1/5 codeword,
+  seed 1, ``NANT`` = 1, one simulator run each) were placed 11 to 55 samples
+  early in 7 bursts by the 13 dB rule alone, exactly as
+  ``python3 dv/sync/fine_payload.py --floor 0 --stream FOLDER`` predicts from
+  the generated stream, and all 7 decoded. With the floor none was placed
+  early. The block failed 9 codewords without the floor and 10 with it, the
+  tenth in burst 58, which had decoded 27 samples early and fails at the true
+  start in the model as well. All but one of them (burst 29) are among the
+  14 that the model's receiver fails at the true start. The scenario is not a
+  test line, because about 10 % of its codewords fail at 0 dB at any timing.
+* With the floor, ``top_snr_spread_nant1`` passed in both simulators (spread
+  0.826 dB, 24 of 100 bursts beyond 1 dB), and so did the ``sync_*`` unit
+  tests in both simulators and ``top_rayleigh*``, ``top_corners*``,
+  ``top_window_end*`` and the ``model_*`` checks in the simulator, the latter
+  with the two listed failures. These ran on the RTL of commit ``d917084``
+  with the release's ``ssn_pkg``, because the descriptor field ``soft``
+  added since is a keyword that neither simulator accepts.
+* At 0 dB a start a few samples early decodes better than the true one. In
+  the sweep above, 30 codewords of 300 were lost at the true start at 512
+  points and 88 of 600 at 1024 points, against 6 and 9 at 8 samples early. This points at the
+  channel estimator's coefficient sets, whose delay window starts 2 samples
+  before the path at ``BACKOFF`` 8, rather than at the timing. It has not
+  been looked into further.
 * The deinterleaver's assembly and pending-chunk arrays (2,304 flops each),
   its output queue (3,135 flops at 96 lanes, 1,047 at 384) and the decoder's
   two-entry output queue (1,368) stay in flops, for the reasons on the

@@ -369,9 +369,9 @@ the top-level tests:
      - 1, 512, 0 dB
      - 100
      - 0.88 dB
-     - 0.825 dB
+     - 0.826 dB
      - 0.676 to 1.097 dB
-     - 25 %
+     - 24 %
 
 On the two-antenna line the block's report differs from the floating-point
 one by 0.05 dB RMS and at most 0.12 dB, and both put the same five bursts
@@ -379,8 +379,9 @@ beyond 1 dB. Verilator gives the same figures, in about 34 CPU minutes
 against under 4 in the simulator. On one antenna at 512 points the measured spread runs a few
 percent above the table in the model. Part of that is the formula itself, a
 first-order approximation, and part is fine timing at 0 dB. The one-antenna
-line fails on other fields, because the block places some of those bursts
-tens of samples early (see `Known failures`_).
+line passes since the fine timing's rule has its noise floor term. Without
+it the block placed 8 of those bursts 12 to 58 samples early, which failed
+their ``t_done`` and three ``noise`` checks.
 
 Scenarios
 ~~~~~~~~~
@@ -1983,7 +1984,7 @@ run's line also gives the signature of its failure: ``require=`` expressions
 that must all match its log and ``forbid=`` expressions that must not. A
 listed run still runs in every pass, and a failure that shows its signature
 does not fail CI or ``make regress``. Any other failure of a listed run, a
-crash or a new error among them, fails as usual. Today five tests are
+crash or a new error among them, fails as usual. Today four tests are
 listed, and no coverage figure or bin:
 
 .. list-table::
@@ -2009,12 +2010,6 @@ listed, and no coverage figure or bin:
      - Burst 7 reports ``noise`` one below ``round(Q/C)`` (14,632 for
        14,632.67 at seed 1), a quotient about 3e-5 low. Every smaller
        report is exact.
-   * - ``top_snr_spread_nant1``, both simulators
-     - long
-     - At 0 dB on one antenna the block places eight of the 100 bursts 12 to
-       58 samples early, so their ``t_done`` runs longer than the testbench
-       counts and three report a ``noise`` outside the model's range. Every
-       ``snr_db`` and the spread pass.
 
 Faults planted by hand
 ----------------------

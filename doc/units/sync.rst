@@ -458,7 +458,9 @@ Every burst with a start checks the start within the bound of the interface
 specification (±2 samples), CFO, scale, power, noise, the schedule's last
 sample and the decision time of 4,000 cycles. The bound checker
 ``ssn_sync_chk`` asserts the handshakes, single bind and schedule pulses, one
-schedule pulse per decision and that a burst without data carries no start.
+schedule pulse per decision, that a burst without data carries no start
+and that the noise floor reaches the fine timing within 64 cycles of its
+start, long before the ranking.
 
 ``dv/sync/fine_payload.py`` decodes 0 dB bursts with a rate 1/5 QPSK codeword
 in the model's fixed-point receiver at the start that the rule gives and at the
