@@ -358,12 +358,13 @@ position of the run where ``E(d) - 2|P(d)|`` is smallest, the floor is
 The chosen candidate is the earliest ``c`` with ``20·M(c) >= max M``
 (13 dB), ``M(c) >= 16·F`` (12 dB above the floor) unless ``M(c) = max M``,
 and ``M(c) >= M(c+1)``, where ``M`` after the last candidate counts
-as 0. The floor term matters only at low SNR. At 0 dB on one antenna at
-``N`` = 512, ``16·F`` lies about 9.5 dB below the peak, where the 13 dB rule alone
-lets one of the 96 noise values through in several percent of bursts. With
-3 dB left for noise it admits an earliest path 10 dB below the strongest
-from about 3.5 dB SNR on one antenna at ``N`` = 512, and from 0.5 dB at
-``N`` = 1024 or on two antennas (computed from the reference). The burst start is
+as 0. The floor term matters only at low SNR. At 0 dB, ``16·F`` lies about
+9.5 dB below the peak at ``N`` = 512 and 12.5 dB below it at 1024, for any
+number of antennas. On one antenna at 512 the 13 dB rule alone lets one of the
+96 noise values through in several percent of such bursts. With 3 dB left
+for noise, the floor admits an earliest path 10 dB below the strongest from
+about 4 dB SNR at ``N`` = 512 and from 1 dB at 1024 (computed from the
+reference). The burst start is
 the chosen candidate minus ``CP``, the first sample
 of the preamble's prefix on the earliest path. A start outside the window
 gives ``MISSED``.

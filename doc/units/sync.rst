@@ -415,8 +415,11 @@ Limits
   values out. In the study 1 of 120 such bursts was placed 48 samples early
   (``N`` = 1024, prefix 1/4), against 3 of 120 placed 19 to 98 samples early
   by the 13 dB rule alone.
-* A first path more than 13 dB below the strongest is not taken, and one
-  that leads the strongest by more than about 40 samples can fall outside
+* A first path more than 13 dB below the strongest is not taken, and at low
+  SNR neither is one less than 12 dB above the metric's noise floor, so a
+  first path 10 dB down is found reliably only from about 4 dB SNR at
+  ``N`` = 512 and 1 dB at 1024. One that leads the strongest by more than
+  about 40 samples can fall outside
   the candidates. On a weak plateau the candidates reach only 48 samples
   before ``c0``. The start is then placed on a later path, and every FFT
   window holds the lead minus ``BACKOFF`` samples of the first path's next
