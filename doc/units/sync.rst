@@ -417,8 +417,8 @@ Limits
   by the 13 dB rule alone.
 * A first path more than 13 dB below the strongest is not taken, and at low
   SNR neither is one less than 12 dB above the metric's noise floor, so a
-  first path 10 dB down is found reliably only from about 4 dB SNR at
-  ``N`` = 512 and 1 dB at 1024. One that leads the strongest by more than
+  first path 10 dB down clears the floor with 3 dB to spare only from about
+  4 dB SNR at ``N`` = 512 and 1 dB at 1024 (computed). One that leads the strongest by more than
   about 40 samples can fall outside
   the candidates. On a weak plateau the candidates reach only 48 samples
   before ``c0``. The start is then placed on a later path, and every FFT
@@ -475,5 +475,10 @@ with fractional delays, both sizes, prefixes 1/16 and 1/4, one to four
 antennas, 0 to 20 dB, 30 bursts each). It is not part of the unit tests and
 takes about five minutes. In its last run, with the floor term, every burst above 0 dB stayed
 within 0 to +1 sample, and none of 60 bursts on the two-path Rayleigh
-channel of 0 and -3 dB at 28 dB was placed on the second path. It exits non-zero when a sidelobe beyond one sample stands less than
+channel of 0 and -3 dB at 28 dB was placed on the second path. It also
+reports a first path 10 dB weaker at 2 and 4 dB on one antenna, which the
+bound does not cover. At 2 dB the start went to the second path in 3 of 30
+bursts at ``N`` = 512 (1 without the floor term, ``--floor 0``) and in 2 of 30
+at 1024 (2 without), at 4 dB in none at 512 and in 1 of 30 at 1024 (1
+without). It exits non-zero when a sidelobe beyond one sample stands less than
 24.9 dB below the peak or a timing error above 0 dB leaves ±2 samples.

@@ -195,6 +195,12 @@ def main():
         err = errors(nfft, 1, ((0, 0.0), (31, -3.0)), 28, 2, args.trials, rng, rayleigh=True)
         print(f"  N = {nfft}: {err.min():+d} to {err.max():+d}, on the second path in "
               f"{int(np.sum(err >= 16))} of {len(err)}")
+    print("First path 10 dB weaker at low SNR, one antenna, prefix 1/8, not held to the bound")
+    for nfft in (512, 1024):
+        for snr in (2, 4):
+            err = errors(nfft, 1, ((0.3, -10.0), (31.7, 0.0)), snr, 1, args.trials, rng)
+            print(f"  N = {nfft} {snr} dB: {err.min():+d} to {err.max():+d}, on the second path in "
+                  f"{int(np.sum(err >= 16))} of {len(err)}")
     print("STUDY FAILED" if failed else "STUDY PASSED")
     return 1 if failed else 0
 
