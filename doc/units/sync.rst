@@ -418,10 +418,9 @@ Limits
 * A first path more than 13 dB below the strongest is not taken, and at low
   SNR neither is one less than 12 dB above the metric's noise floor, so a
   first path 10 dB down clears the floor with 3 dB to spare only from about
-  4 dB SNR at ``N`` = 512 and 1 dB at 1024 (computed). One that leads the strongest by more than
-  about 40 samples can fall outside
-  the candidates. On a weak plateau the candidates reach only 48 samples
-  before ``c0``. The start is then placed on a later path, and every FFT
+  4 dB SNR at ``N`` = 512 and 1 dB at 1024 (computed). One that leads the
+  strongest by more than about 40 samples can fall outside the candidates.
+  On a weak plateau the candidates reach only 48 samples before ``c0``. The start is then placed on a later path, and every FFT
   window holds the lead minus ``BACKOFF`` samples of the first path's next
   symbol.
 * A preamble that starts before the window but whose plateau reaches into it
