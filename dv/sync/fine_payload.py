@@ -13,7 +13,7 @@ import fine_study as study
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 from ssn_model import channel, ldpc, regs, rx, tx, wiener  # noqa: E402
 
-# QPSK at rate 480/2400, one codeword per 1,540 data carriers
+# QPSK at rate 480/2400, one codeword at 512 points and two at 1024
 DESC = {512: "win=256 nfft=512 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=1 e=2400 iters=10 coef=0",
         1024: "win=256 nfft=1024 cp=1/8 nsym=4 qam=4 z=48 kb=10 ncw=2 e=2400 iters=10 coef=0"}
 CASES = ((1, 512), (1, 1024), (2, 512), (2, 1024))
@@ -28,8 +28,9 @@ SWEEP = (0, 8, 16, 24, 32, 40, 48, 52, 56, 60, 64, 72, 80, 96)
 
 
 def coarse(ports, d, window):
-    """Run of the detection rule from the window's first sample: c0, strong plateau and CFO."""
-    n, cp, lag = d.nfft, d.cp_len, d.nfft // 2
+    """Run of the detection rule from the window's first sample: c0, strong plateau, CFO and
+    the noise per sample summed over the antennas."""
+    n, cp = d.nfft, d.cp_len
     p, r = rx.autocorrelation(ports, n)
     energy = np.convolve((np.abs(ports) ** 2).sum(axis=0), np.ones(n), mode="valid")
     last = window + d.win - 1 + cp
