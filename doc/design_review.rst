@@ -7,7 +7,9 @@ the faults they could show. A second review of the plan later added the cases
 from R11 on, and faults that later top-level tests and synthesis showed in the
 design itself are entered from R17 on. The redesign of the noise report
 (R32) was reviewed in the same way, and its findings are R33 to R39. So was
-the deinterleaver's output queue (R44), and its finding is R45. Each row
+the deinterleaver's output queue (R44), and its finding is R45. The plan for
+soft combining of retransmissions was reviewed before its RTL, and its
+findings are R46 to R48. Each row
 gives the failing case, its severity, what was changed, and the test or run
 that covers it. A row that no test covers says so and gives the reason.
 
@@ -587,3 +589,44 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``build_lanes96_nine_groups`` (long tier, both simulators),
        ``dec_worst_cpl_lookahead3`` (CI in the simulator, long tier in
        Verilator).
+   * - R46
+     - With ``kb`` = 9 the loader's column stream has a gap at the filler
+       column, so a write-back that lagged its read by three cycles wrote
+       buffer column 5 into the one-port bank that was reading column 7 in
+       that cycle. An odd column count also put the last write-backs of one
+       group on the first reads of the next group on the same entry.
+     - medium
+     - The write-back lags the reads by three columns read, not cycles, so a
+       write always falls in the other bank. The last write-backs drain
+       before the decoder takes the next group, and the soft buffer's checker
+       asserts in every run that no bank sees a read and a write in one cycle
+       and that no column is read before the group before wrote it back.
+     - ``ldpc_soft_l96`` (``kb`` 9, groups back to back on one entry with odd
+       column counts, random pool stalls) in both simulators, ``soft_kb9``
+       and ``soft_same_entries`` at the top level, and the checker's
+       assertions in every decoder and top-level run.
+   * - R47
+     - A store of block X into entries 0 to 3 was missed, or killed after its
+       first group, so entries 2 and 3 kept block W's LLRs as valid. The
+       retransmission of X combined into W's LLRs with no flag and never
+       decoded.
+     - medium
+     - A store burst clears the valid bits of its whole entry range when its
+       header reaches the decoder, whatever its outcome. A combine into an
+       entry that is not valid decodes as a store and sets
+       ``soft_mismatch``.
+     - ``soft_missed_store`` and ``soft_killed_store`` at the top level, and
+       the store without data and the killed store of ``ldpc_soft_l96``.
+   * - R48
+     - A sample overrun during a combine burst wrote LLRs of overwritten
+       samples into the entries that held the first transmission, so every
+       codeword lost that energy.
+     - low
+     - A drop bit per sequence number, held by the controller from the
+       overrun until the burst's trailer like a kill bit. A group whose load
+       starts while its burst's drop bit is set is decoded but changes
+       neither its entry nor its record.
+     - ``soft_overrun`` at the top level (an overrun in a combine burst, then
+       a retransmission that decodes from the first transmission's
+       entries), the drop cases of ``ldpc_soft_l96`` and ``ctl_default``,
+       and the drop bits in the kill proof (``formal/ctl_kill``).
