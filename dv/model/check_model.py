@@ -193,6 +193,16 @@ def main():
     expect(regs.desc_legal(qpsk_desc()) and not regs.desc_legal(qpsk_desc(nsym=3))
            and not regs.desc_legal(qpsk_desc(e=9242)) and not regs.desc_legal(qpsk_desc(z=384), lanes=96)
            and not regs.desc_legal(qpsk_desc(ncw=5)), "descriptor field checks")
+    soft = regs.parse_descriptor("slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 "
+                                 "ncw=4 e=16170 iters=10 coef=2 soft=combine sbuf=3")
+    expect(regs.desc_words(soft)[3] == 0x00032004 and soft.groups() == 4 and soft.groups(96) == 4,
+           "descriptor words and groups of a combine")
+    expect(regs.desc_legal(soft) and not regs.desc_legal(qpsk_desc(soft=1, sbuf=8))
+           and not regs.desc_legal(qpsk_desc(soft=3)) and not regs.desc_legal(soft, soft_entries=0)
+           and regs.desc_legal(qpsk_desc(sbuf=15), soft_entries=0) and regs.desc_legal(qpsk_desc(soft=2, sbuf=7)), "soft field checks")
+    flags = regs.decode_cpl(regs.cpl_words(1, regs.DROP, flags=regs.FLAG_DROP | regs.FLAG_COMBINED
+                                           | regs.FLAG_SOFT_MISMATCH))["flags"]
+    expect(flags == 0xE0 and regs.build_word(soft_entries=16) >> 24 == 16, "soft flags and BUILD")
     cpl = regs.decode_cpl(regs.cpl_words(7, regs.OK, slot=1184, crc_pass=4, cw_done=4, snr_db=21.3,
                                          cfo=-675, t_done=7910))
     expect(cpl["seq"] == 7 and cpl["crc_pass"] == 4 and cpl["cfo"] == -675 and cpl["snr_db"] == 21.3125

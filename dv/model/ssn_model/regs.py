@@ -58,7 +58,8 @@ OK, MISSED, LATE, COEF_MISSING, ABORTED, TIMEOUT_STATUS, DROP = range(7)
 STATUS_NAMES = ("OK", "MISSED", "LATE", "COEF_MISSING", "ABORTED", "TIMEOUT", "DROP")
 
 # completion flags
-FLAG_MISSED, FLAG_LATE, FLAG_COEF, FLAG_ABORTED, FLAG_TIMEOUT, FLAG_DROP = (1 << i for i in range(6))
+FLAG_MISSED, FLAG_LATE, FLAG_COEF, FLAG_ABORTED, FLAG_TIMEOUT, FLAG_DROP, FLAG_COMBINED, \
+    FLAG_SOFT_MISMATCH = (1 << i for i in range(8))
 
 # ABORT_RESULT codes
 ABORT_UNKNOWN, ABORT_QUEUED, ABORT_CHAIN, ABORT_DONE = range(4)
@@ -68,6 +69,12 @@ QM = {4: 2, 16: 4, 64: 6, 256: 8}
 Z_CODE = {48: 0, 96: 1, 192: 2, 384: 3}
 CP_CODE = {16: 0, 8: 1, 4: 2}
 KB_LEGAL = (6, 8, 9, 10)
+
+# soft field of DESC3; 3 is reserved and refused
+SOFT_OFF, SOFT_STORE, SOFT_COMBINE = range(3)
+SOFT_CODE = {"off": SOFT_OFF, "store": SOFT_STORE, "combine": SOFT_COMBINE}
+SOFT_NAMES = ("off", "store", "combine", "3")
+SOFT_ENTRIES = 8
 
 
 @dataclass
@@ -87,6 +94,8 @@ class Descriptor:
     e: int = 9240
     iters: int = 10
     coef: int = 2
+    soft: int = 0
+    sbuf: int = 0
 
     @property
     def qm(self):
@@ -104,6 +113,11 @@ class Descriptor:
     def data_carriers(self):
         return 770 if self.nfft == 1024 else 385
 
+    def groups(self, lanes=384):
+        """Codeword groups of the burst at the build's lanes."""
+        per = max(1, lanes // self.z)
+        return -(-self.ncw // per)
+
     def as_dict(self):
         return {f.name: getattr(self, f.name) for f in fields(self)}
 
@@ -115,6 +129,9 @@ def parse_descriptor(text):
         key, value = word.split("=", 1)
         if key == "cp":
             value = value.split("/")[1]
+        if key == "soft" and value in SOFT_CODE:
+            values[key] = SOFT_CODE[value]
+            continue
         values[key] = int(value, 0)
     return Descriptor(**values)
 
@@ -126,29 +143,37 @@ def desc_words(d):
              | (CP_CODE[d.cp] << 13) | (QAM_CODE[d.qam] << 16) | (Z_CODE[d.z] << 18)
              | ((d.kb & 0xF) << 20) | ((d.coef & 0xF) << 24))
     desc2 = (d.e & 0x7FFF) | ((d.iters & 0x1F) << 16)
-    desc3 = d.ncw & 0xFFF
+    desc3 = (d.ncw & 0xFFF) | ((d.soft & 0x3) << 12) | ((d.sbuf & 0xF) << 16)
     return [desc0, desc1, desc2, desc3]
 
 
-def desc_legal(d, nant=2, lanes=384):
+def soft_legal(d, lanes=384, soft_entries=SOFT_ENTRIES):
+    """The soft and sbuf fields of d pass their checks on a build with soft_entries entries."""
+    if d.soft == SOFT_OFF:
+        return True
+    return d.soft in (SOFT_STORE, SOFT_COMBINE) and soft_entries > 0 and \
+        0 <= d.sbuf and d.sbuf + d.groups(lanes) <= soft_entries
+
+
+def desc_legal(d, nant=2, lanes=384, soft_entries=SOFT_ENTRIES):
     """True when a post of d passes every field check."""
     qm = QM.get(d.qam)
-    return (1 <= d.win <= 65535 and 4 <= d.nsym <= 255 and d.ant != 0 and d.ant < (1 << nant)
+    return (soft_legal(d, lanes, soft_entries) and 1 <= d.win <= 65535 and 4 <= d.nsym <= 255 and d.ant != 0 and d.ant < (1 << nant)
             and d.nfft in (512, 1024) and d.cp in CP_CODE and qm is not None
             and d.z in Z_CODE and d.z <= lanes and d.kb in KB_LEGAL and 0 <= d.coef <= 15
             and (d.kb + 2) * d.z <= d.e <= 18432 and d.e % qm == 0 and 1 <= d.iters <= 16
             and 1 <= d.ncw <= 4095 and d.ncw * (d.e // qm) <= d.nsym * d.data_carriers)
 
 
-def build_word(nant=2, llr_w=6, lanes=384, desc_depth=16):
-    return nant | (llr_w << 4) | ((lanes // 48) << 8) | (desc_depth << 16)
+def build_word(nant=2, llr_w=6, lanes=384, desc_depth=16, soft_entries=SOFT_ENTRIES):
+    return nant | (llr_w << 4) | ((lanes // 48) << 8) | (desc_depth << 16) | (soft_entries << 24)
 
 
 def cpl_words(seq, status, flags=0, slot=0, iters_max=0, crc_pass=0, cw_done=0, snr_db=0.0,
               cfo=0, t_done=0, noise=0, sat_count=0):
     """CPL0 to CPL5 of a record; snr_db in dB, cfo in 2^-24 cycles per sample."""
     snr = int(round(snr_db * 16)) & 0xFFFF
-    return [(seq & 0xFF) | ((status & 0xF) << 8) | ((flags & 0x3F) << 12) | (1 << 31),
+    return [(seq & 0xFF) | ((status & 0xF) << 8) | ((flags & 0xFF) << 12) | (1 << 31),
             (slot & 0xFFFF) | ((iters_max & 0x1F) << 16),
             (crc_pass & 0xFFF) | ((cw_done & 0xFFF) << 12),
             snr | ((int(cfo) & 0xFFFF) << 16),
@@ -163,7 +188,7 @@ def _signed16(v):
 
 def decode_cpl(words):
     c0, c1, c2, c3, c4, c5 = words
-    return {"seq": c0 & 0xFF, "status": (c0 >> 8) & 0xF, "flags": (c0 >> 12) & 0x3F,
+    return {"seq": c0 & 0xFF, "status": (c0 >> 8) & 0xF, "flags": (c0 >> 12) & 0xFF,
             "valid": c0 >> 31, "slot": c1 & 0xFFFF, "iters_max": (c1 >> 16) & 0x1F,
             "crc_pass": c2 & 0xFFF, "cw_done": (c2 >> 12) & 0xFFF,
             "snr_db": _signed16(c3) / 16.0, "cfo": _signed16(c3 >> 16), "t_done": c4,
