@@ -145,7 +145,7 @@ package ssn_pkg;
 
   typedef struct packed {
     logic [SBUF_W-1:0] sbuf;
-    soft_e             soft;
+    soft_e             soft_mode;
     logic [SET_W-1:0]  coef;
     logic [ITER_W-1:0] iters;
     logic [NCW_W-1:0]  ncw;
