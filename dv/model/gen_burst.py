@@ -10,7 +10,7 @@ from dataclasses import replace
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import channel, ldpc, measure, regs, rx, tx, wiener  # noqa: E402
+from ssn_model import channel, ldpc, measure, regs, rx, soft, tx, wiener  # noqa: E402
 
 QPSK = "slot=1190 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=6 qam=4 z=96 kb=10 ncw=1 e=9240 iters=10 coef=2"
 QAM64 = "slot=1184 win=256 ant=0b11 nfft=1024 cp=1/8 nsym=14 qam=64 z=384 kb=10 ncw=4 e=16170 iters=10 coef=2"
@@ -237,6 +237,119 @@ def dc_residual_figures(residual, signal, desc, start, cfo, backoff, noise):
             "snr_low_all_db": round(float(10 * np.log10(1 + every / noise)), 2)}
 
 
+def release_symbol(desc, n, lookahead):
+    """Data symbol whose pilots the time filter waits for before symbol n."""
+    return min(desc.nsym - 1, max(n + lookahead, 3))
+
+
+def group_ends(desc, lanes):
+    """Data symbol of the last QAM symbol of each codeword group, the partial group first."""
+    ends, done = [], 0
+    for size in soft.group_sizes(desc.ncw, desc.z, lanes):
+        done += size
+        ends.append((done * (desc.e // desc.qm) - 1) // desc.data_carriers)
+    return ends
+
+
+def groups_before(desc, lanes, lookahead, symbol):
+    """Groups of a burst surely loaded before a kill in data symbol symbol. A group
+    whose symbols leave the estimator in the symbol before the kill or in a later
+    one may be under way, which the tests must avoid."""
+    loaded = 0
+    for n, end in enumerate(group_ends(desc, lanes)):
+        release = release_symbol(desc, end, lookahead)
+        if release + 1 < symbol:
+            loaded = n + 1
+        elif release < symbol:
+            raise SystemExit(f"group {n} ends in data symbol {end} and may be loading at the kill "
+                             f"in data symbol {symbol}")
+    return loaded
+
+
+# The block's LLRs differ from the model's by their rounding, so every soft burst is
+# also decoded with LLRs this much smaller and larger
+SOFT_SPREAD_DB = 1.5
+
+
+class SoftChain:
+    """The build's soft-buffer entries along the bursts in sequence order.
+
+    We keep one copy of the entries per LLR scale of the spread. A history
+    overrun leaves open whether a group of its burst was written back, so
+    with overruns in the plan each scale also has a copy that never writes
+    such a group back.
+    """
+
+    def __init__(self, entries, lanes, llr_w, overruns=False):
+        self.lanes = lanes
+        self.llr_w = llr_w
+        self.runs = {(db, write): soft.SoftBuffer(max(entries, 1), lanes, llr_w)
+                     for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB)
+                     for write in ((True, False) if overruns else (True,))}
+
+    def header(self, d):
+        for buf in self.runs.values():
+            buf.header(d.soft, d.sbuf, d.z, d.ncw)
+
+    def reset(self):
+        for buf in self.runs.values():
+            buf.reset()
+
+    def burst(self, d, llr, loaded=None, drop=False):
+        """Header and group loads of one burst that reached the decoder, loaded groups
+        only when a kill cuts it. Returns the decodes of each codeword over the runs
+        and the completion's soft flags, which must be the same in every run."""
+        self.header(d)
+        sizes = soft.group_sizes(d.ncw, d.z, self.lanes)
+        if loaded is not None:
+            sizes = sizes[:loaded]
+        layers = ldpc.layers_run(d.z, d.kb, d.e)
+        order = ldpc.arrival_order(d.e, d.qm)
+        decodes = [[] for _ in range(d.ncw)]
+        flags = set()
+        own = {}
+        for (db, write), buf in self.runs.items():
+            if db not in own:
+                scale = 2.0 * 10 ** (db / 20)
+                own[db] = [soft.own_llrs(ldpc.rate_recover(rx.quantize_llr(rx.codeword_llrs(llr, d, c), scale,
+                                                                          self.llr_w),
+                                                           d.z, d.kb, d.e, self.llr_w, order=order),
+                                         d.z, d.kb, d.e) for c in range(d.ncw)]
+            gathered = soft.BurstFlags()
+            first = 0
+            for j, size in enumerate(sizes):
+                result = buf.load(d.soft, d.sbuf + j, d.z, d.kb, np.stack(own[db][first:first + size]),
+                                  drop=drop and not write)
+                gathered.add(result)
+                app = np.stack([soft.decoder_input(y, d.z, d.kb, self.llr_w) for y in result.y])
+                hard, count, conv = ldpc.decode_fixed(app, d.z, d.kb, layers, d.iters, self.llr_w)
+                for k in range(size):
+                    decodes[first + k].append((hard[k], int(count[k]), bool(conv[k])))
+                first += size
+            flags.add((gathered.combined, gathered.mismatch))
+        if len(flags) != 1:
+            raise SystemExit(f"the soft flags of a {regs.SOFT_NAMES[d.soft]} burst depend on the LLRs or the "
+                             f"overrun: {sorted(flags)}")
+        combined, mismatch = flags.pop()
+        return decodes, (regs.FLAG_COMBINED if combined else 0) | (regs.FLAG_SOFT_MISMATCH if mismatch else 0)
+
+
+def soft_check(decodes, info):
+    """Check code and tuser bits of one codeword from its decodes over the runs:
+    1 when every run converges on the sent bits, 3 when none converges and every
+    run's information bits are wrong (its CRC fails), 2 when the bits are right
+    but convergence depends on the run, else 0."""
+    right = [np.array_equal(hard[:info.size], info) for hard, _, _ in decodes]
+    conv = [c for _, _, c in decodes]
+    if all(right) and all(conv):
+        return 1, 1, 1
+    if not any(right) and not any(conv):
+        return 3, 0, 0
+    if all(right):
+        return 2, 1, 0
+    return 0, 0, 0
+
+
 def beats(payload, tuser_value):
     """Payload beats of one packet: (tuser, tkeep, tlast, tdata)."""
     out = []
@@ -289,6 +402,20 @@ def main():
                         help="bursts of scenarios snr_spread and snr_spread_512")
     parser.add_argument("--dc", type=float, default=0.0,
                         help="DC offset on the ports from the first sample, in LSB, another phase per antenna")
+    parser.add_argument("--lanes", type=int, default=384, choices=(96, 192, 384),
+                        help="decoder lanes of the build, which set the codeword groups")
+    parser.add_argument("--soft-entries", type=int, default=regs.SOFT_ENTRIES,
+                        help="soft-buffer entries of the build")
+    parser.add_argument("--absent", action="append", type=int, default=[], metavar="SEQ",
+                        help="post a burst that is never sent, so that it completes MISSED")
+    parser.add_argument("--hold", action="append", type=int, default=[], metavar="SEQ",
+                        help="hold the payload from a burst's first beat to its last sample, which overruns the history")
+    parser.add_argument("--abort", action="append", default=[], metavar="SEQ:SYMBOL",
+                        help="abort a burst in the chain in the middle of one of its data symbols")
+    parser.add_argument("--reset", type=int, default=None, metavar="SEQ",
+                        help="the testbench resets the block inside a data symbol of this burst")
+    parser.add_argument("--alone-fails", action="append", type=int, default=[], metavar="SEQ",
+                        help="a burst whose own LLRs must fail to decode every codeword, over the LLR spread")
     parser.add_argument("--dc-residual", type=float, default=None, metavar="DB",
                         help="DC offset on the ports that drifts so that the block's DC average trails it by a "
                              "constant residual DB below the signal RMS, another phase per antenna")
@@ -315,6 +442,29 @@ def main():
     for seq in opts.undecodable + opts.corrupt:
         d, off, ch = bursts[seq]
         bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, undecodable=True)))
+    for seq in opts.absent:
+        d, off, ch = bursts[seq]
+        bursts[seq] = (d, None, ch)
+    for seq in opts.hold:
+        d, off, ch = bursts[seq]
+        bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, hold=True)))
+    aborts = {int(seq): int(symbol) for seq, symbol in (item.split(":") for item in opts.abort)}
+    for d, _, _ in bursts:
+        if not regs.soft_legal(d, opts.lanes, opts.soft_entries):
+            raise SystemExit(f"soft fields refused on this build: {regs.SOFT_NAMES[d.soft]} sbuf={d.sbuf} "
+                             f"with {d.groups(opts.lanes)} groups")
+
+    # A combine carries the codewords of the latest earlier burst with soft on that names
+    # the same entries with the same z, kb and ncw, and any other burst new ones
+    source = {}
+    for index, (d, _, _) in enumerate(bursts):
+        if d.soft != regs.SOFT_COMBINE:
+            continue
+        for k in range(index - 1, -1, -1):
+            e = bursts[k][0]
+            if e.soft and (e.sbuf, e.z, e.kb, e.ncw) == (d.sbuf, d.z, d.kb, d.ncw):
+                source[index] = source.get(k, k)
+                break
     nant = opts.nant
     every = (1 << nant) - 1
     bursts = [(d if d.ant != 0b11 or nant == 2 else replace(d, ant=every), off, ch) for d, off, ch in bursts]
@@ -335,11 +485,15 @@ def main():
     rx_streams = np.zeros((nant, length), dtype=complex)
     sigma2 = np.full(length, 10 ** (-bursts[0][2].snr_db / 10))
     sent = []
+    blocks = []
     for index, ((d, off, ch), (window, start)) in enumerate(zip(bursts, spans)):
         x = np.zeros(length, dtype=complex)
         b = None
+        first = source.get(index)
+        payload = None if first is None else [info[:-16] for info in blocks[first].info]
+        blocks.append(tx.burst(d, payload=payload, seed=opts.seed * 1000 + index))
         if start is not None:
-            b = tx.burst(d, seed=opts.seed * 1000 + index)
+            b = blocks[-1]
             if index in opts.corrupt:
                 # Random bits at full power are no codeword, so the decoder runs to its cap
                 # while sync, pilots and the noise estimate see an ordinary burst.
@@ -421,11 +575,22 @@ def main():
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
     payload_lines, cpl_lines, iters_lines, summary_bursts, evm_lines = [], [], [], [], []
+    chain = None
+    if any(d.soft for d, _, _ in bursts):
+        if opts.no_check:
+            raise SystemExit("soft combining needs the model's receiver")
+        chain = SoftChain(opts.soft_entries, opts.lanes, opts.llr_w,
+                          overruns=any(ch.extra.get("hold") for _, _, ch in bursts))
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
                  "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo,
                  "channel": ("rayleigh" if ch.rayleigh else "fade" if ch.fade_antenna >= 0
                              else "cfo" if ch.cfo else "awgn")}
+        if source.get(seq) is not None:
+            entry["retransmits"] = source[seq]
+        # A store header clears its entries whatever becomes of the burst
+        if chain is not None and (b is None or seq in opts.expect_missed or ch.extra.get("late")):
+            chain.header(d)
         if b is None:
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
@@ -517,7 +682,7 @@ def main():
             if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
                     decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
-            if "evm_db" in model and not hold:
+            if "evm_db" in model and not hold and seq not in aborts:
                 evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
                                  f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
                 ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
@@ -525,6 +690,40 @@ def main():
                 evm_lines += [f"{re} {im}" for re, im in zip(ref_re, ref_im)]
             if seq in opts.corrupt and any(model.get("fixed_converged", [True])):
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model")
+
+        if seq in opts.alone_fails:
+            layers = ldpc.layers_run(d.z, d.kb, d.e)
+            for c in range(d.ncw):
+                stream = rx.codeword_llrs(out["llr"], d, c)
+                for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB):
+                    hard, _, conv = rx.decode_codeword(stream, d, layers, 2.0 * 10 ** (db / 20), opts.llr_w)
+                    if conv or np.array_equal(hard[:d.kb * d.z], b.info[c]):
+                        raise SystemExit(f"burst {seq} codeword {c} decodes alone at {ch.snr_db} dB "
+                                         f"(LLRs {db:+.1f} dB)")
+            print(f"burst {seq}: no codeword decodes from its own LLRs")
+
+        # Soft bursts are decoded from the entries as the specification combines them
+        soft_flags, soft_codes, abort_at = 0, None, None
+        if seq in aborts:
+            abort_at = start + (aborts[seq] + 1) * (d.nfft + d.cp_len) + (d.nfft + d.cp_len) // 2
+            entry["abort_at"] = abort_at
+        if d.soft:
+            if not model.get("start"):
+                raise SystemExit(f"burst {seq}: soft burst not found by the model's receiver")
+            loaded = None
+            if seq in aborts:
+                loaded = groups_before(d, opts.lanes, sets[d.coef]["lookahead"], aborts[seq])
+            decodes, soft_flags = chain.burst(d, out["llr"], loaded, drop=hold)
+            soft_codes = [soft_check(decodes[c], b.info[c]) if c < len(decodes) and decodes[c] else (0, 0, 0)
+                          for c in range(d.ncw)]
+            model["soft"] = {"mode": regs.SOFT_NAMES[d.soft], "sbuf": d.sbuf, "flags": soft_flags,
+                             "groups_loaded": loaded, "checks": [code for code, _, _ in soft_codes],
+                             "iters": [[count for _, count, _ in runs] for runs in decodes]}
+            print(f"burst {seq}: {regs.SOFT_NAMES[d.soft]} into entries {d.sbuf} to "
+                  f"{d.sbuf + d.groups(opts.lanes) - 1}, flags 0x{soft_flags:02x}, check codes "
+                  + " ".join(str(code) for code, _, _ in soft_codes))
+        if chain is not None and seq == opts.reset:
+            chain.reset()
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         # and a held burst loses samples, so only its framing is checked as well
@@ -536,6 +735,9 @@ def main():
         for c, payload in enumerate(b.payloads):
             user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, check, check and converged[c])
             check_code = check if known[c] else 2 * check
+            if soft_codes is not None and check:
+                check_code, crc_ok, conv = soft_codes[c]
+                user = regs.tuser(seq, d.slot, c, c == d.ncw - 1, crc_ok, conv)
             # A corrupted codeword never converges and its CRC fails but for a 2^-16
             # chance, so its flags are checked (3) but not its data
             if seq in opts.corrupt:
@@ -574,6 +776,8 @@ def main():
         if cfo_tol >= 0 and "cfo" in model and abs(model["cfo"] - cfo_field) > cfo_tol:
             cfo_check = -1
         crc_pass = d.ncw if check else 0
+        if soft_codes is not None and check and any(code != 1 for code, _, _ in soft_codes):
+            crc_pass = -1
         status, flags = regs.OK, 0
 
         # noise and sat_count at the block's FFT scale, over every start the timing rule allows
@@ -587,7 +791,13 @@ def main():
             # preamble, which is taken before the hold. Lost samples leave sat_count unknown.
             status, flags, crc_pass, snr_tol = regs.DROP, regs.FLAG_DROP, -1, -1
             ranges = (-1, -1, -1, -1)
-        cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {d.ncw} {int(round(snr_expected * 16))} "
+        cw_done = d.ncw
+        if abort_at is not None:
+            # Packets, crc_pass, cw_done and the estimates depend on where the kill lands
+            status, flags, crc_pass, cw_done, snr_tol, cfo_check = regs.ABORTED, regs.FLAG_ABORTED, -1, -1, -1, -1
+            iters_lines[-1] = f"{seq} -1"
+        flags |= soft_flags
+        cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {cw_done} {int(round(snr_expected * 16))} "
                          f"{snr_tol} {cfo_field} {cfo_check} " + " ".join(str(v) for v in ranges))
         entry.update({"status": regs.STATUS_NAMES[status], "hold": hold, "last_sample": last_sample,
                       "snr_true_db": round(snr_true, 2), "snr_claim": snr_claim,
@@ -616,6 +826,8 @@ def main():
                "coef_sets": {str(k): {x: v for x, v in s.items() if x != "words"}
                              for k, s in sets.items()},
                "bursts": summary_bursts}
+    if opts.reset is not None:
+        summary["reset_burst"] = opts.reset
     spread = [e for e in summary_bursts if e.get("spread")]
     if spread:
         # the specification's standard deviation for this format at 0 dB, and the range of

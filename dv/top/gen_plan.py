@@ -37,8 +37,12 @@ def main():
             lines.append(f"late {burst['seq']} {burst['post_at']}")
         if burst.get("hold"):
             lines.append(f"hold {burst['seq']}")
+        if burst.get("abort_at") is not None:
+            lines.append(f"abort {burst['seq']} chain {burst['abort_at']}")
         if burst.get("spread"):
             lines.append(f"spread {burst['seq']} {round(burst['snr_true_db'] * 1000)}")
+    if "reset_burst" in summary:
+        lines.append(f"reset {summary['reset_burst']}")
     if "snr_spread" in summary:
         # bounds of the sample standard deviation of snr_db, in 1/1000 dB
         spread = summary["snr_spread"]
