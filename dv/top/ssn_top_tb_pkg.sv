@@ -114,8 +114,14 @@ package ssn_top_tb_pkg;
     rand int        e_sym;
     rand int        zval;
 
+    // Soft combining is set by the directed tests, never drawn
+    bit [1:0]       soft_mode = 2'd0;
+    bit [3:0]       sbuf = 4'd0;
+
     int nant = 2;
     int z_code_max = 3;
+    int lanes = 384;
+    int soft_entries = 8;
 
     constraint c_fields {
       win >= 1;
@@ -145,9 +151,23 @@ package ssn_top_tb_pkg;
       (nfft == 0) -> int'(ncw) * e_sym <= int'(nsym) * 385;
     }
 
-    function new(int nant = 2, int lanes = 384);
+    function new(int nant = 2, int lanes = 384, int soft_entries = 8);
       this.nant = nant;
+      this.lanes = lanes;
+      this.soft_entries = soft_entries;
       z_code_max = (lanes >= 384) ? 3 : (lanes >= 192) ? 2 : 1;
+    endfunction
+
+    // Codeword groups at the build's lanes
+    function int groups();
+      int per = lanes / zsize();
+      if (per < 1) per = 1;
+      return (int'(ncw) + per - 1) / per;
+    endfunction
+
+    function bit soft_legal();
+      if (soft_mode == 2'd0) return 1'b1;
+      return soft_mode != 2'd3 && soft_entries > 0 && int'(sbuf) + groups() <= soft_entries;
     endfunction
 
     function int qm();
@@ -179,7 +199,7 @@ package ssn_top_tb_pkg;
           int'(z) <= z_code_max && kb inside {6, 8, 9, 10} &&
           int'(e) >= (int'(kb) + 2) * zsize() && int'(e) <= E_MAX && int'(e) % qm() == 0 &&
           iters >= 1 && iters <= 16 && ncw >= 1 &&
-          int'(ncw) * (int'(e) / qm()) <= int'(nsym) * carriers();
+          int'(ncw) * (int'(e) / qm()) <= int'(nsym) * carriers() && soft_legal();
     endfunction
 
     function void post_randomize();
@@ -200,6 +220,8 @@ package ssn_top_tb_pkg;
       e = w2[14:0];
       iters = w2[20:16];
       ncw = w3[11:0];
+      soft_mode = w3[13:12];
+      sbuf = w3[19:16];
       zval = zsize();
       e_sym = int'(e) / qm();
     endfunction
@@ -208,14 +230,15 @@ package ssn_top_tb_pkg;
       w[0] = {win, slot};
       w[1] = {4'd0, coef, kb, z, qam, 1'b0, cp, nfft, ant, nsym};
       w[2] = {11'd0, iters, 1'b0, e};
-      w[3] = {20'd0, ncw};
+      w[3] = {12'd0, sbuf, 2'd0, soft_mode, ncw};
     endfunction
 
     function string to_text();
+      string modes[4] = '{"off", "store", "combine", "3"};
       return $sformatf(
-          "slot=%0d win=%0d ant=0b%b nfft=%0d cp=1/%0d nsym=%0d qam=%0d z=%0d kb=%0d ncw=%0d e=%0d iters=%0d coef=%0d",
+          "slot=%0d win=%0d ant=0b%b nfft=%0d cp=1/%0d nsym=%0d qam=%0d z=%0d kb=%0d ncw=%0d e=%0d iters=%0d coef=%0d soft=%s sbuf=%0d",
           slot, win, ant, nfft_points(), cp == 0 ? 16 : cp == 1 ? 8 : 4, nsym, 1 << qm(),
-          zsize(), kb, ncw, e, iters, coef);
+          zsize(), kb, ncw, e, iters, coef, modes[soft_mode], sbuf);
     endfunction
   endclass
 
@@ -323,6 +346,9 @@ package ssn_top_tb_pkg;
     int        mark_slot[$];
     int        spread_low_milli = -1;
     int        spread_high_milli = -1;
+    int        reset_burst = -1;
+    int        soft_entries = 8;
+    int        lanes = 384;
 
     function new(string dir);
       this.dir = dir;
@@ -392,6 +418,7 @@ package ssn_top_tb_pkg;
             bursts[a].snr_true_milli = b;
           end
           "spread_bounds": void'($sscanf(line, "%s %d %d", key, spread_low_milli, spread_high_milli));
+          "reset": void'($sscanf(line, "%s %d", key, reset_burst));
           "abort": begin
             void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
             if (a >= bursts.size()) $fatal(1, "abort of burst %0d before its burst line", a);
@@ -407,7 +434,7 @@ package ssn_top_tb_pkg;
       foreach (bursts[i]) begin
         bit [31:0] w0, w1, w2, w3;
         if ($fscanf(fd, "%h %h %h %h", w0, w1, w2, w3) != 4) $fatal(1, "desc.hex too short");
-        bursts[i].desc = new(nant);
+        bursts[i].desc = new(nant, lanes, soft_entries);
         bursts[i].desc.from_words(w0, w1, w2, w3);
       end
       $fclose(fd);
@@ -658,10 +685,12 @@ package ssn_top_tb_pkg;
     exp_burst items[$];
     int nant;
     int lanes;
+    int soft_entries;
 
-    function new(int nant, int lanes);
+    function new(int nant, int lanes, int soft_entries = 8);
       this.nant = nant;
       this.lanes = lanes;
+      this.soft_entries = soft_entries;
     endfunction
 
     function void add_directed(top_plan plan);
@@ -675,7 +704,7 @@ package ssn_top_tb_pkg;
       int slot = plan.first_slot + 1;
       for (int n = 0; n < count; n++) begin
         exp_burst eb = new();
-        top_desc d = new(nant, lanes);
+        top_desc d = new(nant, lanes, soft_entries);
         bit have = 0;
         if (!d.randomize() with {
               win inside {[1 : 400]};
@@ -703,7 +732,7 @@ package ssn_top_tb_pkg;
 
     // One field out of range, so that the post must be refused
     function top_desc illegal();
-      top_desc d = new(nant, lanes);
+      top_desc d = new(nant, lanes, soft_entries);
       if (!d.randomize()) fail("descriptor randomization failed");
       case ($urandom_range(0, 8))
         0: d.nsym = 8'($urandom_range(0, 3));
@@ -722,12 +751,35 @@ package ssn_top_tb_pkg;
 
     // Legal but for a lifting size above the build's lanes
     function top_desc z_above_lanes();
-      top_desc d = new(nant, lanes);
+      top_desc d = new(nant, lanes, soft_entries);
       if (!d.randomize() with {int'(e) >= (int'(kb) + 2) * 384;})
         fail("descriptor randomization failed");
       check(d.legal(), $sformatf("descriptor not legal before z was raised: %s", d.to_text()));
       d.z = 2'($urandom_range(d.z_code_max + 1, 3));
       check(!d.legal(), $sformatf("z above lanes still legal: %s", d.to_text()));
+      return d;
+    endfunction
+
+    // Legal but for its soft fields: the reserved mode, entries past SOFT_ENTRIES,
+    // or soft on where the build has no soft buffer
+    function top_desc soft_refused();
+      top_desc d = new(nant, lanes, soft_entries);
+      bit reserved = $urandom_range(0, 1);
+      for (int tries = 0; tries < 50; tries++) begin
+        if (!d.randomize()) fail("descriptor randomization failed");
+        if (reserved || 15 + d.groups() > soft_entries) break;
+      end
+      check(d.legal(), $sformatf("descriptor not legal before its soft fields were set: %s",
+                                 d.to_text()));
+      if (reserved) begin
+        d.soft_mode = 2'd3;
+        d.sbuf = 4'($urandom);
+      end else begin
+        int low = soft_entries - d.groups() + 1;
+        d.soft_mode = 2'($urandom_range(1, 2));
+        d.sbuf = 4'($urandom_range(low < 0 ? 0 : low, 15));
+      end
+      check(!d.legal(), $sformatf("soft fields still legal: %s", d.to_text()));
       return d;
     endfunction
   endclass
@@ -854,7 +906,7 @@ package ssn_top_tb_pkg;
       exp_burst eb;
       int seq = w[0][7:0];
       int status = w[0][11:8];
-      int flags = w[0][17:12];
+      int flags = w[0][19:12];
       int iters_max = w[1][20:16];
       int crc_pass = w[2][11:0];
       int cw_done = w[2][23:12];
@@ -1237,6 +1289,11 @@ package ssn_top_tb_pkg;
     int wrap;
     int abort;
     int antennas;
+    int soft_mode;
+    int combined;
+    int mismatch;
+    int soft_cut;
+    int soft_drop;
     int hits[string];
 
     covergroup cg;
@@ -1255,8 +1312,21 @@ package ssn_top_tb_pkg;
       x_prefix: cross cp_cp, cp_nfft;
     endgroup
 
+    // Soft bursts only: mode by lifting size, the flags, a kill that cut
+    // its loads and an overrun while it was fed
+    covergroup cg_soft;
+      cp_mode: coverpoint soft_mode {bins m[] = {1, 2};}
+      cp_z: coverpoint z {bins l[] = {0, 1, 2, 3};}
+      cp_combined: coverpoint combined {bins c[] = {0, 1};}
+      cp_mismatch: coverpoint mismatch {bins m[] = {0, 1};}
+      cp_cut: coverpoint soft_cut {bins c[] = {0, 1};}
+      cp_drop: coverpoint soft_drop {bins d[] = {0, 1};}
+      x_mode_lift: cross cp_mode, cp_z;
+    endgroup
+
     function new();
       cg = new();
+      cg_soft = new();
     endfunction
 
     // Stream against the circular buffer: short, equal, wrapped once, wrapped more
@@ -1276,6 +1346,11 @@ package ssn_top_tb_pkg;
 
     static function string prefix_bin(int cp, int nfft);
       return $sformatf("cp1/%0d/nfft%0d", cp == 0 ? 16 : cp == 1 ? 8 : 4, nfft ? 1024 : 512);
+    endfunction
+
+    static function string soft_bin(int mode, int z);
+      string modes[3] = '{"off", "store", "combine"};
+      return $sformatf("soft/%s/z%0d", modes[mode], 48 << z);
     endfunction
 
     static function string channel_bin(int chan);
@@ -1305,6 +1380,19 @@ package ssn_top_tb_pkg;
       hits[{"stream/", streams[wrap]}]++;
       hits[{"abort/", aborts[abort]}]++;
       hits[$sformatf("antennas%0d", antennas)]++;
+      soft_mode = eb.desc.soft_mode;
+      if (soft_mode == 1 || soft_mode == 2) begin
+        combined = (eb.flags >> 6) & 1;
+        mismatch = (eb.flags >> 7) & 1;
+        soft_cut = killed(eb);
+        soft_drop = eb.hold;
+        cg_soft.sample();
+        hits[soft_bin(soft_mode, z)]++;
+        if (combined != 0) hits["soft/combined"]++;
+        if (mismatch != 0) hits["soft/mismatch"]++;
+        if (soft_cut != 0) hits["soft/cut"]++;
+        if (soft_drop != 0) hits["soft/drop"]++;
+      end
     endfunction
 
     // get_coverage() reads 0 under Verilator, so the bins of format, lifting
@@ -1336,6 +1424,13 @@ package ssn_top_tb_pkg;
       names.delete();
       for (int c = 0; c < 6; c++) names.push_back(channel_bin(c));
       tally("channel", names);
+      names.delete();
+      for (int m = 1; m < 3; m++) for (int l = 0; l < 4; l++) names.push_back(soft_bin(m, l));
+      names.push_back("soft/combined");
+      names.push_back("soft/mismatch");
+      names.push_back("soft/cut");
+      names.push_back("soft/drop");
+      tally("soft", names);
     endfunction
   endclass
 
@@ -1359,6 +1454,8 @@ package ssn_top_tb_pkg;
     int random_missed = 0;
     int random_refused = 0;
     int refused_z = 0;
+    int refused_soft = 0;
+    int soft_entries;
     int slot_len_override = 0;
     int timeout_cycles = 0;
     longint watchdog_cycles = 0;
@@ -1366,12 +1463,14 @@ package ssn_top_tb_pkg;
     int first_rest = 0;
     exp_burst all[$];
 
-    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
+    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth,
+                 int soft_entries = 8);
       this.vif = vif;
       this.nant = nant;
       this.llr_w = llr_w;
       this.lanes = lanes;
       this.depth = depth;
+      this.soft_entries = soft_entries;
     endfunction
 
     function void configure_from_args();
@@ -1381,12 +1480,16 @@ package ssn_top_tb_pkg;
       void'($value$plusargs("random_missed=%d", random_missed));
       void'($value$plusargs("random_refused=%d", random_refused));
       void'($value$plusargs("refused_z=%d", refused_z));
+      void'($value$plusargs("refused_soft=%d", refused_soft));
       void'($value$plusargs("slot_len=%d", slot_len_override));
       void'($value$plusargs("timeout=%d", timeout_cycles));
       void'($value$plusargs("watchdog=%d", watchdog_cycles));
       cpl_bound_every = $test$plusargs("bound_every_burst");
       plan = new(dir);
+      plan.lanes = lanes;
+      plan.soft_entries = soft_entries;
       plan.load(nant);
+      if (reset_burst < 0) reset_burst = plan.reset_burst;
       if (slot_len_override > 0) plan.slot_len = slot_len_override;
       axil = new(vif);
       sb = new();
@@ -1398,7 +1501,7 @@ package ssn_top_tb_pkg;
         pmon.pace = pace;
       end
       smon = new(vif, axil, sb);
-      descs = new(nant, lanes);
+      descs = new(nant, lanes, soft_entries);
       descs.add_directed(plan);
       if (random_missed > 0) descs.add_random_missed(plan, random_missed);
       drivers = new[nant];
@@ -1458,7 +1561,7 @@ package ssn_top_tb_pkg;
     task configure();
       axil.read_check(REG_ID, SSN_ID);
       axil.read_check(REG_BUILD, 32'(nant) | (32'(llr_w) << 4) | (32'(lanes / 48) << 8) |
-                      (32'(depth) << 16), 32'h00FF_FFF7);
+                      (32'(depth) << 16) | (32'(soft_entries) << 24), 32'h1FFF_FFF7);
       axil.write_ok(REG_SLOT_LEN, 32'(plan.slot_len));
       axil.write_ok(REG_DETECT, 32'(plan.detect));
       axil.write_ok(REG_BACKOFF, 32'(plan.backoff));
@@ -1507,17 +1610,18 @@ package ssn_top_tb_pkg;
     endtask
 
     // Descriptors that fail a static check take no sequence number
-    task post_refused(int count, bit z_only = 0);
+    task post_refused(int count, bit z_only = 0, bit soft_only = 0);
       bit [31:0] queue_before;
       bit [31:0] refused_before;
       axil.read_ok(REG_QUEUE, queue_before);
       axil.read_ok(REG_CNT_REFUSED, refused_before);
       for (int n = 0; n < count; n++) begin
-        top_desc d = z_only ? descs.z_above_lanes() : descs.illegal();
+        top_desc d = soft_only ? descs.soft_refused() : z_only ? descs.z_above_lanes() : descs.illegal();
         bit [31:0] w[4];
         bit [1:0] resp;
         d.to_words(w);
         if (z_only) $display("post with z above LANES: %s", d.to_text());
+        if (soft_only) $display("post with refused soft fields: %s", d.to_text());
         for (int i = 0; i < 4; i++) axil.write_ok(REG_DESC0 + 13'(4 * i), w[i]);
         axil.write(REG_DESC_POST, $urandom, resp);
         check(resp == RESP_SLVERR, $sformatf("illegal descriptor accepted: %s", d.to_text()));
@@ -1805,6 +1909,7 @@ package ssn_top_tb_pkg;
       $display("[%0t] configured, %0d coefficient sets loaded", $time, plan.coef_set.size());
       if (random_refused > 0) post_refused(random_refused);
       if (refused_z > 0) post_refused(refused_z, 1);
+      if (refused_soft > 0) post_refused(refused_soft, 0, 1);
       // A late descriptor and those behind it are posted while the samples run
       first_rest = depth;
       foreach (descs.items[i]) if (descs.items[i].post_at >= 0 && i < first_rest) first_rest = i;

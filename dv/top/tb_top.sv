@@ -7,7 +7,8 @@ module tb_top
     parameter int unsigned NANT = 2,
     parameter int unsigned LLR_W = 6,
     parameter int unsigned LANES = 384,
-    parameter int unsigned DESC_DEPTH = 16
+    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned SOFT_ENTRIES = 8
 );
 
   logic clk = 1'b0;
@@ -82,11 +83,11 @@ module tb_top
   initial begin
     if ($test$plusargs("case=")) begin
       ctl_env env;
-      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
       env.run();
     end else begin
       top_env env;
-      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
       env.run();
     end
     $finish;

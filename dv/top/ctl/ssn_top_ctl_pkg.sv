@@ -142,7 +142,7 @@ package ssn_top_ctl_pkg;
       ctl_expect x;
       int seq = w[0][7:0];
       int status = w[0][11:8];
-      int flags = w[0][17:12];
+      int flags = w[0][19:12];
       int iters_max = w[1][20:16];
       int crc_pass = w[2][11:0];
       int cw_done = w[2][23:12];
@@ -359,8 +359,9 @@ package ssn_top_ctl_pkg;
     string case_name = "";
     int extra_seq = 100;
 
-    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth);
-      super.new(vif, nant, llr_w, lanes, depth);
+    function new(virtual ssn_top_tb_if vif, int nant, int llr_w, int lanes, int depth,
+                 int soft_entries = 8);
+      super.new(vif, nant, llr_w, lanes, depth, soft_entries);
     endfunction
 
     function void configure_from_args();
