@@ -714,8 +714,9 @@ def main():
             if seq in aborts:
                 loaded = groups_before(d, opts.lanes, sets[d.coef]["lookahead"], aborts[seq])
             decodes, soft_flags = chain.burst(d, out["llr"], loaded, drop=hold)
-            soft_codes = [soft_check(decodes[c], b.info[c]) if c < len(decodes) and decodes[c] else (0, 0, 0)
-                          for c in range(d.ncw)]
+            soft_codes = [soft_check(decodes[c], b.info[c]) if decodes[c] else (0, 0, 0) for c in range(d.ncw)]
+            if seq in opts.corrupt and any(conv for runs in decodes for _, _, conv in runs):
+                raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model after combining")
             model["soft"] = {"mode": regs.SOFT_NAMES[d.soft], "sbuf": d.sbuf, "flags": soft_flags,
                              "groups_loaded": loaded, "checks": [code for code, _, _ in soft_codes],
                              "iters": [[count for _, count, _ in runs] for runs in decodes]}

@@ -187,6 +187,52 @@ STIMULI = {
         "lanes": 96,
         "release": ("head", 32),
     },
+    # The latency worst cases once more with every group combined into the entries
+    # of a store of the same format just before. The completion of sixteen groups
+    # needs the 16-entry build.
+    "worst_z384_soft": {
+        "desc": ["nsym=12 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10 soft=store sbuf=0",
+                 "nsym=12 qam=256 z=384 kb=10 ncw=4 e=18432 iters=10 soft=combine sbuf=0"],
+        "corrupt": [0, 1],
+    },
+    "worst_cpl_lookahead3_soft": {
+        "desc": ["nsym=21 qam=256 z=384 kb=6 ncw=16 e=8080 iters=10 soft=store sbuf=0",
+                 "nsym=21 qam=256 z=384 kb=6 ncw=16 e=8080 iters=10 soft=combine sbuf=0"],
+        "corrupt": [0, 1],
+        "lookahead": 3,
+        "soft_entries": 16,
+    },
+    # Combined bursts on each lane build, for the LLR bound: the smallest codewords
+    # in as many groups as the entries hold, stored and then combined at another
+    # order, and a second pair at a larger lifting size
+    "soft_lanes96": {
+        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=16 e=384 iters=10 soft=store sbuf=0",
+                 "nsym=4 qam=64 z=48 kb=6 ncw=16 e=384 iters=10 soft=combine sbuf=0",
+                 "nsym=4 qam=16 z=96 kb=8 ncw=4 e=960 iters=10 soft=store sbuf=4",
+                 "nsym=4 qam=256 z=96 kb=8 ncw=4 e=960 iters=10 soft=combine sbuf=4"],
+        "lanes": 96,
+    },
+    "soft_lanes192": {
+        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=30 e=384 iters=10 soft=store sbuf=0",
+                 "nsym=4 qam=64 z=48 kb=6 ncw=30 e=384 iters=10 soft=combine sbuf=0",
+                 "nsym=4 qam=16 z=192 kb=10 ncw=3 e=2400 iters=10 soft=store sbuf=5",
+                 "nsym=4 qam=256 z=192 kb=10 ncw=3 e=2400 iters=10 soft=combine sbuf=5"],
+        "lanes": 192,
+    },
+    "soft_lanes384": {
+        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=60 e=384 iters=10 soft=store sbuf=0",
+                 "nsym=5 qam=64 z=48 kb=6 ncw=60 e=384 iters=10 soft=combine sbuf=0",
+                 "nsym=5 qam=16 z=384 kb=10 ncw=3 e=4800 iters=10 soft=store sbuf=5",
+                 "nsym=4 qam=256 z=384 kb=10 ncw=3 e=4800 iters=10 soft=combine sbuf=5"],
+    },
+    # Every entry of the 16-entry build: a pair on entries 12 to 15 and a store of
+    # eight groups below them
+    "soft16": {
+        "desc": ["nsym=6 qam=16 z=96 kb=10 ncw=14 e=1200 iters=10 soft=store sbuf=12",
+                 "nsym=4 qam=256 z=48 kb=6 ncw=60 e=384 iters=10 soft=store sbuf=4",
+                 "nsym=4 qam=64 z=96 kb=10 ncw=14 e=1200 iters=10 soft=combine sbuf=12"],
+        "soft_entries": 16,
+    },
     "lanes192": {
         "desc": ["nsym=4 qam=256 z=192 kb=10 ncw=1 e=18432 iters=10",
                  "nsym=4 qam=16 z=96 kb=6 ncw=3 e=768 iters=10",
@@ -334,17 +380,20 @@ def main():
     opts = parser.parse_args()
     stimulus = STIMULI[opts.name]
     lanes = stimulus.get("lanes", 384)
+    soft_entries = stimulus.get("soft_entries", regs.SOFT_ENTRIES)
     corrupt = stimulus.get("corrupt", [])
     undecodable = stimulus.get("undecodable", {})
 
     texts = [f"{COMMON} {text}" for text in stimulus["desc"]]
     for text in texts:
-        if not regs.desc_legal(regs.parse_descriptor(text), lanes=lanes):
-            raise SystemExit(f"{opts.name}: descriptor not legal at {lanes} lanes: {text}")
+        if not regs.desc_legal(regs.parse_descriptor(text), lanes=lanes, soft_entries=soft_entries):
+            raise SystemExit(f"{opts.name}: descriptor not legal at {lanes} lanes and {soft_entries} "
+                             f"soft-buffer entries: {text}")
 
     cmd = [sys.executable, os.path.join(DV, "model", "gen_burst.py"), "--scenario", "list",
            "--seed", str(opts.seed), "--snr", str(opts.snr), "--guard", str(stimulus.get("guard", 1)),
-           "--llr-w", str(opts.llr_w or stimulus.get("llr_w", 6))]
+           "--llr-w", str(opts.llr_w or stimulus.get("llr_w", 6)), "--lanes", str(lanes),
+           "--soft-entries", str(soft_entries)]
     for text in texts:
         cmd += ["--desc", text]
     for seq in corrupt:
