@@ -6,6 +6,7 @@ import json
 import os
 import subprocess
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -13,7 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(HERE)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from ssn_model import channel, ldpc, measure, regs, rx, tx, wiener  # noqa: E402
-from gen_burst import timing_points  # noqa: E402
+from gen_burst import SoftChain, soft_check, timing_points  # noqa: E402
 
 LEAD = 200
 RMS = 2048
@@ -167,7 +168,72 @@ def plan_bursts(rng, opts):
                      int(rng.integers(0, d.nfft + d.cp_len)))
         plan.append({"desc": d, "kind": kind, "snr": snr, "abort": abort, "pos": pos,
                      "guard": int(rng.integers(1, 4))})
-    return plan
+    return plan, formats
+
+
+def draw_retransmission(rng, d, formats, opts):
+    """A retransmission of d: the same z, kb and ncw, with QAM order, E, symbols and
+    format drawn anew within the burst length."""
+    for _ in range(50):
+        fmt = formats[int(rng.integers(0, 2))]
+        carriers = 770 if fmt[0] == 1024 else 385
+        qam = int(rng.choice([4, 16, 64, 256]))
+        qm = regs.QM[qam]
+        room = opts.max_sym * carriers * qm // d.ncw
+        if room < (d.kb + 2) * d.z + qm:
+            continue
+        e = draw_e(rng, qm, d.z, d.kb, room)
+        need = -(-d.ncw * (e // qm) // carriers)
+        nsym = int(min(255, max(4, need) + rng.integers(0, 3)))
+        r = replace(d, nfft=fmt[0], cp=fmt[1], qam=qam, e=e, nsym=nsym, win=int(rng.integers(SLOT_LEN, 600)),
+                    soft=regs.SOFT_COMBINE)
+        if regs.desc_legal(r, opts.nant, opts.lanes, opts.soft_entries):
+            r.coef = sorted(set(formats)).index(fmt)
+            return r
+    return None
+
+
+def plan_retransmissions(rng, plan, formats, opts):
+    """Retransmission sequences: a store and one to three combines of the same block,
+    one after another at a random place among the other bursts. Their draws use a
+    generator of their own, so a run without them keeps its bursts."""
+    srng = np.random.default_rng([opts.seed, 11])
+    for _ in range(opts.retx):
+        for _ in range(50):
+            fmt = formats[int(srng.integers(0, 2))]
+            d = draw_descriptor(srng, fmt, opts.nant, opts.lanes, opts.max_sym, opts.caps)
+            groups = d.groups(opts.lanes)
+            if groups <= opts.soft_entries:
+                break
+        else:
+            raise SystemExit("no store fits the soft buffer")
+        d.coef = sorted(set(formats)).index(fmt)
+        d.iters = max(d.iters, SHORT_CAP + 1)
+        d.soft = regs.SOFT_STORE
+        d.sbuf = int(srng.integers(0, opts.soft_entries - groups + 1))
+        sequence = [d]
+        for _ in range(int(srng.integers(1, 4))):
+            r = draw_retransmission(srng, d, formats, opts)
+            if r is not None:
+                sequence.append(r)
+        at = int(srng.integers(0, len(plan) + 1))
+        pos = plan[0]["pos"] if plan else int(srng.integers(0, SLOT_LEN))
+        items = [{"desc": x, "kind": KINDS[int(srng.integers(0, len(KINDS)))] if opts.channels == "all" else "awgn",
+                  "snr": float(srng.uniform(SNR_FLOOR[x.qam], SNR_TOP)), "abort": None, "pos": pos,
+                  "guard": int(srng.integers(1, 4))} for x in sequence]
+        plan[at:at] = items
+
+
+def retransmitted(plan):
+    """Index of the store whose block each combine carries."""
+    source = {}
+    for n, p in enumerate(plan):
+        d = p["desc"]
+        if d.soft == regs.SOFT_STORE:
+            first = n
+        elif d.soft == regs.SOFT_COMBINE:
+            source[n] = first
+    return source
 
 
 def plan_timeouts(plan, opts):
@@ -180,7 +246,7 @@ def plan_timeouts(plan, opts):
         return
     trng = np.random.default_rng([opts.seed, 7])
     for p in plan:
-        if p["abort"] or trng.random() >= opts.timeouts:
+        if p["abort"] or trng.random() >= opts.timeouts or p["desc"].soft:
             continue
         d = p["desc"]
         carriers = 770 if d.nfft == 1024 else 385
@@ -210,9 +276,13 @@ def synthesize(rng, plan, opts, seed):
     clean = np.zeros((nant, length), dtype=complex)
     sigma2 = np.full(length, 10 ** (-plan[0]["ch"].snr_db / 10))
     sent = []
+    source = retransmitted(plan)
     for index, (p, (window, start)) in enumerate(zip(plan, spans)):
         d, ch = p["desc"], p["ch"]
-        b = tx.burst(d, seed=seed * 1000 + index)
+        payload = None
+        if index in source:
+            payload = [info[:-16] for info in sent[source[index]][0].info]
+        b = tx.burst(d, payload=payload, seed=seed * 1000 + index)
         # the channel runs from the burst's first sample, so a sampling offset
         # does not move its preamble
         _, info = channel.apply(b.samples, ch, nant, d.nfft)
@@ -245,7 +315,7 @@ def iteration_counts(out, d, llr_w):
     return counts, converged, stable
 
 
-def model_check(plan, spans, sent, received, sets, llr_w):
+def model_check(plan, spans, sent, received, sets, llr_w, opts):
     """The model's own receiver on every burst: found at its start and every
     codeword decoded. Under a cap of 4 or more every codeword must converge two
     iterations inside the cap. Under a smaller cap a codeword must either
@@ -253,6 +323,7 @@ def model_check(plan, spans, sent, received, sets, llr_w):
     to the cap is checked for framing and its converged bit only. Returns the
     bursts that failed and the model's figures."""
     bad, figures = [], []
+    chain = SoftChain(opts.soft_entries, opts.lanes, llr_w) if any(p["desc"].soft for p in plan) else None
     for n, (p, (window, start), (b, _)) in enumerate(zip(plan, spans, sent)):
         d = p["desc"]
         ants = [a for a in range(received.shape[0]) if d.ant >> a & 1]
@@ -266,6 +337,16 @@ def model_check(plan, spans, sent, received, sets, llr_w):
             continue
         counts, converged, stable = iteration_counts(out, d, llr_w)
         right = [bool(np.array_equal(h[:d.kb * d.z], i)) for (h, _, _), i in zip(out["fixed"], b.info)]
+        soft_flags = 0
+        if d.soft:
+            # A store or combine is decoded from the entries, so its iteration counts and
+            # convergence are those of the combined LLRs over the spread
+            decodes, soft_flags = chain.burst(d, out["llr"])
+            nominal = [runs[len(runs) // 2] for runs in decodes]
+            counts = [count for _, count, _ in nominal]
+            converged = [conv for _, _, conv in nominal]
+            stable = [len({(count, conv) for _, count, conv in runs}) == 1 for runs in decodes]
+            right = [soft_check(runs, info)[0] == 1 for runs, info in zip(decodes, b.info)]
         if d.iters <= SHORT_CAP:
             ok = [held and (not conv or good) for good, conv, held in zip(right, converged, stable)]
         else:
@@ -275,7 +356,7 @@ def model_check(plan, spans, sent, received, sets, llr_w):
             bad.append(n)
         figures.append({"start": int(out["start"]), "fixed_ok": right,
                         "fixed_iters": counts, "fixed_converged": converged, "iters_stable": stable,
-                        "iters_max": max(counts) if all(stable) else -1,
+                        "iters_max": max(counts) if all(stable) else -1, "soft_flags": soft_flags,
                         "snr_db": round(float(out["result"].snr_db), 2),
                         "cfo": regs.cfo_field(out["cfo"]), "cfo_cycles": float(out["cfo"])})
     return bad, figures
@@ -297,6 +378,10 @@ def main():
                         help="comma-separated bursts of the seed to keep, to shrink a failing case")
     parser.add_argument("--drop-aborts", action="store_true", help="the seed's bursts without aborts")
     parser.add_argument("--caps", default="1-16", help="range of iteration caps drawn, for example 1-3")
+    parser.add_argument("--retx", type=int, default=0,
+                        help="retransmission sequences, each a store and one to three combines of one block")
+    parser.add_argument("--soft-entries", type=int, default=regs.SOFT_ENTRIES,
+                        help="soft-buffer entries of the build")
     parser.add_argument("--timeouts", type=float, default=0.0,
                         help="share of the bursts without an abort that the TIMEOUT register ends")
     opts = parser.parse_args()
@@ -305,7 +390,9 @@ def main():
         parser.error("caps must lie in 1-16")
 
     rng = np.random.default_rng(opts.seed)
-    plan = plan_bursts(rng, opts)
+    plan, formats = plan_bursts(rng, opts)
+    if opts.retx:
+        plan_retransmissions(rng, plan, formats, opts)
     if opts.drop_aborts:
         for p in plan:
             p["abort"] = None
@@ -329,7 +416,7 @@ def main():
             sets[number] = {"bank": len(sets) % 2, "lookahead": 0, "clipped": clipped, "words": words}
         spans, sent, length, (i_part, q_part), received, first_slot = synthesize(rng, plan, opts,
                                                                                  opts.seed)
-        bad, figures = model_check(plan, spans, sent, received, sets, opts.llr_w)
+        bad, figures = model_check(plan, spans, sent, received, sets, opts.llr_w, opts)
         if not bad:
             break
         for n, p in enumerate(plan):
@@ -420,8 +507,8 @@ def main():
             entry.update({"status": "TIMEOUT", "timeout": p["timeout"]})
         else:
             crc_pass = d.ncw if all(converged) else -1
-            cpl_lines.append(f"{seq} {regs.OK} 0 {crc_pass} {d.ncw} {int(round(snr_true * 16))} {snr_tol} "
-                             f"{cfo_field} {cfo_tol} {ranges}")
+            cpl_lines.append(f"{seq} {regs.OK} {model['soft_flags']} {crc_pass} {d.ncw} {int(round(snr_true * 16))} "
+                             f"{snr_tol} {cfo_field} {cfo_tol} {ranges}")
             iters_lines.append(f"{seq} {model['iters_max']}")
             entry["status"] = "OK"
         entry.update({"last_sample": start + b.samples.size - 1, "snr_true_db": round(snr_true, 2),
@@ -482,8 +569,11 @@ def main():
 
 
 def describe(d):
-    return (f"win={d.win} ant=0b{d.ant:b} nfft={d.nfft} cp=1/{d.cp} nsym={d.nsym} qam={d.qam} "
+    text = (f"win={d.win} ant=0b{d.ant:b} nfft={d.nfft} cp=1/{d.cp} nsym={d.nsym} qam={d.qam} "
             f"z={d.z} kb={d.kb} ncw={d.ncw} e={d.e} iters={d.iters} coef={d.coef}")
+    if d.soft:
+        text += f" soft={regs.SOFT_NAMES[d.soft]} sbuf={d.sbuf}"
+    return text
 
 
 if __name__ == "__main__":
