@@ -1295,6 +1295,76 @@ converge: their packets are checked for framing and flags, not data, and their
        (``kb`` 9, 64-QAM, E=528), the two pairs no other decoder stimulus
        sends
 
+Soft combining (``dv/top/soft/tests.txt``), in the simulator. A test names
+the first transmission of a block ``soft=store`` and each retransmission
+``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
+retransmission with the same information bits. The generator keeps the
+build's entries in sequence order with the soft-buffer model of
+``ssn_model/soft.py`` (store headers clear their range, missed and late
+stores included, a record matches on valid, ``z``, ``kb`` and count,
+a kill keeps the groups loaded before it, a drop bit keeps a group from
+writing back, reset clears every valid bit). From the entries it predicts the
+``combined`` and ``soft_mismatch`` flags and decodes each codeword from the
+combined LLRs of the model's receiver. The block's LLRs are not bit-exact with
+the model's, so every transmission is combined again with its LLRs 1.5 dB
+smaller and larger, and after an overrun with and without the held burst's
+write-back. A codeword's data is checked where every one of these decodes
+converges on the sent bits (check code 1), and its ``crc_ok`` and
+``converged`` are checked low where none converges and none has the right
+information bits (code 3). The flags must come out the same in every run, or
+the generator stops. A combine marked ``--alone-fails`` must also fail on
+every codeword from its own LLRs, so its payload is right only when the
+entries hold the stored LLRs in the right slices.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``soft_one_combine``
+     - A 16-QAM codeword at Z=96 and rate 5/6 at 9 dB: the store fails its
+       CRC (code 3), the combine alone would fail and decodes combined
+   * - ``soft_groups``, ``soft_groups_lanes96``
+     - Codewords at Z=48 and Z=96 with a partial first group, stored at 25 dB
+       and combined at 15 dB at 256-QAM and a shorter E, on the default and
+       the 96-lane build
+   * - ``soft_same_entries``
+     - Four bursts back to back on entries 0 and 1: store and combine of
+       twelve of the shortest groups' codewords (Z=48, ``kb`` 6, E=8·Z),
+       then of another block with nine stored columns (E=392 and 390)
+   * - ``soft_kb9``
+     - ``kb`` 9 at Z=48 (combine shorter than the store) and Z=192 (combine
+       longer, entry columns beyond ``H`` read as 0)
+   * - ``soft_missed_store``, ``soft_killed_store``
+     - Block W stored on entries 0 and 1, a store of block X on the same
+       entries that is missed, or aborted in its last data symbol after its
+       first group was loaded, then the combine of X: ``soft_mismatch``
+       alone, or with ``combined`` from the first group
+   * - ``soft_overrun``
+     - 32 codewords in 16 groups on a build with 96 lanes and 16 entries,
+       stored at 30 dB, a combine whose payload is held until its last
+       sample (``DROP``), then a combine at 15 dB that decodes only from the
+       stored entries
+   * - ``soft_reset_refused``
+     - Six posts refused for their soft fields (``+refused_soft``), a reset
+       inside a combine with the AXI4-Lite access in the first cycle after
+       it, a combine after the reset and a combine with another ``kb``, both
+       ``soft_mismatch``
+
+The latency worst cases run combined as well (long tier):
+``dec_worst_z384_soft`` and ``dec_worst_cpl_lookahead3_soft`` store the
+burst of ``dec_worst_z384`` or ``dec_worst_cpl_lookahead3`` and then combine
+it on every group, both as random bits and held to both bounds (the second on
+the 16-entry build, because it has sixteen groups). ``build_lanes96_soft``
+(CI), ``build_lanes192_soft`` and ``build_lanes384_soft`` (long) hold
+combined bursts of up to eight groups to the LLR bound on each lane count,
+``build_soft0`` posts soft bursts that must be refused on a build without
+entries, and ``build_soft16`` uses entries 12 to 15. ``rand_soft`` (CI) and
+``rand_long_soft`` draw a retransmission sequence among the random bursts
+(``--retx``): a store and one to three combines of one block at new QAM
+orders, E, symbol counts, formats and channels, whose payloads, flags and
+iteration counts come from the same entries.
+
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
 (``+refused_z=3``) that must be refused:
@@ -2272,6 +2342,11 @@ target unless ``dv/known_failures.txt`` lists it as ``coverage:bin:NAME``.
    * - Abort
      - None, in the queue, in the chain
      - The random tests
+   * - Soft combining
+     - Store and combine crossed with Z, ``combined``, ``soft_mismatch``, a
+       soft burst killed in the chain, a soft burst with a drop
+     - The ``soft_`` tests, ``build_lanes96_soft`` and ``rand_soft``. Z=384
+       with a combine comes from ``rand_soft`` and the long tier.
    * - Antennas
      - 1 to 4 in the burst's mask
      - 1 to 4: ``top_nant1``, ``top_qpsk``, ``top_nant4_ant3``,

@@ -24,6 +24,8 @@ PLAN_BINS = {
     "stream": [f"stream/{w}" for w in ("short", "equal", "once", "more")],
     "abort": [f"abort/{a}" for a in ("none", "queue", "chain")],
     "antennas": [f"antennas{a}" for a in range(1, 5)],
+    "soft": [f"soft/{m}/z{z}" for m in ("store", "combine") for z in (48, 96, 192, 384)]
+    + [f"soft/{f}" for f in ("combined", "mismatch", "cut", "drop")],
 }
 HITS_LINE = re.compile(r"^coverage:((?: \S+=\d+)*)\s*$")
 TALLY_LINE = re.compile(r"^coverage ([a-z ]+): (\d+) of (\d+) bins hit(?:, missing((?: \S+)+))?\s*$")
