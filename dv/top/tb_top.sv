@@ -25,10 +25,11 @@ module tb_top
   ssn_top u_dut (
 `else
   ssn_top #(
-      .NANT      (NANT),
-      .LLR_W     (LLR_W),
-      .LANES     (LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .NANT        (NANT),
+      .LLR_W       (LLR_W),
+      .LANES       (LANES),
+      .DESC_DEPTH  (DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_dut (
 `endif
       .clk_i              (clk),
