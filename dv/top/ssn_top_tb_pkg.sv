@@ -760,11 +760,11 @@ package ssn_top_tb_pkg;
       return d;
     endfunction
 
-    // Legal but for its soft fields: the reserved mode, entries past SOFT_ENTRIES,
-    // or soft on where the build has no soft buffer
-    function top_desc soft_refused();
+    // Legal but for its soft fields, the reserved mode on odd posts, and on even
+    // ones entries past SOFT_ENTRIES, or soft on where the build has no soft buffer
+    function top_desc soft_refused(int n);
       top_desc d = new(nant, lanes, soft_entries);
-      bit reserved = $urandom_range(0, 1);
+      bit reserved = n % 2 == 1;
       for (int tries = 0; tries < 50; tries++) begin
         if (!d.randomize()) fail("descriptor randomization failed");
         if (reserved || 15 + d.groups() > soft_entries) break;
@@ -1616,7 +1616,7 @@ package ssn_top_tb_pkg;
       axil.read_ok(REG_QUEUE, queue_before);
       axil.read_ok(REG_CNT_REFUSED, refused_before);
       for (int n = 0; n < count; n++) begin
-        top_desc d = soft_only ? descs.soft_refused() : z_only ? descs.z_above_lanes() : descs.illegal();
+        top_desc d = soft_only ? descs.soft_refused(n) : z_only ? descs.z_above_lanes() : descs.illegal();
         bit [31:0] w[4];
         bit [1:0] resp;
         d.to_words(w);
