@@ -1351,19 +1351,21 @@ entries hold the stored LLRs in the right slices.
        it, a combine after the reset and a combine with another ``kb``, both
        ``soft_mismatch``
 
-The latency worst cases run combined as well (long tier):
-``dec_worst_z384_soft`` and ``dec_worst_cpl_lookahead3_soft`` store the
-burst of ``dec_worst_z384`` or ``dec_worst_cpl_lookahead3`` and then combine
-it on every group, both as random bits and held to both bounds (the second on
-the 16-entry build, because it has sixteen groups). ``build_lanes96_soft``
-(CI), ``build_lanes192_soft`` and ``build_lanes384_soft`` (long) hold
-combined bursts of up to eight groups to the LLR bound on each lane count,
-``build_soft0`` posts soft bursts that must be refused on a build without
-entries, and ``build_soft16`` uses entries 12 to 15. ``rand_soft`` (CI) and
-``rand_long_soft`` draw a retransmission sequence among the random bursts
-(``--retx``): a store and one to three combines of one block at new QAM
-orders, E, symbol counts, formats and channels, whose payloads, flags and
-iteration counts come from the same entries.
+The latency worst cases run combined as well: ``dec_worst_z384_soft`` and
+``dec_worst_cpl_lookahead3_soft`` store the burst of ``dec_worst_z384`` or
+``dec_worst_cpl_lookahead3`` and then combine it on every group, both as
+random bits and held to both bounds (the second on the 16-entry build,
+because it has sixteen groups). ``build_lanes96_soft``,
+``build_lanes192_soft`` and ``build_lanes384_soft`` hold combined bursts of up
+to eight groups over six to eight symbols to the LLR bound on each lane
+count, ``build_soft0`` posts soft bursts that must be refused on a build
+without entries, and ``build_soft16`` uses entries 12 to 15. ``rand_soft``
+and, in the long tier, ``rand_long_soft`` and ``rand_long_soft_lanes96``
+draw retransmission sequences among the random bursts (``--retx``): a store
+and one to three combines of one block at new QAM orders, E, symbol counts,
+formats and channels, whose payloads, flags and iteration counts come from
+the same entries. Every line but the two long ones runs in CI, in the
+simulator only, about 11 CPU minutes in all.
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``

@@ -202,28 +202,29 @@ STIMULI = {
         "lookahead": 3,
         "soft_entries": 16,
     },
-    # Combined bursts on each lane build, for the LLR bound: the smallest codewords
-    # in as many groups as the entries hold, stored and then combined at another
-    # order, and a second pair at a larger lifting size
+    # Combined bursts on each lane build, held to the LLR bound over six to eight
+    # symbols: the smallest codewords in as many groups as the entries hold, stored
+    # wrapped and then combined at another order, and a second pair at a larger
+    # lifting size
     "soft_lanes96": {
-        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=16 e=384 iters=10 soft=store sbuf=0",
-                 "nsym=4 qam=64 z=48 kb=6 ncw=16 e=384 iters=10 soft=combine sbuf=0",
-                 "nsym=4 qam=16 z=96 kb=8 ncw=4 e=960 iters=10 soft=store sbuf=4",
-                 "nsym=4 qam=256 z=96 kb=8 ncw=4 e=960 iters=10 soft=combine sbuf=4"],
+        "desc": ["nsym=8 qam=256 z=48 kb=6 ncw=16 e=2304 iters=10 soft=store sbuf=0",
+                 "nsym=6 qam=64 z=48 kb=6 ncw=16 e=1728 iters=10 soft=combine sbuf=0",
+                 "nsym=8 qam=16 z=96 kb=8 ncw=4 e=4800 iters=10 soft=store sbuf=4",
+                 "nsym=6 qam=256 z=96 kb=8 ncw=4 e=4800 iters=10 soft=combine sbuf=4"],
         "lanes": 96,
     },
     "soft_lanes192": {
-        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=30 e=384 iters=10 soft=store sbuf=0",
-                 "nsym=4 qam=64 z=48 kb=6 ncw=30 e=384 iters=10 soft=combine sbuf=0",
-                 "nsym=4 qam=16 z=192 kb=10 ncw=3 e=2400 iters=10 soft=store sbuf=5",
-                 "nsym=4 qam=256 z=192 kb=10 ncw=3 e=2400 iters=10 soft=combine sbuf=5"],
+        "desc": ["nsym=8 qam=256 z=48 kb=6 ncw=30 e=1232 iters=10 soft=store sbuf=0",
+                 "nsym=6 qam=64 z=48 kb=6 ncw=30 e=864 iters=10 soft=combine sbuf=0",
+                 "nsym=8 qam=16 z=192 kb=10 ncw=3 e=8000 iters=10 soft=store sbuf=5",
+                 "nsym=6 qam=256 z=192 kb=10 ncw=3 e=9600 iters=10 soft=combine sbuf=5"],
         "lanes": 192,
     },
     "soft_lanes384": {
-        "desc": ["nsym=4 qam=256 z=48 kb=6 ncw=60 e=384 iters=10 soft=store sbuf=0",
-                 "nsym=5 qam=64 z=48 kb=6 ncw=60 e=384 iters=10 soft=combine sbuf=0",
-                 "nsym=5 qam=16 z=384 kb=10 ncw=3 e=4800 iters=10 soft=store sbuf=5",
-                 "nsym=4 qam=256 z=384 kb=10 ncw=3 e=4800 iters=10 soft=combine sbuf=5"],
+        "desc": ["nsym=8 qam=256 z=48 kb=6 ncw=60 e=616 iters=10 soft=store sbuf=0",
+                 "nsym=6 qam=64 z=48 kb=6 ncw=60 e=432 iters=10 soft=combine sbuf=0",
+                 "nsym=8 qam=16 z=384 kb=10 ncw=3 e=8000 iters=10 soft=store sbuf=5",
+                 "nsym=7 qam=256 z=384 kb=10 ncw=3 e=12800 iters=10 soft=combine sbuf=5"],
     },
     # Every entry of the 16-entry build: a pair on entries 12 to 15 and a store of
     # eight groups below them
