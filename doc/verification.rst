@@ -1295,7 +1295,10 @@ converge: their packets are checked for framing and flags, not data, and their
        (``kb`` 9, 64-QAM, E=528), the two pairs no other decoder stimulus
        sends
 
-Soft combining (``dv/top/soft/tests.txt``), in the simulator. A test names
+Soft combining (``dv/top/soft/tests.txt``), in the simulator.
+``soft_one_combine``, ``soft_killed_store`` and ``soft_reset_refused`` run in
+Verilator in CI too, the other default-build lines in the long tier (with
+``_verilator`` added to their names). A test names
 the first transmission of a block ``soft=store`` and each retransmission
 ``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
 retransmission with the same information bits. The generator keeps the
@@ -1364,8 +1367,7 @@ and, in the long tier, ``rand_long_soft`` and ``rand_long_soft_lanes96``
 draw retransmission sequences among the random bursts (``--retx``): a store
 and one to three combines of one block at new QAM orders, E, symbol counts,
 formats and channels, whose payloads, flags and iteration counts come from
-the same entries. Every line but the two long ones runs in CI, in the
-simulator only, about 11 CPU minutes in all.
+the same entries. Every line but the two long ones runs in CI.
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
