@@ -1367,7 +1367,14 @@ and, in the long tier, ``rand_long_soft`` and ``rand_long_soft_lanes96``
 draw retransmission sequences among the random bursts (``--retx``): a store
 and one to three combines of one block at new QAM orders, E, symbol counts,
 formats and channels, whose payloads, flags and iteration counts come from
-the same entries. Every line but the two long ones runs in CI.
+the same entries. Every line but the long ones runs in CI, about 15 CPU
+minutes in all (10.8 in the simulator, 3.1 in Verilator and 1.0 in the
+generators, the Verilator build shared with the other default-build tests).
+Every CI line passed in both of its simulators on the RTL of commit
+``de2f088``, and so did ``rand_long_soft`` on its four seeds and
+``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
+issue (an iteration count one above the model's on a store, which the block
+gives with soft off as well).
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
