@@ -7,7 +7,8 @@ module tb_top
     parameter int unsigned NANT = 2,
     parameter int unsigned LLR_W = 6,
     parameter int unsigned LANES = 384,
-    parameter int unsigned DESC_DEPTH = 16
+    parameter int unsigned DESC_DEPTH = 16,
+    parameter int unsigned SOFT_ENTRIES = 8
 );
 
   logic clk = 1'b0;
@@ -24,10 +25,11 @@ module tb_top
   ssn_top u_dut (
 `else
   ssn_top #(
-      .NANT      (NANT),
-      .LLR_W     (LLR_W),
-      .LANES     (LANES),
-      .DESC_DEPTH(DESC_DEPTH)
+      .NANT        (NANT),
+      .LLR_W       (LLR_W),
+      .LANES       (LANES),
+      .DESC_DEPTH  (DESC_DEPTH),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) u_dut (
 `endif
       .clk_i              (clk),
@@ -82,11 +84,11 @@ module tb_top
   initial begin
     if ($test$plusargs("case=")) begin
       ctl_env env;
-      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
       env.run();
     end else begin
       top_env env;
-      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH);
+      env = new(pins, NANT, LLR_W, LANES, DESC_DEPTH, SOFT_ENTRIES);
       env.run();
     end
     $finish;
