@@ -48,6 +48,18 @@ Measured
      - 11,537 cycles in the simulator on commit ``15d8679``, 11,541 in
        Verilator on commit ``1201f42``
      - ``make test`` (``dec_worst_cpl_lookahead3``)
+   * - Both latency figures with soft combining on every group: a store of
+       each block, then a combine of it, at Z=384 (the bursts of the two rows
+       above, the second on a 16-entry build because it has 16 codewords),
+       and on the 96-, 192- and 384-lane builds with grouped codewords
+     - 3,000 and 12,000 cycles (specification)
+     - Completion 6,357 cycles for the store and 6,355 for the combine of the
+       18,432-bit codewords, 11,568 and 11,538 for the 18-layer codewords.
+       LLRs at most 2,740 cycles at Z=384 and 2,773 on the lane builds, on
+       commit ``a5e9501`` in the simulator
+     - ``make test`` (``dec_worst_z384_soft``,
+       ``dec_worst_cpl_lookahead3_soft``, ``build_lanes96_soft``,
+       ``build_lanes192_soft``, ``build_lanes384_soft``)
    * - Decoder pace with every iteration run, the smallest codewords in every
        symbol
      - at least the groups per symbol time that the symbols deliver
@@ -344,7 +356,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``ssn_sync`` grew from about 49,000 to 83,000 cells at two antennas when it
   was added (commit ``4a0bee9``). On commit ``99a248d`` it has 99,056 cells in
   the whole design and 98,230 alone. The floor adds one 18 x 12 ``ssn_mul``
-  and about 150 flops, and the unit has not been synthesized since.
+  and about 150 flops. Synthesized alone with it, the unit has 98,511 cells
+  and meets the clock by 15.2 ps between registers and 410.1 ps at its ports
+  (``make synth-units``, its ``synth-alone-ssn_sync`` part, on commit
+  ``cb00afe``). It has not been laid out since.
 * ``python3 dv/sync/fine_payload.py --floor 0 --sweep`` measures what the
   early starts cost. It sends 300 bursts per format at 0 dB with QPSK
   codewords of rate 1/5 (Z = 48, kb = 10, E = 2,400, one codeword at 512
@@ -451,6 +466,24 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
+* The soft buffer's two banks are tiled by the RAM wrapper from the macro
+  shape with the fewest bits, which at the default build is 32 x 46: 357
+  macros per bank of 200 words of 2,304 bits, 714 in all, and 182 at 96
+  lanes. Synthesized alone with them, ``ssn_ldpc`` has 410,962 cells and 1,384
+  macros and meets the clock by 8.8 ps between registers (``make
+  synth-units``, its ``synth-alone-ssn_ldpc`` part, on commit ``cb00afe``).
+  Neither the whole design nor the decoder's layout has been run with the
+  soft buffer, and its proof and the frame error rate of combined decoding
+  are not done yet.
+* ``soft_overrun`` runs on a 96-lane build with 16 entries, which is not a
+  shipped build, because the held payload that overruns the history there
+  did not overrun it on the shipped 96-lane build or on 384 lanes with 16
+  entries. The test checks the ``DROP`` and ``combined`` flags exactly and
+  the third transmission's payload, which decodes whether or not the held
+  burst wrote back, so a write-back of lost samples need not break it.
+* No top-level test kills a burst while one of its groups is being loaded.
+  The top-level tests place kills where a group has clearly been loaded or
+  clearly not started, because the exact cycle decides the outcome.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode. Each group then adds about 78 cycles
   of load, copy and drain, which the measured latencies include.
