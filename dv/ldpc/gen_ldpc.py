@@ -13,11 +13,18 @@ ROOT = pathlib.Path(os.environ.get("SSN_ROOT", pathlib.Path(__file__).resolve().
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "rtl" / "ldpc"))
 
-from ssn_model import ldpc  # noqa: E402
+from ssn_model import ldpc, soft  # noqa: E402
 import gen_ssn_ldpc_table as table  # noqa: E402
 
 Z_CODE = {48: 0, 96: 1, 192: 2, 384: 3}
 KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE, TIMED = range(6)
+# Soft-buffer events around group kill_arg of a burst: a kill after the
+# previous load ended, a kill while its load waits on the pool port, a drop
+# bit set after the previous load ended, and a reset with the decoder idle
+# before the burst
+KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE = range(6, 10)
+DROP_FLAG = 1 << 5
+ANY = -1
 
 
 def e_for_layers(z, kb, layers, rng, wrapped=False):
@@ -35,6 +42,38 @@ def e_for_layers(z, kb, layers, rng, wrapped=False):
     e = int(rng.choice(cands))
     assert ldpc.layers_run(z, kb, e) == layers and e <= n, (z, kb, layers, e)
     return e
+
+
+def noisy_llrs(stream, snr, llr_w, rng):
+    top = 2 ** (llr_w - 1) - 1
+    sigma2 = 10 ** (-snr / 10)
+    y = (1 - 2 * stream.astype(float)) + rng.normal(0, np.sqrt(sigma2), stream.size)
+    # the demapper's step halves with every added bit
+    scale = 0.5 * 2.0 ** (llr_w - 6)
+    return np.clip(np.round(scale * 2 * y / sigma2), -top, top).astype(np.int64)
+
+
+class Block:
+    """The codewords of one transport block, sent once and then again."""
+
+    def __init__(self, z, kb, ncw, rng):
+        self.z = z
+        self.kb = kb
+        self.ncw = ncw
+        self.codewords = [ldpc.encode(ldpc.attach_crc(rng.integers(0, 2, kb * z - 16)), z, kb)
+                          for _ in range(ncw)]
+
+    def receive(self, e, llr_w, rng, modes, snrs):
+        """Decoder input (52, z) of every codeword of one transmission."""
+        top = 2 ** (llr_w - 1) - 1
+        apps = []
+        for cw, mode, snr in zip(self.codewords, modes, snrs):
+            if mode == "random":
+                llr = rng.integers(-top, top + 1, e)
+            else:
+                llr = noisy_llrs(ldpc.rate_match(cw, self.z, self.kb, e), snr, llr_w, rng)
+            apps.append(ldpc.rate_recover(llr, self.z, self.kb, e, llr_w))
+        return apps
 
 
 class Codeword:
@@ -66,11 +105,7 @@ class Codeword:
             assert pos < e
             llr[pos] = -llr[pos]
         else:
-            sigma2 = 10 ** (-snr / 10)
-            y = (1 - 2 * stream.astype(float)) + rng.normal(0, np.sqrt(sigma2), e)
-            # the demapper's step halves with every added bit
-            scale = 0.5 * 2.0 ** (llr_w - 6)
-            llr = np.clip(np.round(scale * 2 * y / sigma2), -top, top).astype(np.int64)
+            llr = noisy_llrs(stream, snr, llr_w, rng)
         self.app = ldpc.rate_recover(llr, z, kb, e, llr_w)
         hard, count, conv = ldpc.decode_fixed(self.app, z, kb, layers, iters, llr_w)
         if mode == "flip":
@@ -87,7 +122,7 @@ def stored_columns(z, kb, e):
 
 
 class Writer:
-    def __init__(self, lanes, llr_w, rng):
+    def __init__(self, lanes, llr_w, rng, entries=0):
         self.lanes = lanes
         self.llr_w = llr_w
         self.rng = rng
@@ -95,18 +130,48 @@ class Writer:
         self.expect = []
         self.seq = 0
         self.summary = []
+        self.layers = set()
+        self.entries = entries
+        self.soft = soft.SoftBuffer(entries, lanes, llr_w) if entries else None
+
+    def header(self, z, kb, e, iters, ncw, kill, kill_arg, mode=soft.OFF, sbuf=None, flags_in=0,
+               fullrate=0):
+        seq = self.seq
+        self.seq = (self.seq + 7) % 256
+        if sbuf is None:
+            # an entry number that a burst with soft off must ignore
+            sbuf = 5 * len(self.summary) % 16
+        self.stim.append(f"B {seq} {Z_CODE[z]} {kb} {e} {iters} {ncw} {kill} {kill_arg} "
+                         f"{mode} {sbuf} {flags_in} {fullrate}")
+        return seq
+
+    def group(self, size, base, stored, wrapped, layers, last, apps, z):
+        top = 2 ** (self.llr_w - 1) - 1
+        self.stim.append(f"G {size} {base} {stored} {int(wrapped)} {layers} {last}")
+        pool = self.rng.integers(-top, top + 1, (stored, self.lanes))
+        for i, app in enumerate(apps):
+            pool[:, i * z:(i + 1) * z] = app
+        for t in range(stored):
+            self.stim.append(" ".join(str(int(v)) for v in pool[t]))
+
+    def results(self, seq, kb, words, combined=0, mismatch=0):
+        """Expected beats: hard decisions per codeword, then the trailer's soft flags."""
+        self.expect.append(f"H {seq}")
+        for i, (info, count, conv) in enumerate(words):
+            self.expect.append(f"W {seq} {i} {count} {int(conv)}")
+            for c in range(kb):
+                value = int("".join(str(int(b)) for b in info[c][::-1]), 2)
+                self.expect.append(f"{value:x}")
+        self.expect.append(f"F {seq} {combined} {mismatch}")
 
     def burst(self, z, kb, e, iters, ncw, kill=KILL_NONE, kill_arg=0, modes=None, snr=None,
               sent_groups=None, empty_groups=0):
         """One burst. With sent_groups, only that many groups carry codewords and
         empty_groups empty ones (group_cw = 0) follow, as when the stream ends early."""
-        seq = self.seq
-        self.seq = (self.seq + 7) % 256
         group = self.lanes // z
-        top = 2 ** (self.llr_w - 1) - 1
         stored, wrapped = stored_columns(z, kb, e)
         layers = ldpc.layers_run(z, kb, e)
-        self.stim.append(f"B {seq} {Z_CODE[z]} {kb} {e} {iters} {ncw} {kill} {kill_arg}")
+        seq = self.header(z, kb, e, iters, ncw, kill, kill_arg)
         words = []
         for i in range(ncw):
             mode = modes[i] if modes else "noise"
@@ -121,28 +186,85 @@ class Writer:
         cols = ldpc.buffer_columns(kb)[:stored]
         for gi, size in enumerate(sizes):
             last = int(gi == len(sizes) - 1)
-            self.stim.append(f"G {size} {base} {stored} {int(wrapped)} {layers} {last}")
-            pool = self.rng.integers(-top, top + 1, (stored, self.lanes))
-            for i in range(size):
-                pool[:, i * z:(i + 1) * z] = words[base + i].app[cols]
-            for t in range(stored):
-                self.stim.append(" ".join(str(int(v)) for v in pool[t]))
+            self.group(size, base, stored, wrapped, layers, last,
+                       [words[base + i].app[cols] for i in range(size)], z)
             base += size
         self.stim.append("T")
-        self.expect.append(f"H {seq}")
         words = words[:base]
-        for i, w in enumerate(words):
-            self.expect.append(f"W {seq} {i} {w.count} {int(w.conv)}")
-            for c in range(kb):
-                value = int("".join(str(int(b)) for b in w.info[c][::-1]), 2)
-                self.expect.append(f"{value:x}")
+        self.results(seq, kb, [(w.info, w.count, w.conv) for w in words])
         if kill == TIMED:
             assert all(w.count == iters and not w.conv for w in words)
+        if kill in (KILL_NONE, TIMED) and base:
+            self.layers.add(layers)
         self.summary.append((z, kb, e, layers, ncw, [w.count for w in words],
                              [int(w.conv) for w in words], kill))
 
+    def soft_burst(self, block, e, iters, mode, sbuf, kill=KILL_NONE, kill_arg=0, modes=None,
+                   snr=None, fullrate=0):
+        """One transmission of a block with soft on (or off, naming sbuf all the same).
+
+        The pool carries each codeword's own LLRs x, and the decoder input
+        and the entries follow the soft-buffer model, which sees the burst's
+        events in the order the testbench makes them happen.
+        """
+        z, kb, ncw = block.z, block.kb, block.ncw
+        stored, wrapped = stored_columns(z, kb, e)
+        assert stored == soft.stored_columns(z, kb, e)
+        layers = ldpc.layers_run(z, kb, e)
+        sizes = soft.group_sizes(ncw, z, self.lanes)
+        if mode != soft.OFF:
+            assert sbuf + len(sizes) <= self.entries, "burst beyond the soft buffer"
+        flags_in = DROP_FLAG if kill == DROP_LOAD_BEFORE else 0
+        seq = self.header(z, kb, e, iters, ncw, kill, kill_arg, mode, sbuf, flags_in, fullrate)
+        modes = modes or ["noise"] * ncw
+        snrs = [snr if snr is not None else float(self.rng.uniform(1.5, 3.0)) for _ in range(ncw)]
+        apps = block.receive(e, self.llr_w, self.rng, modes, snrs)
+        own = [soft.own_llrs(app, z, kb, e) for app in apps]
+
+        if kill == RESET_IDLE:
+            self.soft.reset()
+        self.soft.header(mode, sbuf, z, ncw)
+        flags = soft.BurstFlags()
+        words = []
+        base = 0
+        for gi, size in enumerate(sizes):
+            x = np.stack(own[base:base + size])
+            entry = sbuf + gi
+            cut = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING) and gi >= kill_arg
+            if kill == KILL_LOAD_DURING and gi == kill_arg:
+                self.soft.cut(entry)
+            if cut:
+                # never decoded in full: any beat that leaves is checked against x
+                y = x
+            else:
+                drop = kill == DROP_LOAD_BEFORE and gi >= kill_arg
+                load = self.soft.load(mode, entry, z, kb, x, drop)
+                flags.add(load)
+                y = load.y
+            app = np.stack([soft.decoder_input(v, z, kb, self.llr_w) for v in y])
+            hard, count, conv = ldpc.decode_fixed(app, z, kb, layers, iters, self.llr_w)
+            for i in range(size):
+                words.append((hard[i, :kb * z].reshape(kb, z), int(count[i]), bool(conv[i])))
+            self.group(size, base, stored, wrapped, layers, int(gi == len(sizes) - 1), x, z)
+            base += size
+        self.stim.append("T")
+        killed = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING)
+        # Units pass a killed burst's trailer with its flags unchanged, and a
+        # combine flag may be due all the same, so a killed burst may show either
+        combined = ANY if killed else int(flags.combined)
+        mismatch = ANY if killed else int(flags.mismatch)
+        self.results(seq, kb, words, combined, mismatch)
+        if not killed:
+            self.layers.add(layers)
+        self.summary.append((z, kb, e, layers, ncw, [w[1] for w in words],
+                             [int(w[2]) for w in words], kill))
+        tag = {soft.OFF: "off", soft.STORE: "store", soft.COMBINE: "combine"}[mode]
+        print(f"  soft {tag} sbuf={sbuf} S={stored} combined={combined} mismatch={mismatch}")
+
     def write(self, folder):
-        (folder / "stim.txt").write_text("\n".join(self.stim + ["E"]) + "\n")
+        # layer counts that the run must decode, and whether 42 is among them
+        head = [f"L {len(self.layers)} {int(42 in self.layers)}"]
+        (folder / "stim.txt").write_text("\n".join(head + self.stim + ["E"]) + "\n")
         (folder / "expect.txt").write_text("\n".join(self.expect + ["E"]) + "\n")
         rows = table.committed_rows()
         lines = []
@@ -154,6 +276,113 @@ class Writer:
             print("burst z=%d kb=%d e=%d layers=%d ncw=%d iters=%s conv=%s kill=%d" % row)
 
 
+def e_for_cols(z, kb, cols, rng):
+    """A transmitted length (multiple of 8) whose stream reaches exactly that many buffer columns."""
+    lo = max((cols - 1) * z + 1, (kb + 2) * z)
+    hi = min(cols * z, ldpc.ncb(z, kb))
+    e = int(rng.integers(-(-lo // 8), hi // 8 + 1)) * 8
+    assert soft.stored_columns(z, kb, e) == cols, (z, kb, cols, e)
+    return e
+
+
+def soft_bursts(w, rng):
+    """Stores and combines on the soft buffer: chains, hazards, kills, drops and reset."""
+    lanes = w.lanes
+    g48 = lanes // 48
+    g96 = lanes // 96
+    store, combine, off = soft.STORE, soft.COMBINE, soft.OFF
+    assert w.entries >= 8
+    last = w.entries - 1
+
+    def mixed(ncw):
+        return ["random"] + ["noise"] * (ncw - 1)
+
+    # Combine into an entry never stored since reset, then into what it wrote
+    blk = Block(96, 8, g96, rng)
+    w.soft_burst(blk, e_for_cols(96, 8, 20, rng), 8, combine, last, snr=2.0)
+    w.soft_burst(blk, e_for_cols(96, 8, 14, rng), 8, combine, last, snr=2.0)
+
+    # A store and three combines, shorter, wrapped and in between, Z = 96, kb = 10
+    blk = Block(96, 10, g96 + 1, rng)
+    w.soft_burst(blk, e_for_cols(96, 10, 30, rng), 8, store, 0, modes=mixed(blk.ncw), snr=1.5)
+    w.soft_burst(blk, e_for_cols(96, 10, 16, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+    e = int(rng.integers(ldpc.ncb(96, 10) // 8 + 1, 18432 // 8 + 1)) * 8
+    w.soft_burst(blk, e, 8, combine, 0, modes=mixed(blk.ncw), snr=-3.0)
+    w.soft_burst(blk, e_for_cols(96, 10, 24, rng), 8, combine, 0, snr=2.0)
+
+    # Entries that held a longer record of another block, then a short store at
+    # Z = 48, kb = 9 and a longer combine, which must read the stale columns as 0
+    old = Block(96, 10, g96 + 1, rng)
+    w.soft_burst(old, ldpc.ncb(96, 10) + 96, 6, store, 2, modes=["random"] * old.ncw)
+    blk = Block(48, 9, g48 + 1, rng)
+    w.soft_burst(blk, e_for_cols(48, 9, 12, rng), 8, store, 2, modes=mixed(blk.ncw), snr=3.5)
+    w.soft_burst(blk, e_for_cols(48, 9, 30, rng), 8, combine, 2, modes=mixed(blk.ncw), snr=1.0)
+    w.soft_burst(blk, e_for_cols(48, 9, 20, rng), 8, combine, 2, snr=2.0)
+
+    # Back to back on one entry at full rate: the shortest groups (kb = 6,
+    # E = 8·Z), then odd column counts; one iteration keeps the loads close
+    blk = Block(48, 6, g48, rng)
+    for mode in (store, combine, combine):
+        w.soft_burst(blk, 8 * 48, 1, mode, last, modes=["random"] * blk.ncw, fullrate=1)
+    blk = Block(96, 9, g96, rng)
+    for mode, cols in ((store, 11), (combine, 13), (combine, 11)):
+        w.soft_burst(blk, e_for_cols(96, 9, cols, rng), 1, mode, last - 1,
+                     modes=["random"] * blk.ncw, fullrate=1)
+
+    # A burst with soft off between a store and its combine leaves the entry alone
+    blk = Block(96, 6, g96, rng)
+    w.soft_burst(blk, e_for_cols(96, 6, 15, rng), 8, store, 5, snr=1.0)
+    w.soft_burst(blk, e_for_cols(96, 6, 20, rng), 8, off, 5, modes=["random"] * blk.ncw)
+    w.soft_burst(blk, e_for_cols(96, 6, 18, rng), 8, combine, 5, snr=1.0)
+
+    # Kills around the loads of a three-group burst, kb = 8: a combine killed
+    # before its second load, a store killed there (its header cleared the
+    # rest of its range), and a combine killed while its second load waits
+    blk = Block(48, 8, 2 * g48 + 1, rng)
+    w.soft_burst(blk, e_for_cols(48, 8, 14, rng), 8, store, 4, modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 18, rng), 8, combine, 4, KILL_LOAD_BEFORE, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 12, rng), 8, combine, 4, modes=mixed(blk.ncw), snr=2.5)
+    blk = Block(48, 8, 2 * g48 + 1, rng)
+    w.soft_burst(blk, e_for_cols(48, 8, 16, rng), 8, store, 4, KILL_LOAD_BEFORE, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 14, rng), 8, combine, 4, modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 20, rng), 8, combine, 4, KILL_LOAD_DURING, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 14, rng), 8, combine, 4, modes=mixed(blk.ncw), snr=2.5)
+
+    # A store whose header reaches the decoder while the burst before it still
+    # loads the first entry of its range, killed before any load of its own
+    blk = Block(96, 10, 2 * g96, rng)
+    w.soft_burst(blk, e_for_cols(96, 10, 20, rng), 8, store, 0, modes=mixed(blk.ncw), snr=2.5,
+                 fullrate=1)
+    other = Block(96, 8, 2 * g96, rng)
+    w.soft_burst(other, e_for_cols(96, 8, 20, rng), 8, store, 1, KILL_LOAD_BEFORE, 0, fullrate=1)
+    w.soft_burst(blk, e_for_cols(96, 10, 22, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+
+    # Combines into records of another kb, another z and another codeword count
+    probe = Block(48, 8, g48, rng)
+    w.soft_burst(probe, e_for_cols(48, 8, 12, rng), 8, combine, 3, snr=2.5)
+    probe = Block(96, 8, g96, rng)
+    w.soft_burst(probe, e_for_cols(96, 8, 12, rng), 8, combine, 3, snr=2.5)
+    probe = Block(48, 8, g48, rng)
+    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 4, modes=mixed(probe.ncw),
+                 snr=2.5)
+    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 4, modes=mixed(probe.ncw),
+                 snr=2.5)
+
+    # A drop bit set before the second load: decoded from the sum, written
+    # nowhere, as the next combine shows
+    w.soft_burst(blk, e_for_cols(96, 10, 18, rng), 8, combine, 0, DROP_LOAD_BEFORE, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(96, 10, 16, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+
+    # Reset with valid entries, then combines
+    w.soft_burst(blk, e_for_cols(96, 10, 18, rng), 8, combine, 0, RESET_IDLE,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(96, 10, 14, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -162,11 +391,19 @@ def main():
     parser.add_argument("--out", default=os.environ.get("SSN_RUN_DIR", "."))
     parser.add_argument("--filler", action="store_true",
                         help="the layer sweep, then codewords whose checks oppose their filler bits")
+    parser.add_argument("--soft", action="store_true",
+                        help="stores and combines on the soft buffer instead of the layer sweep")
+    parser.add_argument("--entries", type=int, default=8, help="soft-buffer entries of the build")
     opts = parser.parse_args()
     rng = np.random.default_rng(opts.seed)
     lanes = opts.lanes
-    w = Writer(lanes, opts.llr_w, rng)
+    w = Writer(lanes, opts.llr_w, rng, opts.entries)
     group96 = lanes // 96
+
+    if opts.soft:
+        soft_bursts(w, rng)
+        w.write(pathlib.Path(opts.out))
+        return
 
     # Every layer count at Z = 96, one burst each; the 42-layer cases include a
     # stream that ends exactly at Ncb and one that wraps

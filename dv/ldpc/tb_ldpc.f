@@ -8,3 +8,4 @@ tb_ldpc_l96.sv
 tb_ldpc_l384.sv
 tb_ldpc_llr5.sv
 tb_ldpc_llr7.sv
+tb_ldpc_soft0.sv

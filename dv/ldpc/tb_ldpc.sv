@@ -1,7 +1,8 @@
 // Decoder testbench against the reference model and the schedule model
 module tb_ldpc #(
     parameter int unsigned LANES = 384,
-    parameter int unsigned LLR_W = 6
+    parameter int unsigned LLR_W = 6,
+    parameter int unsigned SOFT_ENTRIES = 8
 );
   import ssn_pkg::*;
 
@@ -11,6 +12,16 @@ module tb_ldpc #(
   localparam int KILL_OUTPUT = 3;
   localparam int RESET_DECODE = 4;
   localparam int TIMED = 5;
+  // Soft-buffer events at group kill_arg: a kill or a drop bit after the
+  // previous load has ended, a kill while the load waits on the pool port, a
+  // reset with the decoder idle before the burst
+  localparam int KILL_LOAD_BEFORE = 6;
+  localparam int KILL_LOAD_DURING = 7;
+  localparam int DROP_LOAD_BEFORE = 8;
+  localparam int RESET_IDLE = 9;
+  localparam int LOAD_SETTLE = 16;
+  localparam int LOAD_HOLD = 24;
+  localparam int ANY = -1;
   localparam int KILL_SLACK = 3;
   localparam int CYCLE_BUDGET = 400;
 
@@ -23,6 +34,10 @@ module tb_ldpc #(
     int ncw;
     int kill;
     int kill_arg;
+    int soft_mode;
+    int sbuf;
+    int flags_in;
+    int fullrate;
     int first_group;
     int groups;
   } burst_s;
@@ -47,6 +62,8 @@ module tb_ldpc #(
     int last_cw;
     int iters;
     int conv;
+    int combined;
+    int mismatch;
     logic [LANES-1:0] bits;
   } item_s;
 
@@ -76,10 +93,12 @@ module tb_ldpc #(
   ssn_hard_t out_beat;
   logic [LANES-1:0] out_bits;
   logic [SEQ_N-1:0] kill;
+  logic [SEQ_N-1:0] drop;
 
   ssn_ldpc #(
-      .LANES(LANES),
-      .LLR_W(LLR_W)
+      .LANES       (LANES),
+      .LLR_W       (LLR_W),
+      .SOFT_ENTRIES(SOFT_ENTRIES)
   ) dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -96,7 +115,8 @@ module tb_ldpc #(
       .ldpc_out_ready_i       (out_ready),
       .ldpc_out_beat_o        (out_beat),
       .ldpc_out_bits_o        (out_bits),
-      .ctl_kill_i             (kill)
+      .ctl_kill_i             (kill),
+      .ctl_drop_i             (drop)
   );
 
   string data_dir;
@@ -134,6 +154,15 @@ module tb_ldpc #(
   longint timed_start = -1;
   longint timed_core_start;
   bit ports_full_rate = 0;
+  int expected_layers = 39;
+  int expect_42 = 1;
+  int hold_armed = 0;
+  int hold_first;
+  int hold_cols;
+  int hold_seq;
+  int hold_burst;
+  int hold_left = 0;
+  int holds_done = 0;
 
   task automatic fail(string msg);
     errors++;
@@ -155,11 +184,13 @@ module tb_ldpc #(
     forever begin
       code = $fscanf(fd, "%s", tag);
       if (code != 1 || tag == "E") break;
-      if (tag == "B") begin
+      if (tag == "L") begin
+        code = $fscanf(fd, "%d %d", expected_layers, expect_42);
+      end else if (tag == "B") begin
         burst_s b;
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d",
             b.seq,
             b.z_code,
             b.kb,
@@ -167,8 +198,20 @@ module tb_ldpc #(
             b.iters,
             b.ncw,
             b.kill,
-            b.kill_arg
+            b.kill_arg,
+            b.soft_mode,
+            b.sbuf,
+            b.flags_in,
+            b.fullrate
         );
+        if (code != 12) $fatal(1, "short burst line in stim.txt");
+        if (b.soft_mode != 0) begin
+          int per_group;
+          per_group = LANES / lift_size(lift_e'(b.z_code));
+          if (b.sbuf + (b.ncw + per_group - 1) / per_group > SOFT_ENTRIES)
+            $fatal(1, "burst %0d names entries beyond the %0d of this build", bursts.size(),
+                   SOFT_ENTRIES);
+        end
         b.first_group = groups.size();
         b.groups = 0;
         bursts.push_back(b);
@@ -216,6 +259,8 @@ module tb_ldpc #(
     ctx.desc.ncw = NCW_W'(b.ncw);
     ctx.desc.slot = SLOT_W'(1000 + index);
     ctx.desc.qam = QAM_4;
+    ctx.desc.soft_mode = soft_e'(b.soft_mode);
+    ctx.desc.sbuf = SBUF_W'(b.sbuf);
     ctx.cfo = CFO_W'(index * 37);
     ctx.noise = NOISE_W'(index * 11);
     return ctx;
@@ -232,6 +277,8 @@ module tb_ldpc #(
     int conv;
     int index;
     int it_max;
+    int combined;
+    int mismatch;
     logic [LANES-1:0] value;
     fd = $fopen({data_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "no expect.txt");
@@ -242,10 +289,14 @@ module tb_ldpc #(
       if (code != 1 || tag == "E") break;
       if (tag == "H") begin
         code = $fscanf(fd, "%d", seq);
-        if (index >= 0) expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, '0});
         index++;
         it_max = 0;
-        expected.push_back('{BEAT_HDR, index, 0, 0, 0, 0, 0, 0, '0});
+        expected.push_back('{BEAT_HDR, index, 0, 0, 0, 0, 0, 0, 0, 0, '0});
+        continue;
+      end
+      if (tag == "F") begin
+        code = $fscanf(fd, "%d %d %d", seq, combined, mismatch);
+        expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, combined, mismatch, '0});
         continue;
       end
       code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
@@ -262,12 +313,13 @@ module tb_ldpc #(
             int'(cw == bursts[index].ncw - 1),
             count,
             conv,
+            0,
+            0,
             value
         };
         expected.push_back(it);
       end
     end
-    if (index >= 0) expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, '0});
     $fclose(fd);
   endtask
 
@@ -288,14 +340,40 @@ module tb_ldpc #(
     rst_n = 1'b1;
   endtask
 
+  // Kill or drop bit of a burst between two of its loads
+  task automatic load_event(int bi);
+    burst_s b;
+    b = bursts[bi];
+    if (b.kill == DROP_LOAD_BEFORE) begin
+      drop[b.seq] = 1'b1;
+    end else begin
+      kill[b.seq]  = 1'b1;
+      kill_set[bi] = 1;
+    end
+    repeat (4) @(negedge clk);
+  endtask
+
   task automatic drive();
     foreach (bursts[bi]) begin
       burst_s b;
       ssn_group_t beat;
+      longint previous_claim;
       b = bursts[bi];
-      if (b.kill == RESET_DECODE || b.kill == TIMED) begin
+      if (b.kill == RESET_DECODE || b.kill == TIMED || b.kill == RESET_IDLE) begin
         wait (expected.size() == 0 || expected[0].burst == bi);
         @(negedge clk);
+      end
+      if (b.kill == RESET_IDLE) begin
+        wait (pool_used == 0);
+        repeat (LOAD_SETTLE) @(negedge clk);
+        pulse_reset();
+      end
+      if (b.kill != TIMED && timed_burst < 0) begin
+        ports_full_rate = b.fullrate != 0;
+        if (ports_full_rate) begin
+          rd_ready_pct  = 100;
+          out_ready_pct = 100;
+        end
       end
       if (b.kill == TIMED) begin
         timed_burst = bi;
@@ -313,10 +391,17 @@ module tb_ldpc #(
         kill[b.seq]  = 1'b1;
         kill_set[bi] = 1;
       end
+      previous_claim = claimed_total;
       for (int gi = 0; gi < b.groups; gi++) begin
         group_s g;
         longint claim_end;
         g = groups[b.first_group+gi];
+        if ((b.kill == KILL_LOAD_BEFORE || b.kill == DROP_LOAD_BEFORE) && gi == b.kill_arg) begin
+          // The earlier load has read its columns; give its write-back time to end
+          wait (freed_total >= previous_claim);
+          repeat (LOAD_SETTLE) @(negedge clk);
+          load_event(bi);
+        end
         wait (POOL_COLS - pool_used >= g.stored);
         @(negedge clk);
         for (int t = 0; t < g.stored; t++) begin
@@ -334,10 +419,18 @@ module tb_ldpc #(
         beat.wrapped = g.wrapped[0];
         beat.layers = LAYER_W'(g.layers);
         beat.last_group = g.last[0];
+        if (b.kill == KILL_LOAD_DURING && gi == b.kill_arg) begin
+          hold_first = pool_head;
+          hold_cols  = g.stored;
+          hold_seq   = b.seq;
+          hold_burst = bi;
+          hold_armed = 1;
+        end
         pool_head = (pool_head + g.stored) % POOL_COLS;
         pool_used += g.stored;
         claimed_total += g.stored;
         claim_end = claimed_total;
+        previous_claim = claim_end;
         send(beat);
         if ((b.kill == KILL_DECODE || b.kill == RESET_DECODE) && gi == (b.groups > 1 ? 1 : 0)) begin
           wait (freed_total == claim_end);
@@ -363,6 +456,7 @@ module tb_ldpc #(
       beat = '0;
       beat.kind = BEAT_TRL;
       beat.burst = burst_ctx[bi];
+      beat.burst.flags = ssn_flags_t'(b.flags_in);
       send(beat);
     end
     driver_done = 1;
@@ -382,9 +476,20 @@ module tb_ldpc #(
     end
     rd_stage2_valid = rd_stage1_valid;
     rd_stage2_col = rd_stage1_col;
-    rd_ready = rst_n && (($urandom % 100) < rd_ready_pct);
+    rd_ready = rst_n && (($urandom % 100) < rd_ready_pct) && hold_left == 0;
+    if (hold_left > 0) hold_left--;
     rd_stage1_valid = rd_valid && rd_ready && rst_n;
     rd_stage1_col = int'(rd_col);
+    // The first column read of the chosen group stops the port, and the kill
+    // comes while the rest of that load waits
+    if (hold_armed && rd_stage1_valid && (rd_stage1_col - hold_first + POOL_COLS) % POOL_COLS <
+        hold_cols) begin
+      hold_armed = 0;
+      hold_left = LOAD_HOLD;
+      holds_done++;
+      kill[hold_seq] = 1'b1;
+      kill_set[hold_burst] = 1;
+    end
     if (!rst_n) begin
       rd_stage1_valid = 1'b0;
       rd_stage2_valid = 1'b0;
@@ -436,6 +541,19 @@ module tb_ldpc #(
           if (it.kind == BEAT_TRL && !kill_set.exists(it.burst)) ctx.iters_max = ITER_W'(it.iters);
           if (it.kind == BEAT_TRL && kill_set.exists(it.burst))
             ctx.iters_max = out_beat.burst.iters_max;
+          if (it.kind == BEAT_TRL) begin
+            ctx.flags = ssn_flags_t'(bursts[it.burst].flags_in);
+            ctx.flags.combined = it.combined == ANY ? out_beat.burst.flags.combined :
+                ctx.flags.combined | it.combined[0];
+            ctx.flags.soft_mismatch = it.mismatch == ANY ? out_beat.burst.flags.soft_mismatch :
+                ctx.flags.soft_mismatch | it.mismatch[0];
+            check(out_beat.burst.flags == ctx.flags, $sformatf(
+                  "trailer flags %b, expected %b (burst %0d)",
+                  out_beat.burst.flags,
+                  ctx.flags,
+                  it.burst
+                  ));
+          end
           check(out_beat.burst == ctx, $sformatf(
                 "burst context of beat kind %0d, burst %0d", it.kind, it.burst));
           if (it.kind == BEAT_DATA) begin
@@ -474,6 +592,7 @@ module tb_ldpc #(
           end
           if (it.kind == BEAT_TRL) begin
             kill[bursts[it.burst].seq] = 1'b0;
+            drop[bursts[it.burst].seq] = 1'b0;
             trl_seen++;
           end
         end
@@ -555,6 +674,7 @@ module tb_ldpc #(
     deint_valid = 1'b0;
     deint_beat = '0;
     kill = '0;
+    drop = '0;
     rd_ready = 1'b0;
     out_ready = 1'b0;
     load_files();
@@ -578,8 +698,15 @@ module tb_ldpc #(
         $display("%6d  %5d", l, worst_cycles[l]);
       end
     end
-    check(seen_layers == 39, $sformatf("only %0d layer counts decoded", seen_layers));
-    check(worst_cycles[42] > 0, "no 42-layer iteration measured");
+    check(seen_layers >= expected_layers, $sformatf(
+          "%0d layer counts decoded, expected %0d", seen_layers, expected_layers));
+    if (expect_42) check(worst_cycles[42] > 0, "no 42-layer iteration measured");
+    begin
+      int holds;
+      holds = 0;
+      foreach (bursts[i]) if (bursts[i].kill == KILL_LOAD_DURING) holds++;
+      check(holds_done == holds, $sformatf("%0d of %0d loads stopped for a kill", holds_done, holds));
+    end
     begin
       int timed_bursts = 0;
       foreach (bursts[i]) if (bursts[i].kill == TIMED) timed_bursts++;
