@@ -1586,7 +1586,8 @@ Tiers and simulators of the other tests:
    * - CI, as scripts
      - ``model_ldpc``, ``model_chain``, ``model_scenarios``,
        ``model_snr_accuracy``, ``model_snr_scenario``, ``model_snr_spread``,
-       ``ldpc_table``, ``deint_pool_budget`` and ``regs_header``
+       ``ldpc_table``, ``ldpc_soft_model``, ``deint_pool_budget`` and
+       ``regs_header``
    * - CI, both simulators
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
        ``top_ctl_full``
@@ -1616,7 +1617,9 @@ Tiers and simulators of the other tests:
        same way, because their Verilator runs add no coverage (see
        `Verilator runs in CI`_). ``dec_three_groups`` runs in the simulator
        alone as well, to keep CI short (about 100 CPU seconds with its
-       generator, 120 in Verilator).
+       generator, 120 in Verilator). ``ldpc_soft_l384`` runs in the
+       simulator alone like ``ldpc_l384``, and ``ldpc_soft0`` too, because its
+       build without soft buffer would need a Verilator build of its own.
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,

@@ -447,6 +447,16 @@ cycles or more at 42 layers.
        and 9 (Z = 96 and 48) that the generator keeps only where the model
        sends a check message larger than the filler's channel-LLR level
        against a filler bit
+   * - ``ldpc_soft_l96``, ``ldpc_soft_l384``
+     - ``LANES`` = 96 and 384, 8 soft-buffer entries
+     - Stores and combines (below)
+   * - ``ldpc_soft0``
+     - ``LANES`` = 96, no soft buffer
+     - The ``ldpc_l96`` content, whose bursts name entries with soft off
+   * - ``ldpc_soft_model``
+     - none
+     - The entry model against hand-worked LLRs and a scalar reading of the
+       rules, and two noisy transmissions that each fail and decode combined
    * - ``ldpc_table``
      - none
      - Reruns the schedule search, compares it with the committed table and
@@ -486,6 +496,43 @@ release's.
 
 The cycles per iteration at 42 layers are 353 at ``LLR_W`` = 5, 6 and 7, as
 measured by ``ldpc_llr5``, ``ldpc_l96`` and ``ldpc_llr7``.
+
+With ``--soft`` the generator keeps the entries with the soft-buffer model
+(``dv/model/ssn_model/soft.py``) and writes each group's own LLRs into the
+pool, and the expected hard decisions, iteration counts and trailer flags
+come from the decoder input that the model combines. Each sequence runs in
+burst order:
+
+* a combine into an entry never stored, then a combine of the same codeword
+  into what that wrote
+* a store and three combines at Z = 96 and ``kb`` = 10, with fewer columns
+  than held, a wrapped stream and a count in between
+* at Z = 48 and ``kb`` = 9, a short store into entries that held a wrapped
+  record of another block, then a longer combine that must read the old
+  columns as 0
+* store and two combines back to back on one entry with the ports at full
+  rate and one iteration, at ``kb`` = 6 with E = 8·Z, then with 11 and 13
+  columns
+* a burst with soft off between a store and its combine, naming the entry
+* three-group bursts: a combine killed after its first load, a store killed
+  there (its header clears the other two entries), and a combine killed
+  while its second load waits on the pool port, each followed by a combine
+* a store whose header comes while the burst before it still loads the
+  first entry of its range, killed before its own loads
+* combines into records of another ``kb``, another Z and another codeword
+  count
+* a drop bit set after the first load of a combine, then a combine that
+  shows the entry unchanged
+* reset with valid entries, then two combines
+
+The testbench sets the kill or drop bit 16 cycles after the previous group's
+columns are freed and sends the next group 4 cycles later, so the outcome does
+not hang on the cycle of the kill. For a kill during a load it stops the pool
+read port after the group's first column read for 24 cycles and sets the kill
+bit. A killed burst's trailer may show ``combined`` and ``soft_mismatch``
+either way, because units pass a killed burst's trailer with its flags
+unchanged; every other trailer must carry the model's flags ORed into the
+ones it came in with (a drop burst's trailer comes in with ``drop``).
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
