@@ -513,7 +513,8 @@ burst order:
 * store and two combines back to back on one entry with the ports at full
   rate and one iteration, at ``kb`` = 6 with E = 8·Z, then with 11 and 13
   columns
-* a burst with soft off between a store and its combine, naming the entry
+* a burst with soft off and its drop bit set between a store and its
+  combine, naming the entry
 * three-group bursts: a combine killed after its first load, a store killed
   there (its header clears the other two entries), and a combine killed
   while its second load waits on the pool port, each followed by a combine

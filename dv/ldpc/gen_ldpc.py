@@ -329,10 +329,12 @@ def soft_bursts(w, rng):
         w.soft_burst(blk, e_for_cols(96, 9, cols, rng), 1, mode, last - 1,
                      modes=["random"] * blk.ncw, fullrate=1)
 
-    # A burst with soft off between a store and its combine leaves the entry alone
+    # A burst with soft off between a store and its combine leaves the entry
+    # alone, and so does its drop bit
     blk = Block(96, 6, g96, rng)
     w.soft_burst(blk, e_for_cols(96, 6, 15, rng), 8, store, 5, snr=1.0)
-    w.soft_burst(blk, e_for_cols(96, 6, 20, rng), 8, off, 5, modes=["random"] * blk.ncw)
+    w.soft_burst(blk, e_for_cols(96, 6, 20, rng), 8, off, 5, DROP_LOAD_BEFORE, 0,
+                 modes=["random"] * blk.ncw)
     w.soft_burst(blk, e_for_cols(96, 6, 18, rng), 8, combine, 5, snr=1.0)
 
     # Kills around the loads of a three-group burst, kb = 8: a combine killed
