@@ -513,15 +513,16 @@ burst order:
 * store and two combines back to back on one entry with the ports at full
   rate and one iteration, at ``kb`` = 6 with E = 8·Z, then with 11 and 13
   columns
-* a burst with soft off and its drop bit set between a store and its
-  combine, naming the entry
+* two bursts with soft off between a store and its combine, naming the
+  entry, the second with its drop bit set
 * three-group bursts: a combine killed after its first load, a store killed
   there (its header clears the other two entries), and a combine killed
   while its second load waits on the pool port, each followed by a combine
 * a store whose header comes while the burst before it still loads the
   first entry of its range, killed before its own loads
-* combines into records of another ``kb``, another Z and another codeword
-  count
+* combines into records that differ from the group in ``kb`` alone, in Z
+  alone and in the codeword count alone, then a combine into what the last
+  one stored
 * a drop bit set after the first load of a combine, then a combine that
   shows the entry unchanged
 * reset with valid entries, then two combines

@@ -333,7 +333,8 @@ def soft_bursts(w, rng):
     # alone, and so does its drop bit
     blk = Block(96, 6, g96, rng)
     w.soft_burst(blk, e_for_cols(96, 6, 15, rng), 8, store, 5, snr=1.0)
-    w.soft_burst(blk, e_for_cols(96, 6, 20, rng), 8, off, 5, DROP_LOAD_BEFORE, 0,
+    w.soft_burst(blk, e_for_cols(96, 6, 20, rng), 8, off, 5, modes=["random"] * blk.ncw)
+    w.soft_burst(blk, e_for_cols(96, 6, 17, rng), 8, off, 5, DROP_LOAD_BEFORE, 0,
                  modes=["random"] * blk.ncw)
     w.soft_burst(blk, e_for_cols(96, 6, 18, rng), 8, combine, 5, snr=1.0)
 
@@ -362,16 +363,21 @@ def soft_bursts(w, rng):
     w.soft_burst(other, e_for_cols(96, 8, 20, rng), 8, store, 1, KILL_LOAD_BEFORE, 0, fullrate=1)
     w.soft_burst(blk, e_for_cols(96, 10, 22, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
 
-    # Combines into records of another kb, another z and another codeword count
-    probe = Block(48, 8, g48, rng)
-    w.soft_burst(probe, e_for_cols(48, 8, 12, rng), 8, combine, 3, snr=2.5)
-    probe = Block(96, 8, g96, rng)
-    w.soft_burst(probe, e_for_cols(96, 8, 12, rng), 8, combine, 3, snr=2.5)
-    probe = Block(48, 8, g48, rng)
-    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 4, modes=mixed(probe.ncw),
-                 snr=2.5)
-    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 4, modes=mixed(probe.ncw),
-                 snr=2.5)
+    # Combines into records that differ from the group in kb alone, in z alone
+    # and in the codeword count alone, the last followed by a combine into
+    # what it stored
+    def differs(entry, z, kb, count):
+        record = w.soft.records[entry]
+        assert record.valid and [record.z != z, record.kb != kb, record.count != count].count(True) == 1
+
+    differs(3, 48, 8, g48)
+    w.soft_burst(Block(48, 8, g48, rng), e_for_cols(48, 8, 12, rng), 8, combine, 3, snr=2.5)
+    differs(4, 96, 8, 1)
+    w.soft_burst(Block(96, 8, 1, rng), e_for_cols(96, 8, 12, rng), 8, combine, 4, snr=2.5)
+    differs(6, 48, 8, 1)
+    probe = Block(48, 8, 1, rng)
+    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 6, modes=["random"])
+    w.soft_burst(probe, e_for_cols(48, 8, 13, rng), 8, combine, 6, modes=["random"])
 
     # A drop bit set before the second load: decoded from the sum, written
     # nowhere, as the next combine shows
