@@ -1617,9 +1617,10 @@ Tiers and simulators of the other tests:
        same way, because their Verilator runs add no coverage (see
        `Verilator runs in CI`_). ``dec_three_groups`` runs in the simulator
        alone as well, to keep CI short (about 100 CPU seconds with its
-       generator, 120 in Verilator). ``ldpc_soft_l384`` runs in the
-       simulator alone like ``ldpc_l384``, and ``ldpc_soft0`` too, because its
-       build without soft buffer would need a Verilator build of its own.
+       generator, 120 in Verilator). ``ldpc_soft_l384`` and
+       ``ldpc_soft_llr5`` run in the simulator alone like ``ldpc_l384`` and
+       ``ldpc_llr5``, and ``ldpc_soft0`` too, because its build without soft
+       buffer would need a Verilator build of its own.
    * - Long, both simulators
      - Each corner case alone (``top_window_end``, ``top_cfo_pos``,
        ``top_cfo_neg``, ``top_fade``, ``top_doppler_sfo``), ``top_n512``,

@@ -447,8 +447,9 @@ cycles or more at 42 layers.
        and 9 (Z = 96 and 48) that the generator keeps only where the model
        sends a check message larger than the filler's channel-LLR level
        against a filler bit
-   * - ``ldpc_soft_l96``, ``ldpc_soft_l384``
-     - ``LANES`` = 96 and 384, 8 soft-buffer entries
+   * - ``ldpc_soft_l96``, ``ldpc_soft_l384``, ``ldpc_soft_llr5``
+     - ``LANES`` = 96 and 384, ``LLR_W`` = 6, and 96 lanes at ``LLR_W`` = 5,
+       8 soft-buffer entries
      - Stores and combines (below)
    * - ``ldpc_soft0``
      - ``LANES`` = 96, no soft buffer
