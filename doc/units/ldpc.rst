@@ -527,15 +527,30 @@ burst order:
 * a drop bit set after the first load of a combine, then a combine that
   shows the entry unchanged
 * reset with valid entries, then two combines
+* a kill two cycles after the columns of a load are freed, behind a short
+  store on the same entry at full rate, then a combine that may find the
+  entry either as the load wrote it or not valid, and a store
+* 30 random transmissions of a few blocks over overlapping entry ranges, at
+  every lifting size the build has, with random column counts, wrapped
+  streams, caps, random LLRs, full-rate ports and the events above
 
-The testbench sets the kill or drop bit 16 cycles after the previous group's
-columns are freed and sends the next group 4 cycles later, so the outcome does
-not hang on the cycle of the kill. For a kill during a load it stops the pool
-read port after the group's first column read for 24 cycles and sets the kill
-bit. A killed burst's trailer may show ``combined`` and ``soft_mismatch``
-either way, because units pass a killed burst's trailer with its flags
-unchanged; every other trailer must carry the model's flags ORed into the
-ones it came in with (a drop burst's trailer comes in with ``drop``).
+The next group is sent only after a kill or drop bit, so no group of the
+burst starts its load before it. A kill between two groups comes 400 cycles
+after the earlier group's columns are freed, which we take as long enough
+for that load to end (the decoder's loads behind a full-rate store were seen
+to end up to 34 cycles after the free), so its entry must keep what it
+wrote. A kill that comes two cycles after the free
+may meet the write-back, and the specification leaves the entry either as
+the load wrote it or not valid. The testbench then takes the next burst on
+that entry from whichever of the two expected outcomes its first differing
+beat matches, and logs the choice. A drop bit comes two cycles after the
+free, and the load before it must write back in full all the same. For a kill
+during a load the testbench stops the pool read port after the group's first
+column read for 24 cycles and sets the kill bit. A killed burst's trailer
+may show ``combined`` and ``soft_mismatch`` either way when soft is on,
+because units pass a killed burst's trailer with its flags unchanged. Every
+other trailer must carry the model's flags ORed into the ones it came in
+with (a drop burst's trailer comes in with ``drop``).
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the

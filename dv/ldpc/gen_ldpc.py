@@ -2,6 +2,7 @@
 """Decoder testbench stimulus, model results and iteration-end cycles."""
 
 import argparse
+import copy
 import os
 import pathlib
 import sys
@@ -18,11 +19,11 @@ import gen_ssn_ldpc_table as table  # noqa: E402
 
 Z_CODE = {48: 0, 96: 1, 192: 2, 384: 3}
 KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE, TIMED = range(6)
-# Soft-buffer events around group kill_arg of a burst: a kill after the
-# previous load ended, a kill while its load waits on the pool port, a drop
-# bit set after the previous load ended, and a reset with the decoder idle
-# before the burst
-KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE = range(6, 10)
+# Soft-buffer events around group kill_arg of a burst: a kill long after the
+# previous load's columns were freed, a kill while its load waits on the pool
+# port, a drop bit and a kill right after the previous load's columns were
+# freed, and a reset with the decoder idle before the burst
+KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE, KILL_LOAD_END = range(6, 11)
 DROP_FLAG = 1 << 5
 ANY = -1
 
@@ -133,6 +134,8 @@ class Writer:
         self.layers = set()
         self.entries = entries
         self.soft = soft.SoftBuffer(entries, lanes, llr_w) if entries else None
+        self.doubt = None
+        self.settle = None
 
     def header(self, z, kb, e, iters, ncw, kill, kill_arg, mode=soft.OFF, sbuf=None, flags_in=0,
                fullrate=0):
@@ -154,15 +157,23 @@ class Writer:
         for t in range(stored):
             self.stim.append(" ".join(str(int(v)) for v in pool[t]))
 
-    def results(self, seq, kb, words, combined=0, mismatch=0):
-        """Expected beats: hard decisions per codeword, then the trailer's soft flags."""
+    def results(self, seq, kb, words, combined=0, mismatch=0, other=None):
+        """Expected beats: hard decisions per codeword, then the trailer's soft flags.
+
+        other holds the words and flags of a second outcome that the testbench
+        accepts instead, chosen by the burst's first data beat.
+        """
         self.expect.append(f"H {seq}")
-        for i, (info, count, conv) in enumerate(words):
-            self.expect.append(f"W {seq} {i} {count} {int(conv)}")
-            for c in range(kb):
-                value = int("".join(str(int(b)) for b in info[c][::-1]), 2)
-                self.expect.append(f"{value:x}")
-        self.expect.append(f"F {seq} {combined} {mismatch}")
+        tags = [("W", "F", words, combined, mismatch)]
+        if other:
+            tags.append(("V", "Y") + other)
+        for word_tag, flag_tag, burst_words, burst_combined, burst_mismatch in tags:
+            for i, (info, count, conv) in enumerate(burst_words):
+                self.expect.append(f"{word_tag} {seq} {i} {count} {int(conv)}")
+                for c in range(kb):
+                    value = int("".join(str(int(b)) for b in info[c][::-1]), 2)
+                    self.expect.append(f"{value:x}")
+            self.expect.append(f"{flag_tag} {seq} {burst_combined} {burst_mismatch}")
 
     def burst(self, z, kb, e, iters, ncw, kill=KILL_NONE, kill_arg=0, modes=None, snr=None,
               sent_groups=None, empty_groups=0):
@@ -212,6 +223,7 @@ class Writer:
         assert stored == soft.stored_columns(z, kb, e)
         layers = ldpc.layers_run(z, kb, e)
         sizes = soft.group_sizes(ncw, z, self.lanes)
+        entries = range(sbuf, sbuf + len(sizes))
         if mode != soft.OFF:
             assert sbuf + len(sizes) <= self.entries, "burst beyond the soft buffer"
         flags_in = DROP_FLAG if kill == DROP_LOAD_BEFORE else 0
@@ -219,47 +231,76 @@ class Writer:
         modes = modes or ["noise"] * ncw
         snrs = [snr if snr is not None else float(self.rng.uniform(1.5, 3.0)) for _ in range(ncw)]
         apps = block.receive(e, self.llr_w, self.rng, modes, snrs)
-        own = [soft.own_llrs(app, z, kb, e) for app in apps]
-
+        own = [np.stack([soft.own_llrs(app, z, kb, e) for app in apps[base:base + size]])
+               for base, size in zip(np.cumsum([0] + sizes[:-1]), sizes)]
         if kill == RESET_IDLE:
             self.soft.reset()
-        self.soft.header(mode, sbuf, z, ncw)
-        flags = soft.BurstFlags()
-        words = []
-        base = 0
-        for gi, size in enumerate(sizes):
-            x = np.stack(own[base:base + size])
-            entry = sbuf + gi
-            cut = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING) and gi >= kill_arg
-            if kill == KILL_LOAD_DURING and gi == kill_arg:
-                self.soft.cut(entry)
-            if cut:
-                # never decoded in full: any beat that leaves is checked against x
-                y = x
+
+        # A kill right after a load's last column leaves the entry either not
+        # valid or as the load wrote it. A burst that loads it then has two
+        # outcomes, and only a store header over it settles the model again.
+        other = None
+        if self.doubt is not None and mode != soft.OFF and self.doubt in entries:
+            if mode == soft.STORE:
+                self.doubt = None
             else:
-                drop = kill == DROP_LOAD_BEFORE and gi >= kill_arg
-                load = self.soft.load(mode, entry, z, kb, x, drop)
-                flags.add(load)
-                y = load.y
-            app = np.stack([soft.decoder_input(v, z, kb, self.llr_w) for v in y])
-            hard, count, conv = ldpc.decode_fixed(app, z, kb, layers, iters, self.llr_w)
-            for i in range(size):
-                words.append((hard[i, :kb * z].reshape(kb, z), int(count[i]), bool(conv[i])))
-            self.group(size, base, stored, wrapped, layers, int(gi == len(sizes) - 1), x, z)
-            base += size
+                alternative = copy.deepcopy(self.soft)
+                alternative.cut(self.doubt)
+                other = self.transmit(alternative, own, mode, sbuf, z, kb, ncw, layers, iters,
+                                      kill, kill_arg)[:3]
+                self.settle = self.doubt
+                self.doubt = None
+        elif self.settle is not None and mode != soft.OFF and self.settle in entries:
+            assert mode == soft.STORE, "only a store settles an entry with two outcomes"
+            self.settle = None
+        words, combined, mismatch = self.transmit(self.soft, own, mode, sbuf, z, kb, ncw, layers,
+                                                  iters, kill, kill_arg)
+        if kill == KILL_LOAD_END and mode != soft.OFF:
+            assert self.doubt is None and self.settle is None and kill_arg > 0
+            self.doubt = sbuf + kill_arg - 1
+
+        for gi, size in enumerate(sizes):
+            self.group(size, sum(sizes[:gi]), stored, wrapped, layers, int(gi == len(sizes) - 1),
+                       own[gi], z)
         self.stim.append("T")
-        killed = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING)
-        # Units pass a killed burst's trailer with its flags unchanged, and a
-        # combine flag may be due all the same, so a killed burst may show either
-        combined = ANY if killed else int(flags.combined)
-        mismatch = ANY if killed else int(flags.mismatch)
-        self.results(seq, kb, words, combined, mismatch)
-        if not killed:
+        self.results(seq, kb, words, combined, mismatch, other)
+        if kill not in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END):
             self.layers.add(layers)
         self.summary.append((z, kb, e, layers, ncw, [w[1] for w in words],
                              [int(w[2]) for w in words], kill))
         tag = {soft.OFF: "off", soft.STORE: "store", soft.COMBINE: "combine"}[mode]
-        print(f"  soft {tag} sbuf={sbuf} S={stored} combined={combined} mismatch={mismatch}")
+        print(f"  soft {tag} sbuf={sbuf} S={stored} combined={combined} mismatch={mismatch}"
+              + (" or other outcome" if other else ""))
+
+    def transmit(self, buffer, own, mode, sbuf, z, kb, ncw, layers, iters, kill, kill_arg):
+        """Loads and decodes of one burst on a soft buffer: words and trailer flags."""
+        buffer.header(mode, sbuf, z, ncw)
+        flags = soft.BurstFlags()
+        words = []
+        killed = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END)
+        for gi, x in enumerate(own):
+            entry = sbuf + gi
+            if kill == KILL_LOAD_DURING and gi == kill_arg and mode != soft.OFF:
+                buffer.cut(entry)
+            if killed and gi >= kill_arg:
+                # never decoded in full: any beat that leaves is checked against x
+                y = x
+            else:
+                drop = kill == DROP_LOAD_BEFORE and gi >= kill_arg
+                load = buffer.load(mode, entry, z, kb, x, drop)
+                flags.add(load)
+                y = load.y
+            app = np.stack([soft.decoder_input(v, z, kb, self.llr_w) for v in y])
+            hard, count, conv = ldpc.decode_fixed(app, z, kb, layers, iters, self.llr_w)
+            for i in range(len(x)):
+                words.append((hard[i, :kb * z].reshape(kb, z), int(count[i]), bool(conv[i])))
+        # Units pass a killed burst's trailer with its flags unchanged, and a
+        # combine flag may be due all the same, so a killed burst with soft on
+        # may show either
+        either = killed and mode != soft.OFF
+        combined = ANY if either else int(flags.combined)
+        mismatch = ANY if either else int(flags.mismatch)
+        return words, combined, mismatch
 
     def write(self, folder):
         # layer counts that the run must decode, and whether 42 is among them
@@ -390,6 +431,59 @@ def soft_bursts(w, rng):
                  modes=mixed(blk.ncw), snr=2.5)
     w.soft_burst(blk, e_for_cols(96, 10, 14, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
 
+    # A kill two cycles after a load's columns are freed, behind a short
+    # store on the same entry at full rate: the next combine finds the entry
+    # either as the load wrote it or not valid, and a store settles it
+    short = Block(48, 6, g48, rng)
+    w.soft_burst(short, e_for_cols(48, 6, 17, rng), 1, store, 0, modes=["random"] * short.ncw,
+                 fullrate=1)
+    blk = Block(48, 9, 2 * g48, rng)
+    w.soft_burst(blk, e_for_cols(48, 9, 40, rng), 6, combine, 0, KILL_LOAD_END, 1, snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 9, 23, rng), 6, combine, 0, modes=mixed(blk.ncw), snr=2.5,
+                 fullrate=1)
+    w.soft_burst(blk, e_for_cols(48, 9, 20, rng), 6, store, 0, snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 9, 25, rng), 6, combine, 0, snr=2.5)
+
+
+def soft_random(w, rng, count):
+    """Random transmissions of a few blocks over overlapping entry ranges, with random events."""
+    lanes = w.lanes
+    sizes = [z for z in ldpc.Z_SET if z <= lanes]
+    blocks = []
+    for _ in range(count):
+        if not blocks or rng.random() < 0.3:
+            z = int(rng.choice(sizes))
+            kb = int(rng.choice(ldpc.KB_SET))
+            per = lanes // z
+            groups = int(rng.integers(1, 4))
+            ncw = int(rng.integers((groups - 1) * per + 1, groups * per + 1))
+            sbuf = int(rng.integers(0, w.entries - groups + 1))
+            blocks.append((Block(z, kb, ncw, rng), sbuf, groups))
+            block, sbuf, groups = blocks[-1]
+            mode = soft.STORE if rng.random() < 0.8 else soft.COMBINE
+        else:
+            block, sbuf, groups = blocks[int(rng.integers(len(blocks)))]
+            mode = int(rng.choice([soft.COMBINE] * 17 + [soft.STORE] * 2 + [soft.OFF]))
+        z, kb = block.z, block.kb
+        n = ldpc.ncb(z, kb)
+        if rng.random() < 0.15 and n < 18432:
+            e = int(rng.integers(n // 8 + 1, min(18432, 3 * n) // 8 + 1)) * 8
+        else:
+            e = e_for_cols(z, kb, int(rng.integers(kb + 2, 40 + kb + 1)), rng)
+        roll = rng.random()
+        kill, kill_arg = KILL_NONE, 0
+        if roll < 0.08:
+            kill, kill_arg = KILL_LOAD_BEFORE, int(rng.integers(groups))
+        elif roll < 0.16:
+            kill, kill_arg = KILL_LOAD_DURING, int(rng.integers(groups))
+        elif roll < 0.26:
+            kill, kill_arg = DROP_LOAD_BEFORE, int(rng.integers(groups))
+        elif roll < 0.30:
+            kill = RESET_IDLE
+        modes = ["random" if rng.random() < 0.3 else "noise" for _ in range(block.ncw)]
+        w.soft_burst(block, e, int(rng.integers(1, 9)), mode, sbuf, kill, kill_arg, modes=modes,
+                     snr=float(rng.uniform(1.0, 3.5)), fullrate=int(rng.random() < 0.3))
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -410,6 +504,7 @@ def main():
 
     if opts.soft:
         soft_bursts(w, rng)
+        soft_random(w, rng, 30)
         w.write(pathlib.Path(opts.out))
         return
 

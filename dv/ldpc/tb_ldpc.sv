@@ -12,14 +12,17 @@ module tb_ldpc #(
   localparam int KILL_OUTPUT = 3;
   localparam int RESET_DECODE = 4;
   localparam int TIMED = 5;
-  // Soft-buffer events at group kill_arg: a kill or a drop bit after the
-  // previous load has ended, a kill while the load waits on the pool port, a
-  // reset with the decoder idle before the burst
+  // Soft-buffer events at group kill_arg: a kill long after the previous
+  // group's columns were freed, a kill while the load waits on the pool port,
+  // a drop bit and a kill right after the previous group's columns were
+  // freed, a reset with the decoder idle before the burst
   localparam int KILL_LOAD_BEFORE = 6;
   localparam int KILL_LOAD_DURING = 7;
   localparam int DROP_LOAD_BEFORE = 8;
   localparam int RESET_IDLE = 9;
-  localparam int LOAD_SETTLE = 16;
+  localparam int KILL_LOAD_END = 10;
+  localparam int LOAD_SETTLE = 400;
+  localparam int LOAD_END = 2;
   localparam int LOAD_HOLD = 24;
   localparam int ANY = -1;
   localparam int KILL_SLACK = 3;
@@ -163,6 +166,13 @@ module tb_ldpc #(
   int hold_burst;
   int hold_left = 0;
   int holds_done = 0;
+  // Second outcome of a burst, by burst, codeword and column, and the
+  // outcome each burst has shown (1 the first, 2 the second)
+  item_s other_items[string];
+  int other_iters[int];
+  int other_combined[int];
+  int other_mismatch[int];
+  int outcome[int];
 
   task automatic fail(string msg);
     errors++;
@@ -297,6 +307,24 @@ module tb_ldpc #(
       if (tag == "F") begin
         code = $fscanf(fd, "%d %d %d", seq, combined, mismatch);
         expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, combined, mismatch, '0});
+        it_max = 0;
+        continue;
+      end
+      if (tag == "Y") begin
+        code = $fscanf(fd, "%d %d %d", seq, combined, mismatch);
+        other_iters[index] = it_max;
+        other_combined[index] = combined;
+        other_mismatch[index] = mismatch;
+        continue;
+      end
+      if (tag == "V") begin
+        code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
+        if (count > it_max) it_max = count;
+        for (int c = 0; c < bursts[index].kb; c++) begin
+          code = $fscanf(fd, "%h", value);
+          other_items[$sformatf("%0d %0d %0d", index, cw, c)] =
+              '{BEAT_DATA, index, cw, c, 0, 0, count, conv, 0, 0, value};
+        end
         continue;
       end
       code = $fscanf(fd, "%d %d %d %d", seq, cw, count, conv);
@@ -396,10 +424,13 @@ module tb_ldpc #(
         group_s g;
         longint claim_end;
         g = groups[b.first_group+gi];
-        if ((b.kill == KILL_LOAD_BEFORE || b.kill == DROP_LOAD_BEFORE) && gi == b.kill_arg) begin
-          // The earlier load has read its columns; give its write-back time to end
+        if ((b.kill == KILL_LOAD_BEFORE || b.kill == DROP_LOAD_BEFORE || b.kill == KILL_LOAD_END) &&
+            gi == b.kill_arg) begin
+          // The earlier load has read its columns. A kill long after that
+          // finds its load ended; a kill or drop bit right after may meet
+          // its write-back.
           wait (freed_total >= previous_claim);
-          repeat (LOAD_SETTLE) @(negedge clk);
+          repeat (b.kill == KILL_LOAD_BEFORE ? LOAD_SETTLE : LOAD_END) @(negedge clk);
           load_event(bi);
         end
         wait (POOL_COLS - pool_used >= g.stored);
@@ -527,6 +558,29 @@ module tb_ldpc #(
           it = expected[0];
         end
         void'(expected.pop_front());
+        if (it.kind == BEAT_DATA && other_iters.exists(it.burst)) begin
+          item_s other;
+          other = other_items[$sformatf("%0d %0d %0d", it.burst, it.cw, it.col)];
+          // The first beat that tells the outcomes apart decides
+          if (!outcome.exists(it.burst) && (other.bits != it.bits || other.iters != it.iters ||
+                                            other.conv != it.conv)) begin
+            outcome[it.burst] = (out_bits != it.bits || out_beat.iters != ITER_W'(it.iters) ||
+                                 out_beat.converged != it.conv[0]) && out_bits == other.bits &&
+                out_beat.iters == ITER_W'(other.iters) && out_beat.converged == other.conv[0] ?
+                2 : 1;
+            $display("burst %0d shows outcome %0d of 2", it.burst, outcome[it.burst]);
+          end
+          if (outcome.exists(it.burst) && outcome[it.burst] == 2) begin
+            it.bits  = other.bits;
+            it.iters = other.iters;
+            it.conv  = other.conv;
+          end
+        end
+        if (it.kind == BEAT_TRL && outcome.exists(it.burst) && outcome[it.burst] == 2) begin
+          it.iters = other_iters[it.burst];
+          it.combined = other_combined[it.burst];
+          it.mismatch = other_mismatch[it.burst];
+        end
         check(out_beat.kind == it.kind, $sformatf(
               "beat kind %0d, expected %0d (burst %0d cw %0d col %0d)",
               out_beat.kind,
