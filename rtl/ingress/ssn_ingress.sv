@@ -21,11 +21,12 @@ module ssn_ingress
     output ssn_iq_t   [NANT-1:0] ingress_sync_sample_o,
     output ssn_time_t            ingress_sync_time_o,
 
-    output ssn_time_t ingress_ctl_time_o,
-    output logic      ingress_ctl_sample_o,
-    output logic      ingress_ctl_overrun_o,
-    output logic      ingress_ctl_skew_o,
-    output logic      ingress_ctl_slot_fault_o,
+    output ssn_time_t             ingress_ctl_time_o,
+    output logic                  ingress_ctl_sample_o,
+    output logic                  ingress_ctl_overrun_o,
+    output logic      [SEQ_W-1:0] ingress_ctl_overrun_seq_o,
+    output logic                  ingress_ctl_skew_o,
+    output logic                  ingress_ctl_slot_fault_o,
 
     input  logic       sync_ingress_valid_i,
     output logic       sync_ingress_ready_o,
@@ -270,19 +271,28 @@ module ssn_ingress
   assign ingress_ctl_slot_fault_o = slot_fault_q;
 
   // TIME and SAMPLE_COUNT view: slot and sample of the newest set, count of
-  // sets taken. It is loaded beside the stamp, one cycle ahead of the
-  // sync outputs, because the controller registers it on entry.
-  ssn_time_t ctl_time_q;
+  // sets taken. The controller registers it on entry and must see a set
+  // PORT_CTL_LAG cycles after its port cycle. Behind the port flops it
+  // therefore passes PORT_CTL_LAG - 2 registers here, the first loaded beside
+  // the stamp.
+  localparam int unsigned CTL_VIEW_STAGES = PORT_CTL_LAG - 2;
+  ssn_time_t [CTL_VIEW_STAGES-1:0] ctl_time_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctl_time_q <= '0;
-    end else if (port_valid_q) begin
-      ctl_time_q.slot   <= stamp.slot;
-      ctl_time_q.sample <= stamp.sample;
-      ctl_time_q.count  <= time_count_q + 1'b1;
+    end else begin
+      if (port_valid_q) begin
+        ctl_time_q[0].slot   <= stamp.slot;
+        ctl_time_q[0].sample <= stamp.sample;
+        ctl_time_q[0].count  <= time_count_q + 1'b1;
+      end
+      for (int stage = 1; stage < CTL_VIEW_STAGES; stage++) begin
+        ctl_time_q[stage] <= ctl_time_q[stage-1];
+      end
     end
   end
-  assign ingress_ctl_time_o = ctl_time_q;
+  assign ingress_ctl_time_o = ctl_time_q[CTL_VIEW_STAGES-1];
 
   // History: the write count advances in the cycle the write happens, so a
   // feeder read in any later cycle sees the sample
@@ -316,6 +326,7 @@ module ssn_ingress
   // Feeders. The read strobes and times are watched by the bound checker only.
   logic [NPIPE-1:0] feeder_ready;
   logic [NPIPE-1:0] feeder_overrun;
+  logic [NPIPE-1:0][SEQ_W-1:0] feeder_overrun_seq;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NPIPE-1:0] feeder_rd_valid;
   logic [NPIPE-1:0][TIME_W-1:0] feeder_rd_time;
@@ -374,6 +385,7 @@ module ssn_ingress
         .rd_valid_o(feeder_rd_valid[p]),
         .rd_time_o(feeder_rd_time[p]),
         .overrun_o(feeder_overrun[p]),
+        .overrun_seq_o(feeder_overrun_seq[p]),
         .kill_i(kill_q),
         .feed_valid_o(ingress_fft_valid_o[p]),
         .feed_ready_i(ingress_fft_ready_i[p]),
@@ -381,14 +393,30 @@ module ssn_ingress
     );
   end
 
+  // Every feeder replays the same burst, so any one that overran names it
   logic overrun_q;
+  logic [SEQ_W-1:0] overrun_seq_q;
+  logic [SEQ_W-1:0] overrun_seq;
+
+  always_comb begin
+    overrun_seq = '0;
+    for (int p = 0; p < NPIPE; p++) begin
+      if (feeder_overrun[p]) overrun_seq = feeder_overrun_seq[p];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overrun_q <= 1'b0;
+      overrun_seq_q <= '0;
     end else begin
       overrun_q <= |feeder_overrun;
+      if (|feeder_overrun) begin
+        overrun_seq_q <= overrun_seq;
+      end
     end
   end
   assign ingress_ctl_overrun_o = overrun_q;
+  assign ingress_ctl_overrun_seq_o = overrun_seq_q;
 
 endmodule
