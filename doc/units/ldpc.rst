@@ -610,6 +610,9 @@ burst order:
 * a drop bit set after the first load of a combine, then a combine that
   shows the entry unchanged
 * reset with valid entries, then two combines
+* a store without data (header and trailer only) over valid entries, then a
+  combine that finds them not valid, and a combine without data that
+  changes nothing
 * a kill two cycles after the columns of a load are freed, behind a short
   store on the same entry at full rate, then a combine that may find the
   entry either as the load wrote it or not valid, and a store

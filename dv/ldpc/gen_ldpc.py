@@ -211,8 +211,11 @@ class Writer:
                              [int(w.conv) for w in words], kill))
 
     def soft_burst(self, block, e, iters, mode, sbuf, kill=KILL_NONE, kill_arg=0, modes=None,
-                   snr=None, fullrate=0):
+                   snr=None, fullrate=0, data=True):
         """One transmission of a block with soft on (or off, naming sbuf all the same).
+
+        Without data only the header and the trailer pass, as for a burst
+        that was missed, late or aborted in the queue.
 
         The pool carries each codeword's own LLRs x, and the decoder input
         and the entries follow the soft-buffer model, which sees the burst's
@@ -224,6 +227,7 @@ class Writer:
         layers = ldpc.layers_run(z, kb, e)
         sizes = soft.group_sizes(ncw, z, self.lanes)
         entries = range(sbuf, sbuf + len(sizes))
+        loaded = sizes if data else []
         if mode != soft.OFF:
             assert sbuf + len(sizes) <= self.entries, "burst beyond the soft buffer"
         flags_in = DROP_FLAG if kill == DROP_LOAD_BEFORE else 0
@@ -232,7 +236,7 @@ class Writer:
         snrs = [snr if snr is not None else float(self.rng.uniform(1.5, 3.0)) for _ in range(ncw)]
         apps = block.receive(e, self.llr_w, self.rng, modes, snrs)
         own = [np.stack([soft.own_llrs(app, z, kb, e) for app in apps[base:base + size]])
-               for base, size in zip(np.cumsum([0] + sizes[:-1]), sizes)]
+               for base, size in zip(np.cumsum([0] + loaded[:-1]), loaded)]
         if kill == RESET_IDLE:
             self.soft.reset()
 
@@ -241,6 +245,7 @@ class Writer:
         # outcomes, and only a store header over it settles the model again.
         other = None
         if self.doubt is not None and mode != soft.OFF and self.doubt in entries:
+            assert data
             if mode == soft.STORE:
                 self.doubt = None
             else:
@@ -259,12 +264,12 @@ class Writer:
             assert self.doubt is None and self.settle is None and kill_arg > 0
             self.doubt = sbuf + kill_arg - 1
 
-        for gi, size in enumerate(sizes):
+        for gi, size in enumerate(loaded):
             self.group(size, sum(sizes[:gi]), stored, wrapped, layers, int(gi == len(sizes) - 1),
                        own[gi], z)
         self.stim.append("T")
         self.results(seq, kb, words, combined, mismatch, other)
-        if kill not in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END):
+        if kill not in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END) and data:
             self.layers.add(layers)
         self.summary.append((z, kb, e, layers, ncw, [w[1] for w in words],
                              [int(w[2]) for w in words], kill))
@@ -430,6 +435,13 @@ def soft_bursts(w, rng):
     w.soft_burst(blk, e_for_cols(96, 10, 18, rng), 8, combine, 0, RESET_IDLE,
                  modes=mixed(blk.ncw), snr=2.5)
     w.soft_burst(blk, e_for_cols(96, 10, 14, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+
+    # A store without data still clears its range, a combine without data
+    # leaves it alone
+    w.soft_burst(Block(96, 8, 2 * g96, rng), 2400, 8, store, 0, data=False)
+    w.soft_burst(blk, e_for_cols(96, 10, 18, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(96, 10, 20, rng), 8, combine, 0, data=False)
+    w.soft_burst(blk, e_for_cols(96, 10, 16, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
 
     # A kill two cycles after a load's columns are freed, behind a short
     # store on the same entry at full rate: the next combine finds the entry
