@@ -323,7 +323,7 @@ class Writer:
 
 
 def e_for_cols(z, kb, cols, rng):
-    """A transmitted length (multiple of 8) whose stream reaches exactly that many buffer columns."""
+    """A transmitted length (multiple of 8) that reaches exactly that many buffer columns."""
     lo = max((cols - 1) * z + 1, (kb + 2) * z)
     hi = min(cols * z, ldpc.ncb(z, kb))
     e = int(rng.integers(-(-lo // 8), hi // 8 + 1)) * 8
@@ -414,7 +414,8 @@ def soft_bursts(w, rng):
     # what it stored
     def differs(entry, z, kb, count):
         record = w.soft.records[entry]
-        assert record.valid and [record.z != z, record.kb != kb, record.count != count].count(True) == 1
+        changed = [record.z != z, record.kb != kb, record.count != count]
+        assert record.valid and changed.count(True) == 1
 
     differs(3, 48, 8, g48)
     w.soft_burst(Block(48, 8, g48, rng), e_for_cols(48, 8, 12, rng), 8, combine, 3, snr=2.5)

@@ -219,8 +219,12 @@ module tb_ldpc #(
           int per_group;
           per_group = LANES / lift_size(lift_e'(b.z_code));
           if (b.sbuf + (b.ncw + per_group - 1) / per_group > SOFT_ENTRIES)
-            $fatal(1, "burst %0d names entries beyond the %0d of this build", bursts.size(),
-                   SOFT_ENTRIES);
+            $fatal(
+                1,
+                "burst %0d names entries beyond the %0d of this build",
+                bursts.size(),
+                SOFT_ENTRIES
+            );
         end
         b.first_group = groups.size();
         b.groups = 0;
@@ -322,8 +326,8 @@ module tb_ldpc #(
         if (count > it_max) it_max = count;
         for (int c = 0; c < bursts[index].kb; c++) begin
           code = $fscanf(fd, "%h", value);
-          other_items[$sformatf("%0d %0d %0d", index, cw, c)] =
-              '{BEAT_DATA, index, cw, c, 0, 0, count, conv, 0, 0, value};
+          other_items[$sformatf("%0d %0d %0d", index, cw, c)] = '{BEAT_DATA, index, cw, c, 0, 0,
+                                                                  count, conv, 0, 0, value};
         end
         continue;
       end
@@ -510,13 +514,13 @@ module tb_ldpc #(
     rd_ready = rst_n && (($urandom % 100) < rd_ready_pct) && hold_left == 0;
     if (hold_left > 0) hold_left--;
     rd_stage1_valid = rd_valid && rd_ready && rst_n;
-    rd_stage1_col = int'(rd_col);
+    rd_stage1_col   = int'(rd_col);
     // The first column read of the chosen group stops the port, and the kill
     // comes while the rest of that load waits
     if (hold_armed && rd_stage1_valid && (rd_stage1_col - hold_first + POOL_COLS) % POOL_COLS <
         hold_cols) begin
       hold_armed = 0;
-      hold_left = LOAD_HOLD;
+      hold_left  = LOAD_HOLD;
       holds_done++;
       kill[hold_seq] = 1'b1;
       kill_set[hold_burst] = 1;
@@ -562,8 +566,10 @@ module tb_ldpc #(
           item_s other;
           other = other_items[$sformatf("%0d %0d %0d", it.burst, it.cw, it.col)];
           // The first beat that tells the outcomes apart decides
-          if (!outcome.exists(it.burst) && (other.bits != it.bits || other.iters != it.iters ||
-                                            other.conv != it.conv)) begin
+          if (!outcome.exists(
+                  it.burst
+              ) &&
+                  (other.bits != it.bits || other.iters != it.iters || other.conv != it.conv)) begin
             outcome[it.burst] = (out_bits != it.bits || out_beat.iters != ITER_W'(it.iters) ||
                                  out_beat.converged != it.conv[0]) && out_bits == other.bits &&
                 out_beat.iters == ITER_W'(other.iters) && out_beat.converged == other.conv[0] ?
@@ -759,7 +765,8 @@ module tb_ldpc #(
       int holds;
       holds = 0;
       foreach (bursts[i]) if (bursts[i].kill == KILL_LOAD_DURING) holds++;
-      check(holds_done == holds, $sformatf("%0d of %0d loads stopped for a kill", holds_done, holds));
+      check(holds_done == holds, $sformatf("%0d of %0d loads stopped for a kill", holds_done, holds
+            ));
     end
     begin
       int timed_bursts = 0;

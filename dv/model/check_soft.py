@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Self-checks of the soft-buffer model: hand-worked LLRs, a scalar reading of the rules, combining gain."""
+"""Self-checks of the soft-buffer model against hand-worked LLRs and a scalar reading."""
 
 import os
 import sys
