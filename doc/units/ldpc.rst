@@ -623,20 +623,20 @@ burst order:
 The next group is sent only after a kill or drop bit, so no group of the
 burst starts its load before it. A kill between two groups comes 400 cycles
 after the earlier group's columns are freed, which we take as long enough
-for that load to end (the decoder's loads behind a full-rate store were seen
-to end up to 34 cycles after the free), so its entry must keep what it
-wrote. A kill that comes two cycles after the free
-may meet the write-back, and the specification leaves the entry either as
-the load wrote it or not valid. The testbench then takes the next burst on
-that entry from whichever of the two expected outcomes its first differing
+for that load to end, so its entry must keep what it wrote. (Behind a
+full-rate store on the same entry, one such load of the decoder ended 32 to
+36 cycles after the free.) A kill that comes two cycles after the free may
+meet the write-back, and the specification leaves the entry either as the
+load wrote it or not valid. The testbench then checks the next burst on that
+entry against whichever of the two expected outcomes its first differing
 beat matches, and logs the choice. A drop bit comes two cycles after the
-free, and the load before it must write back in full all the same. For a kill
-during a load the testbench stops the pool read port after the group's first
-column read for 24 cycles and sets the kill bit. A killed burst's trailer
-may show ``combined`` and ``soft_mismatch`` either way when soft is on,
-because units pass a killed burst's trailer with its flags unchanged. Every
-other trailer must carry the model's flags ORed into the ones it came in
-with (a drop burst's trailer comes in with ``drop``).
+free, and the load before it must write back in full all the same. For a
+kill during a load the testbench stops the pool read port for 24 cycles
+after the group's first column read and sets the kill bit. A killed burst's
+trailer may show ``combined`` and ``soft_mismatch`` either way when soft is
+on, because units pass a killed burst's trailer with its flags unchanged.
+Every other trailer must carry the model's flags ORed into the ones it came
+in with (a drop burst's trailer comes in with ``drop``).
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
