@@ -609,6 +609,8 @@ burst order:
   one stored
 * a drop bit set after the first load of a combine, then a combine that
   shows the entry unchanged
+* a drop bit set after the first load and a kill while the second load
+  waits on the pool port, then a combine that shows the entry unchanged
 * reset with valid entries, then two combines
 * a store without data (header and trailer only) over valid entries, then a
   combine that finds them not valid, and a combine without data that

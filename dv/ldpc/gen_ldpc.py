@@ -22,8 +22,12 @@ KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE, TIMED = range(6)
 # Soft-buffer events around group kill_arg of a burst: a kill long after the
 # previous load's columns were freed, a kill while its load waits on the pool
 # port, a drop bit and a kill right after the previous load's columns were
-# freed, and a reset with the decoder idle before the burst
-KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE, KILL_LOAD_END = range(6, 11)
+# freed, a reset with the decoder idle before the burst, and a drop bit
+# right after the previous load's columns were freed with a kill during the
+# next load
+KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE, KILL_LOAD_END, \
+    DROP_KILL_DURING = range(6, 12)
+KILLS = (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END, DROP_KILL_DURING)
 DROP_FLAG = 1 << 5
 ANY = -1
 
@@ -230,7 +234,7 @@ class Writer:
         loaded = sizes if data else []
         if mode != soft.OFF:
             assert sbuf + len(sizes) <= self.entries, "burst beyond the soft buffer"
-        flags_in = DROP_FLAG if kill == DROP_LOAD_BEFORE else 0
+        flags_in = DROP_FLAG if kill in (DROP_LOAD_BEFORE, DROP_KILL_DURING) else 0
         seq = self.header(z, kb, e, iters, ncw, kill, kill_arg, mode, sbuf, flags_in, fullrate)
         modes = modes or ["noise"] * ncw
         snrs = [snr if snr is not None else float(self.rng.uniform(1.5, 3.0)) for _ in range(ncw)]
@@ -269,7 +273,7 @@ class Writer:
                        own[gi], z)
         self.stim.append("T")
         self.results(seq, kb, words, combined, mismatch, other)
-        if kill not in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END) and data:
+        if kill not in KILLS and data:
             self.layers.add(layers)
         self.summary.append((z, kb, e, layers, ncw, [w[1] for w in words],
                              [int(w[2]) for w in words], kill))
@@ -282,11 +286,11 @@ class Writer:
         buffer.header(mode, sbuf, z, ncw)
         flags = soft.BurstFlags()
         words = []
-        killed = kill in (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END)
+        killed = kill in KILLS
         for gi, x in enumerate(own):
             entry = sbuf + gi
-            if kill == KILL_LOAD_DURING and gi == kill_arg and mode != soft.OFF:
-                buffer.cut(entry)
+            if kill in (KILL_LOAD_DURING, DROP_KILL_DURING) and gi == kill_arg and mode != soft.OFF:
+                buffer.cut(entry, kill == DROP_KILL_DURING)
             if killed and gi >= kill_arg:
                 # never decoded in full: any beat that leaves is checked against x
                 y = x
@@ -432,6 +436,12 @@ def soft_bursts(w, rng):
                  modes=mixed(blk.ncw), snr=2.5)
     w.soft_burst(blk, e_for_cols(96, 10, 16, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
 
+    # A drop bit set before the second load and a kill while that load waits:
+    # the entry stays as it was
+    w.soft_burst(blk, e_for_cols(96, 10, 17, rng), 8, combine, 0, DROP_KILL_DURING, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(96, 10, 15, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
+
     # Reset with valid entries, then combines
     w.soft_burst(blk, e_for_cols(96, 10, 18, rng), 8, combine, 0, RESET_IDLE,
                  modes=mixed(blk.ncw), snr=2.5)
@@ -492,6 +502,8 @@ def soft_random(w, rng, count):
         elif roll < 0.26:
             kill, kill_arg = DROP_LOAD_BEFORE, int(rng.integers(groups))
         elif roll < 0.30:
+            kill, kill_arg = DROP_KILL_DURING, int(rng.integers(groups))
+        elif roll < 0.33:
             kill = RESET_IDLE
         modes = ["random" if rng.random() < 0.3 else "noise" for _ in range(block.ncw)]
         w.soft_burst(block, e, int(rng.integers(1, 9)), mode, sbuf, kill, kill_arg, modes=modes,

@@ -21,6 +21,7 @@ module tb_ldpc #(
   localparam int DROP_LOAD_BEFORE = 8;
   localparam int RESET_IDLE = 9;
   localparam int KILL_LOAD_END = 10;
+  localparam int DROP_KILL_DURING = 11;
   localparam int LOAD_SETTLE = 400;
   localparam int LOAD_END = 2;
   localparam int LOAD_HOLD = 24;
@@ -376,7 +377,7 @@ module tb_ldpc #(
   task automatic load_event(int bi);
     burst_s b;
     b = bursts[bi];
-    if (b.kill == DROP_LOAD_BEFORE) begin
+    if (b.kill == DROP_LOAD_BEFORE || b.kill == DROP_KILL_DURING) begin
       drop[b.seq] = 1'b1;
     end else begin
       kill[b.seq]  = 1'b1;
@@ -428,8 +429,8 @@ module tb_ldpc #(
         group_s g;
         longint claim_end;
         g = groups[b.first_group+gi];
-        if ((b.kill == KILL_LOAD_BEFORE || b.kill == DROP_LOAD_BEFORE || b.kill == KILL_LOAD_END) &&
-            gi == b.kill_arg) begin
+        if ((b.kill == KILL_LOAD_BEFORE || b.kill == DROP_LOAD_BEFORE || b.kill == KILL_LOAD_END ||
+             b.kill == DROP_KILL_DURING) && gi == b.kill_arg) begin
           // The earlier load has read its columns. A kill long after that
           // finds its load ended; a kill or drop bit right after may meet
           // its write-back.
@@ -454,7 +455,7 @@ module tb_ldpc #(
         beat.wrapped = g.wrapped[0];
         beat.layers = LAYER_W'(g.layers);
         beat.last_group = g.last[0];
-        if (b.kill == KILL_LOAD_DURING && gi == b.kill_arg) begin
+        if ((b.kill == KILL_LOAD_DURING || b.kill == DROP_KILL_DURING) && gi == b.kill_arg) begin
           hold_first = pool_head;
           hold_cols  = g.stored;
           hold_seq   = b.seq;
@@ -764,7 +765,9 @@ module tb_ldpc #(
     begin
       int holds;
       holds = 0;
-      foreach (bursts[i]) if (bursts[i].kill == KILL_LOAD_DURING) holds++;
+      foreach (bursts[i]) begin
+        if (bursts[i].kill == KILL_LOAD_DURING || bursts[i].kill == DROP_KILL_DURING) holds++;
+      end
       check(holds_done == holds, $sformatf("%0d of %0d loads stopped for a kill", holds_done, holds
             ));
     end

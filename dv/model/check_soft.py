@@ -96,6 +96,8 @@ def hand_worked():
            buf.records[1].held == 12, "soft off touches no entry")
     buf.header(soft.COMBINE, 1, 48, 2)
     expect(buf.records[1].valid, "a combine header clears nothing")
+    buf.cut(1, drop=True)
+    expect(buf.records[1].valid, "a cut load that started under a drop bit changes nothing")
     buf.cut(1)
     expect(buf.load(soft.COMBINE, 1, 48, 6, x4, drop=True).mismatch, "a cut load leaves no match")
     buf.load(soft.STORE, 2, 48, 6, x4)

@@ -129,9 +129,11 @@ class SoftBuffer:
             self.records[entry] = Record(True, z, kb, count, held)
         return Load(y, match, soft == COMBINE and not match)
 
-    def cut(self, entry):
-        """A load under way when its burst is killed leaves its entry not valid."""
-        self.records[entry].valid = False
+    def cut(self, entry, drop=False):
+        """A load under way when its burst is killed leaves its entry not valid,
+        unless it started under the burst's drop bit and so changes nothing."""
+        if not drop:
+            self.records[entry].valid = False
 
 
 class BurstFlags:
