@@ -530,6 +530,17 @@ cycles or more at 42 layers.
        and 9 (Z = 96 and 48) that the generator keeps only where the model
        sends a check message larger than the filler's channel-LLR level
        against a filler bit
+   * - ``ldpc_soft_l96``, ``ldpc_soft_l384``, ``ldpc_soft_llr5``
+     - ``LANES`` = 96 and 384, ``LLR_W`` = 6, and 96 lanes at ``LLR_W`` = 5,
+       8 soft-buffer entries
+     - Stores and combines (below)
+   * - ``ldpc_soft0``
+     - ``LANES`` = 96, no soft buffer
+     - The ``ldpc_l96`` content, whose bursts name entries with soft off
+   * - ``ldpc_soft_model``
+     - none
+     - The entry model against hand-worked LLRs and a scalar reading of the
+       rules, and two noisy transmissions that each fail and decode combined
    * - ``ldpc_table``
      - none
      - Reruns the schedule search, compares it with the committed table and
@@ -569,6 +580,65 @@ release's.
 
 The cycles per iteration at 42 layers are 353 at ``LLR_W`` = 5, 6 and 7, as
 measured by ``ldpc_llr5``, ``ldpc_l96`` and ``ldpc_llr7``.
+
+With ``--soft`` the generator keeps the entries with the soft-buffer model
+(``dv/model/ssn_model/soft.py``) and writes each group's own LLRs into the
+pool, and the expected hard decisions, iteration counts and trailer flags
+come from the decoder input that the model combines. Each sequence runs in
+burst order:
+
+* a combine into an entry never stored, then a combine of the same codeword
+  into what that wrote
+* a store and three combines at Z = 96 and ``kb`` = 10, with fewer columns
+  than held, a wrapped stream and a count in between
+* at Z = 48 and ``kb`` = 9, a short store into entries that held a wrapped
+  record of another block, then a longer combine that must read the old
+  columns as 0
+* store and two combines back to back on one entry with the ports at full
+  rate and one iteration, at ``kb`` = 6 with E = 8·Z, then with 11 and 13
+  columns
+* two bursts with soft off between a store and its combine, naming the
+  entry, the second with its drop bit set
+* three-group bursts: a combine killed after its first load, a store killed
+  there (its header clears the other two entries), and a combine killed
+  while its second load waits on the pool port, each followed by a combine
+* a store whose header comes while the burst before it still loads the
+  first entry of its range, killed before its own loads
+* combines into records that differ from the group in ``kb`` alone, in Z
+  alone and in the codeword count alone, then a combine into what the last
+  one stored
+* a drop bit set after the first load of a combine, then a combine that
+  shows the entry unchanged
+* a drop bit set after the first load and a kill while the second load
+  waits on the pool port, then a combine that shows the entry unchanged
+* reset with valid entries, then two combines
+* a store without data (header and trailer only) over valid entries, then a
+  combine that finds them not valid, and a combine without data that
+  changes nothing
+* a kill two cycles after the columns of a load are freed, behind a short
+  store on the same entry at full rate, then a combine that may find the
+  entry either as the load wrote it or not valid, and a store
+* 30 random transmissions of a few blocks over overlapping entry ranges, at
+  every lifting size the build has, with random column counts, wrapped
+  streams, caps, random LLRs, full-rate ports and the events above
+
+The next group is sent only after a kill or drop bit, so no group of the
+burst starts its load before it. A kill between two groups comes 400 cycles
+after the earlier group's columns are freed, which we take as long enough
+for that load to end, so its entry must keep what it wrote. (Behind a
+full-rate store on the same entry, one such load of the decoder ended 32 to
+36 cycles after the free.) A kill that comes two cycles after the free may
+meet the write-back, and the specification leaves the entry either as the
+load wrote it or not valid. The testbench then checks the next burst on that
+entry against whichever of the two expected outcomes its first differing
+beat matches, and logs the choice. A drop bit comes two cycles after the
+free, and the load before it must write back in full all the same. For a
+kill during a load the testbench stops the pool read port for 24 cycles
+after the group's first column read and sets the kill bit. A killed burst's
+trailer may show ``combined`` and ``soft_mismatch`` either way when soft is
+on, because units pass a killed burst's trailer with its flags unchanged.
+Every other trailer must carry the model's flags ORed into the ones it came
+in with (a drop burst's trailer comes in with ``drop``).
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
