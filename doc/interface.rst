@@ -417,7 +417,9 @@ the other fields then read 0.
 
 ``flags`` holds the flags that the trailer brings from the chain, plus
 ``aborted`` or ``timeout`` when the controller killed the burst in the chain
-for that reason. Units pass a killed burst's trailer with its flags unchanged.
+for that reason. Units pass a killed burst's trailer with its flags unchanged,
+except that the decoder adds ``combined`` and ``soft_mismatch`` for the groups
+it loaded (see `Soft combining`_).
 
 ``t_done`` starts at the port cycle of the sample set whose index sync
 reported as the burst's last sample, while the burst is the oldest one waiting
