@@ -2388,19 +2388,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 126
-     - 37
-     - 80
+     - 150
+     - 41
+     - 98
      - 0
-     - 9
-     - 177 in the simulator, 85 in Verilator, 10 of scripts, 272 in all
+     - 11
+     - 201 in the simulator, 90 in Verilator, 12 of scripts, 303 in all
    * - Long
-     - 159
-     - 91
+     - 166
+     - 92
+     - 1
+     - 73 (the ``_verilator`` lines)
      - 0
-     - 68 (the ``_verilator`` lines)
-     - 0
-     - 168 in the simulator, 246 in Verilator, 414 in all
+     - 174 in the simulator, 256 in Verilator, 430 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
