@@ -432,8 +432,17 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * The column pool ownership proof is bounded at 16 cycles. Its k-induction did
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
-* Of the 30 mutants, 28 are killed or proved equivalent and 2 are waived with
-  reasons (``make mutants`` in the ``.ci/run`` on commit ``0662502``, the
+* Rows 38 and 39 of the mutant table are the soft buffer's share. Mutant 39
+  (the reset value of ``write_back_q``) is proved equivalent by an eqy job
+  that starts both sides from reset (Equivalent mutants page in
+  ``formal/mutants``). Mutant 38 survives ``ldpc_soft_l96`` and is listed
+  open: it stops a kill seen during a load from being remembered, but the
+  decoder's kill input stays set from the kill until the burst's trailer,
+  which comes after all of its loads, so no legal stimulus tells it apart,
+  and an eqy job cannot assume that input rule. A proof under that
+  assumption is still to come.
+* Of the 30 mutants before the soft buffer, 28 are killed or proved
+  equivalent and 2 are waived with reasons (``make mutants`` in the ``.ci/run`` on commit ``0662502``, the
   release's RTL, as on the earlier trees). Mutant 17's line moved when the
   rows changed, and the runner applies it to the nearest copy of its text,
   which its equivalence proof still covers. The proofs of mutants 27 (an extra
