@@ -261,6 +261,38 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
 The long tier as a whole (``python3 dv/run.py --tier long``) has not run on
 the release's RTL (known issues).
 
+Runs with soft combining
+------------------------
+
+These runs are on the tree with soft combining, the exact noise quotient,
+the fine timing's noise floor and the package's port lag, outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Commit
+     - Result
+   * - ``make synth-units``, its ``synth-alone-ssn_ldpc`` and
+       ``synth-alone-ssn_sync`` parts
+     - ``cb00afe``
+     - every estimate met: ``ssn_ldpc`` 410,962 cells, 1,384 macros, 8.8 ps
+       between registers and 212.0 ps at its ports, ``ssn_sync`` 98,511
+       cells, 15.2 ps and 410.1 ps
+   * - ``python3 dv/run.py --tier all --save-durations -j 7``, stopped after
+       38 minutes
+     - ``c3a5440`` (the RTL of this tree)
+     - 93 of 705 runs, the longest first, had finished: every
+       ``rand_long_*`` line on every build in both simulators (the runs of
+       ``make regress``, with ``rand_long_soft`` and, in the simulator,
+       ``rand_long_soft_lanes96``), ``top_snr_spread`` and
+       ``top_snr_spread_nant1`` in the simulator, ``build_lanes96_tail``
+       (26,061 cycles to completion, as before), ``build_lanes96_nine_groups``
+       and four ``build_*_ctl_reset`` and ``rand_kill_ant4`` runs. All passed
+       but the three listed failures (seed 603 of ``rand_long_llr5`` in both
+       simulators and seed 1202 of ``rand_long_soft_lanes96``). The pass was
+       stopped to free the machine, so ``dv/durations.txt`` was not written
+
 Known issues
 ------------
 
