@@ -503,7 +503,10 @@ Each line is one open item and its reason. Tests that fail today are listed in
   release ran on trees with the RTL of ``1201f42`` (Long runs on the
   release's RTL). ``python3 dv/run.py --tier long --estimate`` puts a whole
   pass at about 5.7 hours on 8 idle cores, counting every one of its tasks
-  at a tenth of its time limit, since none has a measured time.
+  at a tenth of its time limit, since none has a measured time. On the tree
+  with soft combining a whole pass was started and stopped after 93 of its
+  705 runs (Runs with soft combining), so ``dv/durations.txt`` still has no
+  times for the newer tests.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
