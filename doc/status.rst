@@ -282,7 +282,7 @@ the fine timing's noise floor and the package's port lag, outside CI.
    * - ``python3 dv/run.py --tier all --save-durations -j 7``, stopped after
        38 minutes
      - ``c3a5440`` (the RTL of this tree)
-     - 93 of 705 runs, the longest first, had finished: every
+     - 93 of its 733 runs, the longest first, had finished: every
        ``rand_long_*`` line on every build in both simulators (the runs of
        ``make regress``, with ``rand_long_soft`` and, in the simulator,
        ``rand_long_soft_lanes96``), ``top_snr_spread`` and
@@ -504,8 +504,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   release's RTL). ``python3 dv/run.py --tier long --estimate`` puts a whole
   pass at about 5.7 hours on 8 idle cores, counting every one of its tasks
   at a tenth of its time limit, since none has a measured time. On the tree
-  with soft combining a whole pass was started and stopped after 93 of its
-  705 runs (Runs with soft combining), so ``dv/durations.txt`` still has no
+  with soft combining a pass of both tiers was started and stopped after 93 of its
+  733 runs (Runs with soft combining), so ``dv/durations.txt`` still has no
   times for the newer tests.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
