@@ -502,7 +502,7 @@ Each line is one open item and its reason. Tests that fail today are listed in
   and the rest in the runs listed on earlier trees. The lines added for the
   release ran on trees with the RTL of ``1201f42`` (Long runs on the
   release's RTL). ``python3 dv/run.py --tier long --estimate`` puts a whole
-  pass at about 5.7 hours on 8 idle cores, counting every one of its tasks
+  pass at about 6.2 hours on 8 idle cores on this tree, counting every one of its tasks
   at a tenth of its time limit, since none has a measured time. On the tree
   with soft combining a pass of both tiers was started and stopped after 93 of its
   733 runs (Runs with soft combining), so ``dv/durations.txt`` still has no
