@@ -292,6 +292,14 @@ the fine timing's noise floor and the package's port lag, outside CI.
        but the three listed failures (seed 603 of ``rand_long_llr5`` in both
        simulators and seed 1202 of ``rand_long_soft_lanes96``). The pass was
        stopped to free the machine, so ``dv/durations.txt`` was not written
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``4b9fc1b``
+     - passed in 15.2 minutes on an idle machine: lint of all 11 builds,
+       elaboration, 301 runs and the 2 listed failures of ``make test``
+       (72.2 CPU minutes), coverage 98.4 % of lines and 97.4 % of branches
+       with every one of the 69 test-plan bins hit (12 of them soft
+       combining), 17 proof tasks, and of the 32 mutants 29 killed or proved
+       equivalent, 2 waived and mutant 38 listed open
 
 Known issues
 ------------
