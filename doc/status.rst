@@ -297,7 +297,7 @@ the fine timing's noise floor and the package's port lag, outside CI.
      - passed in 15.2 minutes on an idle machine: lint of all 11 builds,
        elaboration, 301 runs and the 2 listed failures of ``make test``
        (72.2 CPU minutes), coverage 98.4 % of lines and 97.4 % of branches
-       with every one of the 69 test-plan bins hit (12 of them soft
+       with every one of the 66 test-plan bins hit (12 of them soft
        combining), 17 proof tasks, and of the 32 mutants 29 killed or proved
        equivalent, 2 waived and mutant 38 listed open
 
