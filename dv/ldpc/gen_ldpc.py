@@ -29,7 +29,6 @@ KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE, KILL_LOAD_END,
     DROP_KILL_DURING = range(6, 12)
 KILLS = (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END, DROP_KILL_DURING)
 DROP_FLAG = 1 << 5
-ANY = -1
 
 
 def e_for_layers(z, kb, layers, rng, wrapped=False):
@@ -290,6 +289,9 @@ class Writer:
         for gi, x in enumerate(own):
             entry = sbuf + gi
             if kill in (KILL_LOAD_DURING, DROP_KILL_DURING) and gi == kill_arg and mode != soft.OFF:
+                # The load began before the kill, so it found its entry matching or not
+                match = mode == soft.COMBINE and buffer.matches(entry, z, kb, len(x))
+                flags.add(soft.Load(x, match, mode == soft.COMBINE and not match))
                 buffer.cut(entry, kill == DROP_KILL_DURING)
             if killed and gi >= kill_arg:
                 # never decoded in full: any beat that leaves is checked against x
@@ -303,13 +305,7 @@ class Writer:
             hard, count, conv = ldpc.decode_fixed(app, z, kb, layers, iters, self.llr_w)
             for i in range(len(x)):
                 words.append((hard[i, :kb * z].reshape(kb, z), int(count[i]), bool(conv[i])))
-        # Units pass a killed burst's trailer with its flags unchanged, and a
-        # combine flag may be due all the same, so a killed burst with soft on
-        # may show either
-        either = killed and mode != soft.OFF
-        combined = ANY if either else int(flags.combined)
-        mismatch = ANY if either else int(flags.mismatch)
-        return words, combined, mismatch
+        return words, int(flags.combined), int(flags.mismatch)
 
     def write(self, folder):
         # layer counts that the run must decode, and whether 42 is among them

@@ -25,7 +25,6 @@ module tb_ldpc #(
   localparam int LOAD_SETTLE = 400;
   localparam int LOAD_END = 2;
   localparam int LOAD_HOLD = 24;
-  localparam int ANY = -1;
   localparam int KILL_SLACK = 3;
   localparam int CYCLE_BUDGET = 400;
 
@@ -311,12 +310,16 @@ module tb_ldpc #(
       end
       if (tag == "F") begin
         code = $fscanf(fd, "%d %d %d", seq, combined, mismatch);
+        if (code != 3 || !(combined inside {0, 1}) || !(mismatch inside {0, 1}))
+          $fatal(1, "trailer flags of burst %0d are not 0 or 1 in expect.txt", index);
         expected.push_back('{BEAT_TRL, index, 0, 0, 0, 0, it_max, 0, combined, mismatch, '0});
         it_max = 0;
         continue;
       end
       if (tag == "Y") begin
         code = $fscanf(fd, "%d %d %d", seq, combined, mismatch);
+        if (code != 3 || !(combined inside {0, 1}) || !(mismatch inside {0, 1}))
+          $fatal(1, "trailer flags of burst %0d are not 0 or 1 in expect.txt", index);
         other_iters[index] = it_max;
         other_combined[index] = combined;
         other_mismatch[index] = mismatch;
@@ -604,10 +607,8 @@ module tb_ldpc #(
             ctx.iters_max = out_beat.burst.iters_max;
           if (it.kind == BEAT_TRL) begin
             ctx.flags = ssn_flags_t'(bursts[it.burst].flags_in);
-            ctx.flags.combined = it.combined == ANY ? out_beat.burst.flags.combined :
-                ctx.flags.combined | it.combined[0];
-            ctx.flags.soft_mismatch = it.mismatch == ANY ? out_beat.burst.flags.soft_mismatch :
-                ctx.flags.soft_mismatch | it.mismatch[0];
+            ctx.flags.combined = ctx.flags.combined | it.combined[0];
+            ctx.flags.soft_mismatch = ctx.flags.soft_mismatch | it.mismatch[0];
             check(out_beat.burst.flags == ctx.flags, $sformatf(
                   "trailer flags %b, expected %b (burst %0d)",
                   out_beat.burst.flags,
