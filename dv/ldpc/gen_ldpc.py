@@ -139,6 +139,8 @@ class Writer:
         self.soft = soft.SoftBuffer(entries, lanes, llr_w) if entries else None
         self.doubt = None
         self.settle = None
+        # combined sums beyond the largest LLR, positive and negative
+        self.saturated = [0, 0]
 
     def header(self, z, kb, e, iters, ncw, kill, kill_arg, mode=soft.OFF, sbuf=None, flags_in=0,
                fullrate=0):
@@ -298,6 +300,11 @@ class Writer:
                 y = x
             else:
                 drop = kill == DROP_LOAD_BEFORE and gi >= kill_arg
+                if buffer is self.soft and mode == soft.COMBINE and buffer.matches(entry, z, kb,
+                                                                                   len(x)):
+                    total = buffer.read(entry, len(x), z, x.shape[1]) + x
+                    self.saturated[0] += int(np.count_nonzero(total > buffer.top))
+                    self.saturated[1] += int(np.count_nonzero(total < -buffer.top))
                 load = buffer.load(mode, entry, z, kb, x, drop)
                 flags.add(load)
                 y = load.y
@@ -331,6 +338,11 @@ def e_for_cols(z, kb, cols, rng):
     return e
 
 
+def mixed(ncw):
+    """Random LLRs for the first codeword, noise for the rest."""
+    return ["random"] + ["noise"] * (ncw - 1)
+
+
 def soft_bursts(w, rng):
     """Stores and combines on the soft buffer: chains, hazards, kills, drops and reset."""
     lanes = w.lanes
@@ -339,9 +351,6 @@ def soft_bursts(w, rng):
     store, combine, off = soft.STORE, soft.COMBINE, soft.OFF
     assert w.entries >= 8
     last = w.entries - 1
-
-    def mixed(ncw):
-        return ["random"] + ["noise"] * (ncw - 1)
 
     # Combine into an entry never stored since reset, then into what it wrote
     blk = Block(96, 8, g96, rng)
@@ -506,6 +515,33 @@ def soft_random(w, rng, count):
                      snr=float(rng.uniform(1.0, 3.5)), fullrate=int(rng.random() < 0.3))
 
 
+def soft_kill_flags(w, rng):
+    """Killed bursts whose groups differ in their flags, three groups at Z = 48, kb = 8."""
+    store, combine = soft.STORE, soft.COMBINE
+    g48 = w.lanes // 48
+
+    # Entry 2 holds another block, so group 0 combines and group 1 does not match
+    def prepare(blk):
+        w.soft_burst(blk, e_for_cols(48, 8, 16, rng), 8, store, 1, modes=mixed(blk.ncw), snr=2.5)
+        w.soft_burst(Block(96, 8, 1, rng), e_for_cols(96, 8, 14, rng), 8, store, 2,
+                     modes=["random"])
+
+    # A store killed while its second load waits raises no flag
+    blk = Block(48, 8, 2 * g48 + 1, rng)
+    w.soft_burst(blk, e_for_cols(48, 8, 18, rng), 8, store, 1, KILL_LOAD_DURING, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+
+    # A group dropped before its load adds no mismatch, one whose load is under
+    # way at the kill does, and the next combine shows entry 2 not valid
+    prepare(blk)
+    w.soft_burst(blk, e_for_cols(48, 8, 20, rng), 8, combine, 1, KILL_LOAD_BEFORE, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    prepare(blk)
+    w.soft_burst(blk, e_for_cols(48, 8, 14, rng), 8, combine, 1, KILL_LOAD_DURING, 1,
+                 modes=mixed(blk.ncw), snr=2.5)
+    w.soft_burst(blk, e_for_cols(48, 8, 17, rng), 8, combine, 1, modes=mixed(blk.ncw), snr=2.5)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -526,6 +562,11 @@ def main():
     if opts.soft:
         soft_bursts(w, rng)
         soft_random(w, rng, 30)
+        soft_kill_flags(w, rng)
+        # Coverage cannot see the saturating arms of the add, so the stimulus must reach them
+        print(f"combined LLRs saturated: {w.saturated[0]} high, {w.saturated[1]} low")
+        if min(w.saturated) == 0:
+            raise SystemExit("no combined LLR saturates on one side")
         w.write(pathlib.Path(opts.out))
         return
 
