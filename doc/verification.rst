@@ -2219,6 +2219,26 @@ the whole RTL) with the figure and its reason. To see the uncovered lines,
 ``verilator_coverage --annotate DIR build/test/coverage/all.dat`` writes the
 sources with a count on every line.
 
+The soft buffer (``ssn_ldpc_soft``) is measured by ``ldpc_soft_l96``, the
+soft line of the decoder that CI runs in Verilator. On commit ``84e7fcd``
+its two seeds reached 23 of 24 lines (95.8 %) and 59 of 60 branches
+(98.3 %) of the file, and the same on commit ``ad36966`` before the
+killed-burst sequence was added. The line and the branch they miss are
+the saturating arms of the buffer's add. They end in ``return``, which
+Verilator never counts (see the exclusions above), while its count of the
+add's in-range arm lies 529,000 below that of the function's first line.
+They are not excluded, because the file meets the target with them. The
+generator stops unless the model's combined sums saturate in both
+directions, so the stimulus reaches them. The file's figures come from the
+merged data of a partial pass:
+
+.. code-block:: text
+
+   python3 dv/run.py --filter '^ldpc_soft_l96$' --sim verilator --coverage -j 2 --build build/soft
+   python3 scripts/coverage.py --partial --build build/soft
+   (head -1 build/soft/coverage/ldpc.dat; grep -a ssn_ldpc_soft.sv build/soft/coverage/ldpc.dat) > soft.dat
+   verilator_coverage --report summary soft.dat
+
 The Status page gives the figures of the last ``make coverage`` in a whole
 ``.ci/run``, with the commit it ran on.
 

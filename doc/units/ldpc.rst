@@ -621,6 +621,10 @@ burst order:
 * 30 random transmissions of a few blocks over overlapping entry ranges, at
   every lifting size the build has, with random column counts, wrapped
   streams, caps, random LLRs, full-rate ports and the events above
+* a store of three groups killed while its second load waits, then combines
+  of a three-group block whose second entry holds another block, killed
+  before that group's load and while it waits, and a combine that finds
+  that entry not valid
 
 The next group is sent only after a kill or drop bit, so no group of the
 burst starts its load before it. A kill between two groups comes 400 cycles
@@ -634,11 +638,23 @@ entry against whichever of the two expected outcomes its first differing
 beat matches, and logs the choice. A drop bit comes two cycles after the
 free, and the load before it must write back in full all the same. For a
 kill during a load the testbench stops the pool read port for 24 cycles
-after the group's first column read and sets the kill bit. A killed burst's
-trailer may show ``combined`` and ``soft_mismatch`` either way when soft is
-on, because units pass a killed burst's trailer with its flags unchanged.
-Every other trailer must carry the model's flags ORed into the ones it came
-in with (a drop burst's trailer comes in with ``drop``).
+after the group's first column read and sets the kill bit.
+
+Every trailer must carry the model's ``combined`` and ``soft_mismatch``
+ORed into the flags it came in with (a drop burst's trailer comes in with
+``drop``), killed bursts included. For a killed burst the model counts the
+groups whose loads began before the kill, and the group whose load the kill
+meets is among them, because it has already found its entry matching or
+not. A group sent after the kill counts for nothing. The Interface
+specification (section Completions) says only that the decoder adds the
+flags of the groups it loaded, so counting the load under way is our
+reading. The killed bursts show every pair of flags, and the last sequence
+of the list tells a group dropped before its load, which must not raise
+``soft_mismatch``, from one whose load the kill meets, which must.
+
+Coverage cannot count the saturating arms of the soft buffer's add, so the
+generator stops unless some combined sums exceed the largest LLR in each
+direction. Seed 1 at 96 lanes has about 4,000 of each.
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
