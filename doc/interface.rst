@@ -419,7 +419,8 @@ the other fields then read 0.
 ``aborted`` or ``timeout`` when the controller killed the burst in the chain
 for that reason. Units pass a killed burst's trailer with its flags unchanged,
 except that the decoder adds ``combined`` and ``soft_mismatch`` for the groups
-it loaded (see `Soft combining`_).
+whose loads began before the kill, the group whose load the kill cut short
+included (see `Soft combining`_).
 
 ``t_done`` starts at the port cycle of the sample set whose index sync
 reported as the burst's last sample, while the burst is the oldest one waiting
