@@ -284,17 +284,21 @@ class SoftChain:
     """The build's soft-buffer entries along the bursts in sequence order.
 
     We keep one copy of the entries per LLR scale of the spread. A history
-    overrun leaves open whether a group of its burst was written back, so
-    with overruns in the plan each scale also has a copy that never writes
-    such a group back.
+    overrun leaves open whether a group of its burst that loaded before the
+    overrun was written back, so with overruns in the plan each scale also has
+    a copy that never writes such a group back. Groups from a held burst's
+    drop group on load under its drop bit and are never written back, and a
+    further copy per scale, the fault, writes them back anyway.
     """
 
-    def __init__(self, entries, lanes, llr_w, overruns=False):
+    def __init__(self, entries, lanes, llr_w, overruns=False, fault=False):
         self.lanes = lanes
         self.llr_w = llr_w
-        self.runs = {(db, write): soft.SoftBuffer(max(entries, 1), lanes, llr_w)
+        self.faults = []
+        modes = ("write", "keep") if overruns else ("write",)
+        self.runs = {(db, mode): soft.SoftBuffer(max(entries, 1), lanes, llr_w)
                      for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB)
-                     for write in ((True, False) if overruns else (True,))}
+                     for mode in modes + (("fault",) if fault else ())}
 
     def header(self, d):
         for buf in self.runs.values():
@@ -304,20 +308,28 @@ class SoftChain:
         for buf in self.runs.values():
             buf.reset()
 
-    def burst(self, d, llr, loaded=None, drop=False):
-        """Header and group loads of one burst that reached the decoder, loaded groups
-        only when a kill cuts it. Returns the decodes of each codeword over the runs
-        and the completion's soft flags, which must be the same in every run."""
+    def burst(self, d, llr, loaded=None, drop=False, cut=False, drop_from=None):
+        """Header and group loads of one burst that reached the decoder.
+
+        When a kill ends the burst, loaded groups load in full, and with cut
+        the next one is under way at the kill. A held burst (drop) writes back
+        none of its groups from drop_from on, and any earlier group in the
+        write copies only. Returns the decodes of each codeword over the runs
+        other than the fault and the completion's soft flags, which must be the
+        same in every run. The fault's decodes are kept in faults.
+        """
         self.header(d)
         sizes = soft.group_sizes(d.ncw, d.z, self.lanes)
-        if loaded is not None:
-            sizes = sizes[:loaded]
+        count = len(sizes) if loaded is None else loaded
+        if drop_from is None:
+            drop_from = len(sizes)
         layers = ldpc.layers_run(d.z, d.kb, d.e)
         order = ldpc.arrival_order(d.e, d.qm)
         decodes = [[] for _ in range(d.ncw)]
+        self.faults = faults = [[] for _ in range(d.ncw)]
         flags = set()
         own = {}
-        for (db, write), buf in self.runs.items():
+        for (db, mode), buf in self.runs.items():
             if db not in own:
                 scale = 2.0 * 10 ** (db / 20)
                 own[db] = [soft.own_llrs(ldpc.rate_recover(rx.quantize_llr(rx.codeword_llrs(llr, d, c), scale,
@@ -326,21 +338,34 @@ class SoftChain:
                                          d.z, d.kb, d.e) for c in range(d.ncw)]
             gathered = soft.BurstFlags()
             first = 0
-            for j, size in enumerate(sizes):
+            for j, size in enumerate(sizes[:count]):
+                held = drop and mode != "fault" and (j >= drop_from or mode == "keep")
                 result = buf.load(d.soft, d.sbuf + j, d.z, d.kb, np.stack(own[db][first:first + size]),
-                                  drop=drop and not write)
+                                  drop=held)
                 gathered.add(result)
                 app = np.stack([soft.decoder_input(y, d.z, d.kb, self.llr_w) for y in result.y])
-                hard, count, conv = ldpc.decode_fixed(app, d.z, d.kb, layers, d.iters, self.llr_w)
+                hard, iters, conv = ldpc.decode_fixed(app, d.z, d.kb, layers, d.iters, self.llr_w)
                 for k in range(size):
-                    decodes[first + k].append((hard[k], int(count[k]), bool(conv[k])))
+                    (faults if mode == "fault" else decodes)[first + k].append(
+                        (hard[k], int(iters[k]), bool(conv[k])))
                 first += size
-            flags.add((gathered.combined, gathered.mismatch))
+            outcomes = [(gathered.combined, gathered.mismatch)]
+            if cut and count < len(sizes):
+                # The cut group compares its record before the kill reaches it, and
+                # the specification leaves open whether that counts as loaded, so
+                # the flags must come out the same either way
+                entry = d.sbuf + count
+                match = d.soft == soft.COMBINE and buf.matches(entry, d.z, d.kb, sizes[count])
+                outcomes.append((gathered.combined or match,
+                                 gathered.mismatch or (d.soft == soft.COMBINE and not match)))
+                buf.cut(entry, drop=drop and mode != "fault" and (count >= drop_from or mode == "keep"))
+            flags.update(outcomes)
         if len(flags) != 1:
-            raise SystemExit(f"the soft flags of a {regs.SOFT_NAMES[d.soft]} burst depend on the LLRs or the "
-                             f"overrun: {sorted(flags)}")
+            raise SystemExit(f"the soft flags of a {regs.SOFT_NAMES[d.soft]} burst depend on the LLRs, the "
+                             f"overrun or the cut load: {sorted(flags)}")
         combined, mismatch = flags.pop()
-        return decodes, (regs.FLAG_COMBINED if combined else 0) | (regs.FLAG_SOFT_MISMATCH if mismatch else 0)
+        flag_bits = (regs.FLAG_COMBINED if combined else 0) | (regs.FLAG_SOFT_MISMATCH if mismatch else 0)
+        return decodes, flag_bits
 
 
 def soft_check(decodes, info):
@@ -421,6 +446,12 @@ def main():
                         help="hold the payload from a burst's first beat to its last sample, which overruns the history")
     parser.add_argument("--abort", action="append", default=[], metavar="SEQ:SYMBOL",
                         help="abort a burst in the chain in the middle of one of its data symbols")
+    parser.add_argument("--abort-load", action="append", default=[], metavar="SEQ:GROUP",
+                        help="abort a burst in the chain while one of its groups loads into the soft buffer; "
+                             "the testbench times the abort from the start of that load")
+    parser.add_argument("--drop-from", action="append", default=[], metavar="SEQ:GROUP",
+                        help="the groups of a held burst from GROUP on load under its drop bit, which the "
+                             "testbench checks, and carry random bits that must never reach the entries")
     parser.add_argument("--reset", type=int, default=None, metavar="SEQ",
                         help="the testbench resets the block inside a data symbol of this burst")
     parser.add_argument("--alone-fails", action="append", type=int, default=[], metavar="SEQ",
@@ -458,6 +489,17 @@ def main():
         d, off, ch = bursts[seq]
         bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, hold=True)))
     aborts = {int(seq): int(symbol) for seq, symbol in (item.split(":") for item in opts.abort)}
+    load_aborts = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.abort_load)}
+    drop_from = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.drop_from)}
+    for seq, group in load_aborts.items():
+        d = bursts[seq][0]
+        if not d.soft or not 1 <= group < d.groups(opts.lanes) or seq in aborts:
+            raise SystemExit(f"burst {seq}: a kill in the load of group {group} needs a soft burst with an "
+                             f"earlier group and no other abort")
+    for seq, group in drop_from.items():
+        d = bursts[seq][0]
+        if seq not in opts.hold or not d.soft or not 0 < group < d.groups(opts.lanes):
+            raise SystemExit(f"burst {seq}: a drop group needs a held soft burst and a group after its first")
     for d, _, _ in bursts:
         if not regs.soft_legal(d, opts.lanes, opts.soft_entries):
             raise SystemExit(f"soft fields refused on this build: {regs.SOFT_NAMES[d.soft]} sbuf={d.sbuf} "
@@ -503,13 +545,16 @@ def main():
         blocks.append(tx.burst(d, payload=payload, seed=opts.seed * 1000 + index))
         if start is not None:
             b = blocks[-1]
-            if index in opts.corrupt:
+            if index in opts.corrupt or index in drop_from:
                 # Random bits at full power are no codeword, so the decoder runs to its cap
-                # while sync, pilots and the noise estimate see an ordinary burst.
+                # while sync, pilots and the noise estimate see an ordinary burst. A held
+                # burst sends them from its drop group on.
                 garble = np.random.default_rng(opts.seed * 1000 + 500 + index)
                 data = b.data_symbols.copy()
-                count = d.ncw * (d.e // d.qm)
-                data[:count] = tx.qam_map(garble.integers(0, 2, count * d.qm), d.qm)
+                first_cw = sum(soft.group_sizes(d.ncw, d.z, opts.lanes)[:drop_from.get(index, 0)])
+                first_symbol = first_cw * (d.e // d.qm)
+                count = d.ncw * (d.e // d.qm) - first_symbol
+                data[first_symbol:first_symbol + count] = tx.qam_map(garble.integers(0, 2, count * d.qm), d.qm)
                 grid = b.grid.copy()
                 pos = 0
                 for n in range(d.nsym):
@@ -589,7 +634,11 @@ def main():
         if opts.no_check:
             raise SystemExit("soft combining needs the model's receiver")
         chain = SoftChain(opts.soft_entries, opts.lanes, opts.llr_w,
-                          overruns=any(ch.extra.get("hold") for _, _, ch in bursts))
+                          overruns=any(ch.extra.get("hold") for _, _, ch in bursts), fault=bool(drop_from))
+    # Entries that the random groups of a held burst would spoil, and the codewords checked
+    # through them since
+    spoiled = set()
+    spoil_checked = 0
     for seq, ((d, off, ch), (window, start), (b, info)) in enumerate(zip(bursts, spans, sent)):
         entry = {"seq": seq, "descriptor": d.as_dict(), "window_start": window,
                  "preamble_start": start, "snr_db": ch.snr_db, "cfo": ch.cfo,
@@ -691,7 +740,7 @@ def main():
             if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
                     decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
-            if "evm_db" in model and not hold and seq not in aborts:
+            if "evm_db" in model and not hold and seq not in aborts and seq not in load_aborts:
                 evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
                                  f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
                 ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
@@ -716,14 +765,40 @@ def main():
         if seq in aborts:
             abort_at = start + (aborts[seq] + 1) * (d.nfft + d.cp_len) + (d.nfft + d.cp_len) // 2
             entry["abort_at"] = abort_at
+        if seq in load_aborts:
+            entry["abort_load"] = load_aborts[seq]
+        if seq in drop_from:
+            entry["drop_from"] = drop_from[seq]
         if d.soft:
             if not model.get("start"):
                 raise SystemExit(f"burst {seq}: soft burst not found by the model's receiver")
             loaded = None
             if seq in aborts:
                 loaded = groups_before(d, opts.lanes, sets[d.coef]["lookahead"], aborts[seq])
-            decodes, soft_flags = chain.burst(d, out["llr"], loaded, drop=hold)
+            if seq in load_aborts:
+                loaded = load_aborts[seq]
+            if d.soft == regs.SOFT_STORE:
+                spoiled -= set(range(d.sbuf, d.sbuf + d.groups(opts.lanes)))
+            decodes, soft_flags = chain.burst(d, out["llr"], loaded, drop=hold, cut=seq in load_aborts,
+                                              drop_from=drop_from.get(seq))
+            faults = chain.faults
             soft_codes = [soft_check(decodes[c], b.info[c]) if decodes[c] else (0, 0, 0) for c in range(d.ncw)]
+            # A codeword decoded from a spoiled entry must decode here and fail if the held
+            # burst's random groups had been written back
+            first = 0
+            for j, size in enumerate(soft.group_sizes(d.ncw, d.z, opts.lanes)):
+                if d.soft == regs.SOFT_COMBINE and d.sbuf + j in spoiled and seq not in drop_from:
+                    for c in range(first, first + size):
+                        wrong = all(not conv and not np.array_equal(hard[:b.info[c].size], b.info[c])
+                                    for hard, _, conv in faults[c])
+                        if soft_codes[c][0] != 1 or not faults[c] or not wrong:
+                            raise SystemExit(f"burst {seq} codeword {c}: check code {soft_codes[c][0]}, and the "
+                                             f"write-back of the held burst's random groups would "
+                                             f"{'not ' if not wrong else ''}spoil it")
+                        spoil_checked += 1
+                first += size
+            if seq in drop_from:
+                spoiled |= set(range(d.sbuf + drop_from[seq], d.sbuf + d.groups(opts.lanes)))
             if seq in opts.corrupt and any(conv for runs in decodes for _, _, conv in runs):
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model after combining")
             model["soft"] = {"mode": regs.SOFT_NAMES[d.soft], "sbuf": d.sbuf, "flags": soft_flags,
@@ -734,6 +809,7 @@ def main():
                   + " ".join(str(code) for code, _, _ in soft_codes))
         if chain is not None and seq == opts.reset:
             chain.reset()
+            spoiled.clear()
 
         # data of an undecodable codeword is unknown, so only its framing is checked
         # and a held burst loses samples, so only its framing is checked as well
@@ -802,7 +878,7 @@ def main():
             status, flags, crc_pass, snr_tol = regs.DROP, regs.FLAG_DROP, -1, -1
             ranges = (-1, -1, -1, -1)
         cw_done = d.ncw
-        if abort_at is not None:
+        if abort_at is not None or seq in load_aborts:
             # Packets, crc_pass, cw_done and the estimates depend on where the kill lands
             status, flags, crc_pass, cw_done, snr_tol, cfo_check = regs.ABORTED, regs.FLAG_ABORTED, -1, -1, -1, -1
             iters_lines[-1] = f"{seq} -1"
@@ -819,6 +895,12 @@ def main():
         if dc_entry:
             entry["dc_residual"] = dc_entry
         summary_bursts.append(entry)
+
+    if drop_from:
+        if not spoil_checked:
+            raise SystemExit("no combine after the held burst decodes from the entries of its random groups")
+        print(f"{spoil_checked} codewords decode from the entries of the held burst's random groups, and none "
+              f"would with those groups written back")
 
     with open(os.path.join(opts.out, "payload.txt"), "w") as f:
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
