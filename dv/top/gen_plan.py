@@ -39,6 +39,10 @@ def main():
             lines.append(f"hold {burst['seq']}")
         if burst.get("abort_at") is not None:
             lines.append(f"abort {burst['seq']} chain {burst['abort_at']}")
+        if burst.get("abort_load") is not None:
+            lines.append(f"abort {burst['seq']} load {burst['abort_load']}")
+        if burst.get("drop_from") is not None:
+            lines.append(f"drop_from {burst['seq']} {burst['drop_from']}")
         if burst.get("spread"):
             lines.append(f"spread {burst['seq']} {round(burst['snr_true_db'] * 1000)}")
     if "reset_burst" in summary:

@@ -96,6 +96,37 @@ package ssn_top_tb_pkg;
 `endif
   int evm_measured = 0;
 
+  // One codeword group's load, seen at the decoder's input port when it is
+  // taken and at the soft buffer's ports while it loads. Cycles count clock
+  // edges as the interface's cycle does.
+  class group_load;
+    int     seq;
+    int     group;
+    int     cw_base;
+    longint taken;
+    // -2 for a take that never loaded
+    longint start = -1;
+    longint done = -1;
+    longint kill_seen = -1;
+    bit     drop_at_start = 0;
+    // Edge at which the burst's drop bit rose at the decoder's port, -1 when
+    // it was clear at the start of the load
+    longint drop_since = -1;
+  endclass
+
+  group_load group_loads[$];
+  int load_starts = 0;
+  // Edge at which each burst's kill bit last rose at the decoder's port, and
+  // that of each drop bit that is set there now
+  longint kill_rise[int];
+  longint drop_rise[int];
+
+  function automatic group_load find_load(int seq, int group);
+    for (int i = group_loads.size() - 1; i >= 0; i--)
+      if (group_loads[i].seq == seq && group_loads[i].group == group) return group_loads[i];
+    return null;
+  endfunction
+
   // Descriptor, randomized within the legal ranges of the specification
   class top_desc;
     rand bit [15:0] slot;
@@ -290,6 +321,8 @@ package ssn_top_tb_pkg;
     abort_e    abort = ABORT_NONE;
     longint    abort_at = -1;
     longint    abort_cycle = -1;
+    int        abort_group = -1;
+    int        drop_from = -1;
     int        sent_whole = 0;
     int        sent_cut = 0;
     int        crc_seen = 0;
@@ -423,7 +456,13 @@ package ssn_top_tb_pkg;
             void'($sscanf(line, "%s %d %s %d", key, a, chan, la));
             if (a >= bursts.size()) $fatal(1, "abort of burst %0d before its burst line", a);
             bursts[a].abort = chan == "queue" ? ABORT_QUEUE : ABORT_CHAIN;
-            bursts[a].abort_at = la;
+            if (chan == "load") bursts[a].abort_group = int'(la);
+            else bursts[a].abort_at = la;
+          end
+          "drop_from": begin
+            void'($sscanf(line, "%s %d %d", key, a, b));
+            if (a >= bursts.size()) $fatal(1, "drop group of burst %0d before its burst line", a);
+            bursts[a].drop_from = b;
           end
           default: ;
         endcase
@@ -1653,6 +1692,74 @@ package ssn_top_tb_pkg;
       abort(eb, 2);
     endtask
 
+    // Abort timed from the start of one group's load at the soft buffer's
+    // ports. We hold the AXI4-Lite port from the take of the group before, so
+    // the write goes out in the cycle after the start with no valid delay, and
+    // the kill reaches the soft buffer a fixed number of cycles into the load.
+    task abort_in_load(exp_burst eb);
+      group_load target;
+      bit [1:0] resp;
+      bit [1:0] result_resp;
+      bit [31:0] value;
+      int starts;
+      longint wait_until;
+
+      if (!INTERNAL_MONITORS) begin
+        fail($sformatf("burst %0d: a kill timed from a load needs the bound load monitors", eb.model_seq));
+        return;
+      end
+      while (eb.dut_seq < 0) @(posedge vif.clk);
+      while (find_load(eb.dut_seq, eb.abort_group - 1) == null) @(posedge vif.clk);
+      axil.lock.get();
+      axil.no_delay = 1;
+      do begin
+        starts = load_starts;
+        wait (load_starts != starts);
+        target = find_load(eb.dut_seq, eb.abort_group);
+      end while (target == null || target.start < 0);
+      eb.abort_cycle = longint'(vif.cycle);
+      axil.write_raw(REG_ABORT, 32'(eb.dut_seq), resp, 4'hF);
+      axil.read_raw(REG_ABORT_RESULT, value, result_resp);
+      axil.no_delay = 0;
+      axil.lock.put();
+      check(resp == RESP_OKAY && result_resp == RESP_OKAY && value[15:8] == 8'(eb.dut_seq) &&
+                value[1:0] == 2'd2,
+            $sformatf("ABORT_RESULT 0x%04h after the abort of burst %0d (seq %0d) in its load, expected result 2",
+                      value[15:0], eb.model_seq, eb.dut_seq));
+
+      wait_until = longint'(vif.cycle) + 4000;
+      while (target.done < 0 && longint'(vif.cycle) < wait_until) @(posedge vif.clk);
+      $display("[%0t] kill of burst %0d (seq %0d): group %0d taken at cycle %0d, abort written from cycle %0d, kill bit at the decoder's port at cycle %0d, load from cycle %0d to %0d, kill seen in the load at cycle %0d",
+               $time, eb.model_seq, eb.dut_seq, eb.abort_group, target.taken, eb.abort_cycle,
+               kill_rise.exists(eb.dut_seq) ? kill_rise[eb.dut_seq] : -1, target.start, target.done,
+               target.kill_seen);
+      check(target.start >= 0 && target.done >= target.start && target.kill_seen > target.start &&
+                target.kill_seen <= target.done,
+            $sformatf("burst %0d: the kill did not land inside the load of group %0d", eb.model_seq,
+                      eb.abort_group));
+    endtask
+
+    // Every group of a held burst from its drop group on must start its load
+    // with the burst's drop bit set, as the model's write-back rule assumes
+    function void check_drop_groups(exp_burst eb);
+      int seen = 0;
+      foreach (group_loads[i])
+        if (group_loads[i].seq == eb.dut_seq) begin
+          group_load g = group_loads[i];
+          $display("held burst %0d: group %0d taken at cycle %0d, loaded from cycle %0d, drop bit %s",
+                   eb.model_seq, g.group, g.taken, g.start,
+                   g.drop_since < 0 ? "clear" : $sformatf("set since cycle %0d", g.drop_since));
+          if (g.group >= eb.drop_from) begin
+            seen++;
+            check(g.drop_since >= 0 && g.start >= 0 && g.drop_since + 3 <= g.start,
+                  $sformatf("held burst %0d: group %0d loaded without its drop bit", eb.model_seq, g.group));
+          end
+        end
+      check(seen == eb.desc.groups() - eb.drop_from,
+            $sformatf("held burst %0d: %0d groups seen from group %0d on, expected %0d", eb.model_seq, seen,
+                      eb.drop_from, eb.desc.groups() - eb.drop_from));
+    endfunction
+
     // Descriptors past the queue depth are posted while the samples run, each
     // as soon as a completion frees its entry
     task post_rest(int from);
@@ -1664,7 +1771,8 @@ package ssn_top_tb_pkg;
         if (descs.items[i].abort == ABORT_CHAIN) begin
           automatic exp_burst eb = descs.items[i];
           fork
-            abort_in_chain(eb);
+            if (eb.abort_group >= 0) abort_in_load(eb);
+            else abort_in_chain(eb);
           join_none
         end
       end
@@ -1837,6 +1945,11 @@ package ssn_top_tb_pkg;
           cov.sample(all[i]);
         end
       if (plan.spread_low_milli >= 0) check_snr_spread();
+      foreach (all[i])
+        if (all[i].drop_from >= 0 && !all[i].dropped) begin
+          if (INTERNAL_MONITORS) check_drop_groups(all[i]);
+          else fail($sformatf("burst %0d: its drop groups need the bound load monitors", all[i].model_seq));
+        end
     endtask
 
     // Sample standard deviation of snr_db against the true SNR over the marked bursts
@@ -1945,7 +2058,8 @@ package ssn_top_tb_pkg;
         if (i < first_rest && descs.items[i].abort == ABORT_CHAIN) begin
           automatic exp_burst eb = descs.items[i];
           fork
-            abort_in_chain(eb);
+            if (eb.abort_group >= 0) abort_in_load(eb);
+            else abort_in_chain(eb);
           join_none
         end
       if (reset_burst < 0) begin

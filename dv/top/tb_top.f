@@ -5,6 +5,8 @@ ssn_top_tb_if.sv
 ssn_top_tb_pkg.sv
 ssn_top_tb_lat.sv
 ssn_top_tb_evm.sv
+ssn_top_tb_take.sv
+ssn_top_tb_load.sv
 ssn_top_tb_chk.sv
 ssn_top_tb_pin_bind.sv
 ssn_top_tb_bind.sv
