@@ -24,6 +24,7 @@ bind ssn_ldpc ssn_top_tb_take #(
     .LANES(LANES)
 ) u_tb_take (
     .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
     .deint_ldpc_valid_i(deint_ldpc_valid_i),
     .deint_ldpc_ready_o(deint_ldpc_ready_o),
     .deint_ldpc_beat_i (deint_ldpc_beat_i),

@@ -14,7 +14,6 @@ module ssn_top_tb_load
   longint cycle = 0;
   group_load current;
   bit trace;
-  int starts_in_load = 0;
 
   initial trace = $test$plusargs("load_trace");
 
@@ -23,14 +22,16 @@ module ssn_top_tb_load
   // its first codeword. Older takes that wait are marked as never loaded.
   always @(posedge clk_i) begin
     if (start_i && (current == null || current.done >= 0)) begin
-      foreach (group_loads[i])
-        if (group_loads[i].start == -1) begin
-          if (group_loads[i].cw_base == int'(cw_base_i)) begin
-            current = group_loads[i];
-            break;
-          end
-          group_loads[i].start = -2;
+      while (load_waiting < group_loads.size() && group_loads[load_waiting].start != -1)
+        load_waiting++;
+      for (int i = load_waiting; i < group_loads.size(); i++) begin
+        if (group_loads[i].start != -1) continue;
+        if (group_loads[i].cw_base == int'(cw_base_i)) begin
+          current = group_loads[i];
+          break;
         end
+        group_loads[i].start = -2;
+      end
       if (current != null && current.start == -1) begin
         current.start = cycle;
         current.drop_at_start = drop_i;
@@ -38,16 +39,15 @@ module ssn_top_tb_load
         load_starts++;
       end
     end
+
     if (current != null && current.start >= 0 && current.done < 0) begin
-      if (start_i) starts_in_load++;
       if (kill_i && current.kill_seen < 0) current.kill_seen = cycle;
       if (done_i && cycle > current.start) begin
         current.done = cycle;
         if (trace)
-          $display("load: seq %0d group %0d taken at cycle %0d, loaded from %0d to %0d, kill seen at %0d, drop %0d, start %0d",
+          $display("load: seq %0d group %0d taken at cycle %0d, loaded from %0d to %0d, kill at %0d, drop %0d",
                    current.seq, current.group, current.taken, current.start, current.done,
-                   current.kill_seen, current.drop_at_start, starts_in_load);
-        starts_in_load = 0;
+                   current.kill_seen, current.drop_at_start);
       end
     end
     cycle++;

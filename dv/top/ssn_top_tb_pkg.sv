@@ -115,6 +115,8 @@ package ssn_top_tb_pkg;
   endclass
 
   group_load group_loads[$];
+  // Oldest take that may still wait for its load
+  int load_waiting = 0;
   int load_starts = 0;
   // Edge at which each burst's kill bit last rose at the decoder's port, and
   // that of each drop bit that is set there now
@@ -1717,7 +1719,10 @@ package ssn_top_tb_pkg;
         wait (load_starts != starts);
         target = find_load(eb.dut_seq, eb.abort_group);
       end while (target == null || target.start < 0);
-      eb.abort_cycle = longint'(vif.cycle);
+      // The write is offered at the edge after the start. We count it as the
+      // monitors do, because the interface's counter read here differs by one
+      // edge between the two simulators.
+      eb.abort_cycle = target.start + 1;
       axil.write_raw(REG_ABORT, 32'(eb.dut_seq), resp, 4'hF);
       axil.read_raw(REG_ABORT_RESULT, value, result_resp);
       axil.no_delay = 0;
@@ -1729,7 +1734,7 @@ package ssn_top_tb_pkg;
 
       wait_until = longint'(vif.cycle) + 4000;
       while (target.done < 0 && longint'(vif.cycle) < wait_until) @(posedge vif.clk);
-      $display("[%0t] kill of burst %0d (seq %0d): group %0d taken at cycle %0d, abort written from cycle %0d, kill bit at the decoder's port at cycle %0d, load from cycle %0d to %0d, kill seen in the load at cycle %0d",
+      $display("[%0t] kill of burst %0d (seq %0d): group %0d taken at cycle %0d, abort offered at cycle %0d, kill bit at the decoder's port at cycle %0d, load from cycle %0d to %0d, kill seen in the load at cycle %0d",
                $time, eb.model_seq, eb.dut_seq, eb.abort_group, target.taken, eb.abort_cycle,
                kill_rise.exists(eb.dut_seq) ? kill_rise[eb.dut_seq] : -1, target.start, target.done,
                target.kill_seen);

@@ -6,6 +6,7 @@ module ssn_top_tb_take
     parameter int unsigned LANES = 384
 ) (
     input logic                   clk_i,
+    input logic                   rst_ni,
     input logic                   deint_ldpc_valid_i,
     input logic                   deint_ldpc_ready_o,
     input ssn_group_t             deint_ldpc_beat_i,
@@ -18,13 +19,19 @@ module ssn_top_tb_take
   logic [SEQ_N-1:0] drop_q = '0;
 
   always @(posedge clk_i) begin
-    for (int s = 0; s < SEQ_N; s++) begin
-      if (ctl_kill_i[s] && !kill_q[s]) kill_rise[s] = cycle;
-      if (ctl_drop_i[s] && !drop_q[s]) drop_rise[s] = cycle;
-      if (!ctl_drop_i[s] && drop_q[s]) drop_rise.delete(s);
-    end
+    if (ctl_kill_i != kill_q || ctl_drop_i != drop_q)
+      for (int s = 0; s < SEQ_N; s++) begin
+        if (ctl_kill_i[s] && !kill_q[s]) kill_rise[s] = cycle;
+        if (ctl_drop_i[s] && !drop_q[s]) drop_rise[s] = cycle;
+        if (!ctl_drop_i[s] && drop_q[s]) drop_rise.delete(s);
+      end
     kill_q = ctl_kill_i;
     drop_q = ctl_drop_i;
+
+    // A reset drops every group still waiting for its load
+    if (!rst_ni)
+      for (int i = load_waiting; i < group_loads.size(); i++)
+        if (group_loads[i].start == -1) group_loads[i].start = -2;
 
     if (deint_ldpc_valid_i && deint_ldpc_ready_o && deint_ldpc_beat_i.kind == BEAT_DATA) begin
       group_load load;
