@@ -683,6 +683,17 @@ calls.
    * - ``ssn_top_tb_chk``
      - Bound into ``ssn_top``. Concurrent assertions on every handshake at the
        pins.
+   * - ``ssn_top_tb_take``
+     - Bound into ``ssn_ldpc``. Records every group the decoder takes at its
+       input port (``deint_ldpc_valid_i``, ``deint_ldpc_ready_o``, the
+       beat's sequence number and ``cw_base``) and the cycles in which each
+       burst's ``ctl_kill_i`` and ``ctl_drop_i`` bits rise.
+   * - ``ssn_top_tb_load``
+     - Bound into ``ssn_ldpc_soft``. Gives each taken group its load window
+       from the soft buffer's ports: ``start_i`` with the group's
+       ``cw_base_i`` opens it, ``done_i`` closes it, and it notes the first
+       cycle of ``kill_i`` inside it and whether the burst's drop bit was set
+       at ``start_i``. ``+load_trace`` prints every load.
 
 A test starts with reset low for 10 cycles. In the first cycle after reset
 the testbench presents a read of ``ID`` and a write of ``SLOT_NEXT`` together.
@@ -1297,28 +1308,58 @@ converge: their packets are checked for framing and flags, not data, and their
        sends
 
 Soft combining (``dv/top/soft/tests.txt``), in the simulator.
-``soft_one_combine``, ``soft_killed_store`` and ``soft_reset_refused`` run in
-Verilator in CI too, the other default-build lines in the long tier (with
-``_verilator`` added to their names). A test names
-the first transmission of a block ``soft=store`` and each retransmission
+``soft_one_combine``, ``soft_killed_store``, ``soft_kill_in_load`` and
+``soft_reset_refused`` run in Verilator in CI too, the other default-build
+lines in the long tier (with ``_verilator`` added to their names). A test
+names the first transmission of a block ``soft=store`` and each retransmission
 ``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
 retransmission with the same information bits. The generator keeps the
 build's entries in sequence order with the soft-buffer model of
 ``ssn_model/soft.py`` (store headers clear their range, missed and late
 stores included, a record matches on valid, ``z``, ``kb`` and count,
-a kill keeps the groups loaded before it, a drop bit keeps a group from
-writing back, reset clears every valid bit). From the entries it predicts the
+a kill keeps the groups loaded before it and leaves the entry of a load it
+cuts not valid, a drop bit keeps a group from writing back, reset clears
+every valid bit). From the entries it predicts the
 ``combined`` and ``soft_mismatch`` flags and decodes each codeword from the
 combined LLRs of the model's receiver. The block's LLRs are not bit-exact with
 the model's, so every transmission is combined again with its LLRs 1.5 dB
-smaller and larger, and after an overrun with and without the held burst's
-write-back. A codeword's data is checked where every one of these decodes
-converges on the sent bits (check code 1), and its ``crc_ok`` and
+smaller and larger, and after an overrun with and without the write-back of
+the held burst's groups that may have loaded before its drop bit. A
+codeword's data is checked where every one of these decodes converges on the
+sent bits (check code 1), and its ``crc_ok`` and
 ``converged`` are checked low where none converges and none has the right
 information bits (code 3). The flags must come out the same in every run, or
 the generator stops. A combine marked ``--alone-fails`` must also fail on
 every codeword from its own LLRs, so its payload is right only when the
 entries hold the stored LLRs in the right slices.
+
+After a history overrun, the groups of the held burst that loaded before it
+write back, and those whose loads start under the burst's drop bit must not.
+With ``--drop-from SEQ:GROUP`` the held burst sends random bits from that
+group on, in place of the LLRs that lost samples would give, so the model
+knows what a wrong write-back would leave in the entries. The generator keeps
+a further copy of the entries per LLR scale in which those groups are written
+back, and it stops unless every codeword of a later combine that reads those
+entries decodes from the right entries and fails from the spoiled ones. The
+testbench checks that each of those groups starts its load (``start_i`` of the
+soft buffer) at least three cycles after its burst's ``ctl_drop_i`` bit rose
+at the decoder's port, and prints the take, load start and drop bit of every
+group of the held burst. In ``soft_overrun`` the drop bit rises between the
+loads of groups 4 and 5, about 300 cycles after the one and 500 before the
+other, so the test names group 5.
+
+A kill inside a load is asked for with ``--abort-load SEQ:GROUP``. The model
+loads the groups before it in full, leaves the cut group's entry not valid,
+and takes the flags both with and without the cut group's record compare,
+which must agree. The testbench times the abort from the group's load. It
+holds the AXI4-Lite port from the take of the group before and offers the
+write of ``ABORT`` with no valid delay at the edge after the soft buffer's
+``start_i`` of the group, so the kill reaches ``kill_i`` of the soft buffer a
+fixed five cycles into a load of 45 cycles in both simulators. It prints the
+cycles of the take, the write, the kill bit at the decoder's port, the load
+and the kill seen in it, and fails unless ``kill_i`` first rises after
+``start_i`` and no later than ``done_i`` of that group. The load monitors are
+described in `Top-level testbench`_.
 
 .. list-table::
    :header-rows: 1
@@ -1344,11 +1385,21 @@ entries hold the stored LLRs in the right slices.
        entries that is missed, or aborted in its last data symbol after its
        first group was loaded, then the combine of X: ``soft_mismatch``
        alone, or with ``combined`` from the first group
+   * - ``soft_kill_in_load``
+     - Blocks A and B of 12 codewords at Z=96 in three groups, stored and
+       combined at 64-QAM, E=3,840 (40 stored columns) and 22 dB. The store
+       of A and a combine of B are aborted while group 1 loads, and each is
+       followed by a combine of its block at 16-QAM, E=1,152 and 9 dB that
+       fails alone. Both combines report ``combined`` and ``soft_mismatch``,
+       group 0 decodes, group 1 fails its CRC (code 3), and group 2 fails
+       after the killed store and decodes after the killed combine.
    * - ``soft_overrun``
      - 32 codewords in 16 groups on a build with 96 lanes and 16 entries,
        stored at 30 dB, a combine whose payload is held until its last
-       sample (``DROP``), then a combine at 15 dB that decodes only from the
-       stored entries
+       sample (``DROP``) and that sends random bits from group 5 on, then a
+       combine at 12 dB that decodes only from the stored entries and that
+       would fail on every codeword of groups 5 to 15 had the held burst
+       written them back
    * - ``soft_reset_refused``
      - Six posts refused for their soft fields (``+refused_soft``), a reset
        inside a combine with the AXI4-Lite access in the first cycle after
@@ -1375,7 +1426,22 @@ Every CI line passed in both of its simulators on the RTL of commit
 ``de2f088``, and so did ``rand_long_soft`` on its four seeds and
 ``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
 issue (an iteration count one above the model's on a store, which the block
-gives with soft off as well).
+gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
+passed in both simulators (63 CPU seconds in the simulator, 140 in Verilator
+and 4 in its generator) and ``soft_overrun`` as it stands now passed in the
+simulator (30 seconds, 13 in its generator).
+
+Both tests were also run on copies of the tree with a deliberate test bug,
+a bound testbench module that forces one input of the soft buffer low, and
+neither copy was committed. With ``drop_i`` forced low, so that the held
+burst's groups write back, ``soft_overrun`` failed with 67 errors: 20 of the
+22 codewords of groups 5 to 15 in the last combine came out with ``crc_ok``
+and ``converged`` low and wrong data (codewords 28 and 29 still decoded,
+because the block's LLRs for lost samples are not the model's random bits),
+and ``crc_pass`` read 12 against 32. With ``kill_i`` forced low
+``soft_kill_in_load`` failed on its landing check, which reads the same
+input, and on codewords 4 to 7 of both retransmissions, and the second retransmission reported flags 0x40
+against 0xc0.
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
@@ -2044,7 +2110,7 @@ simulator's command line, so that ``tb_top`` instantiates the block without
 parameters. The scoreboard compares payload
 and completion records as in every top-level test. The latency and EVM
 monitors look inside the block and are not bound, so neither figure is
-checked at gate level. ``a_control_known`` and the other X checks of
+checked at gate level, and neither are the load monitors. ``a_control_known`` and the other X checks of
 ``ssn_top_tb_chk`` assert from the first edge after reset that every ready and
 valid, ``irq_o`` and the AXI4-Lite responses are known, and they run in the
 RTL tests too.
