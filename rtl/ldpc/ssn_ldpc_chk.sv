@@ -52,6 +52,9 @@ module ssn_ldpc_chk
   logic [POOL_COL_W:0] claimed_q;
   logic [POOL_COL_W:0] unfreed_reads_q;
   logic [BG_COLS-1:0] pending_q;
+  logic load_q;
+  logic [SEQ_W-1:0] load_seq_q;
+  logic load_kill;
 
   // Streams hold their beat until it moves
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -147,6 +150,32 @@ module ssn_ldpc_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ldpc_deint_free_valid_o |-> (POOL_COL_W + 1)'(ldpc_deint_free_cols_o) <= claimed_q)
   else $error("more pool columns freed than claimed");
+
+  // Kill bit of the group under load, from the cycle after its take to the
+  // load's end. Once set it stays set until the load ends, because the
+  // controller holds it until the burst's trailer, which is taken after
+  // every load of the burst. The soft buffer relies on this when it records
+  // a kill seen during a load, and the proof of mutant 38 assumes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= 1'b0;
+      load_seq_q <= '0;
+    end else if (group_accept && !group_drop) begin
+      load_q <= 1'b1;
+      load_seq_q <= deint_ldpc_beat_i.burst.seq;
+    end else if (core_start_i) begin
+      load_q <= 1'b0;
+    end
+  end
+
+  assign load_kill = ctl_kill_i[load_seq_q];
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) group_accept |-> !load_q)
+  else $error("group taken during a load");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_q && load_kill && !core_start_i |=> load_kill)
+  else $error("kill bit of burst %0d cleared during the load of its group", load_seq_q);
 
   // APP memory: never a read and a write of one column in one cycle, and
   // never a decode read of a column whose write is still in the pipeline
