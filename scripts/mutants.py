@@ -163,7 +163,7 @@ def run(rows, build, jobs, only=None):
     # mutant gets three slots, so that its short runs go beside the Verilator
     # build and usually kill the mutant before the build is needed.
     costs = test_costs()
-    proofs = {row["id"] for row in chosen if (EQUIVALENCE / f"m{row['id']}.eqy").exists()}
+    proofs = {row["id"] for row in chosen if proof_job(row)}
     order = sorted(chosen, key=lambda row: (row["id"] not in proofs, -costs.get(row["test"], 0)))
     workers = max(1, jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=workers) as pool:
@@ -239,10 +239,19 @@ def make_copy(row, build):
     return copy
 
 
+def proof_job(row):
+    """formal/mutants/m<id>.eqy, or m<id>.sby for a proof under input rules, or None."""
+    for suffix in (".eqy", ".sby"):
+        job = EQUIVALENCE / f"m{row['id']}{suffix}"
+        if job.exists():
+            return job
+    return None
+
+
 def prove_equivalent(row, copy, jobs):
-    """Runs formal/mutants/m<id>.eqy with gold on the product tree and gate on the copy."""
-    job = EQUIVALENCE / f"m{row['id']}.eqy"
-    if not job.exists():
+    """Runs the mutant's eqy or SymbiYosys job with gold on the product tree and gate on the copy."""
+    job = proof_job(row)
+    if job is None:
         return False
     folder = copy / "build" / "eqy"
     if folder.exists():
@@ -250,12 +259,13 @@ def prove_equivalent(row, copy, jobs):
     folder.mkdir(parents=True)
     (folder / "gold").symlink_to(ROOT, target_is_directory=True)
     (folder / "gate").symlink_to(copy, target_is_directory=True)
+    tool = "eqy" if job.suffix == ".eqy" else "sby"
     try:
-        proc = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", "work", str(job)], cwd=folder,
+        proc = subprocess.run([tool, "-f", "-j", str(jobs), "-d", "work", str(job)], cwd=folder,
                               capture_output=True, text=True, timeout=EQY_TIMEOUT, check=False)
     except (OSError, subprocess.TimeoutExpired):
         return False
-    (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
+    (folder / f"{tool}.log").write_text(proc.stdout + proc.stderr)
     return proc.returncode == 0 and (folder / "work" / "PASS").exists()
 
 
