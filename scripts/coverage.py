@@ -253,6 +253,11 @@ def main():
     parser.add_argument("--partial", action="store_true",
                         help="take a pass of part of the suite (dv/run.py --filter --coverage) and give "
                              "its figures, with the top-level cover points when it ran a top-level test")
+    parser.add_argument("--files", nargs="*", default=[],
+                        help="also give the figures of each of these RTL files")
+    parser.add_argument("--changed", metavar="COMMIT",
+                        help="with --files: also give the figures of the points whose statements "
+                             "include a line of those files that git blame gives to COMMIT")
     opts = parser.parse_args()
     build = pathlib.Path(opts.build).resolve()
     results = build / "results.json"
@@ -269,7 +274,10 @@ def main():
         if (record.get("filter") or record.get("tier") != "ci") and not opts.partial:
             raise Failure("the last make test ran part of the suite")
         rows = record["tasks"]
-        return check(rows, build, opts.partial)
+        status = check(rows, build, opts.partial)
+        if opts.files:
+            file_figures(rows, build, opts.files, opts.changed)
+        return status
     except Failure as failure:
         print(f"coverage FAILED: {failure}")
         return 1
@@ -358,6 +366,68 @@ def check(rows, build, partial=False):
         return 1
     print("coverage passed" + (f", with {len(shortfalls)} known shortfalls" if shortfalls else ""))
     return 0
+
+
+def blamed_lines(path, commit):
+    """Line numbers of a file at HEAD that git blame gives to commit."""
+    full = subprocess.run(["git", "rev-parse", commit], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout.strip()
+    out = subprocess.run(["git", "blame", "--porcelain", "HEAD", "--", path], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for line in out.splitlines():
+        words = line.split()
+        if len(words) >= 3 and re.fullmatch(r"[0-9a-f]{40}", words[0]) and words[0] == full:
+            lines.add(int(words[2]))
+    return lines
+
+
+def span_of(fields):
+    """Source lines a point stands for: its S field (as in 112-113,115), else its line."""
+    lines = set()
+    for part in fields.get("S", fields["l"]).split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def file_figures(rows, build, files, commit):
+    """Line and branch figures per file, and of the lines a commit left in them."""
+    wanted = {(ROOT / path).resolve() for path in files}
+    missing = [path for path in files if not (ROOT / path).exists()]
+    if missing:
+        raise Failure(f"no file {' '.join(missing)}")
+    runs = [row for row in rows
+            if row["kind"] == "run" and row["sim"] == "verilator" and row.get("coverage")]
+    points = {}
+    for row in runs:
+        read_points(pathlib.Path(row["coverage"]), wanted, points)
+    kept = apply_exclusions(points, load_exclusions())
+    folder = build / "coverage"
+    folder.mkdir(parents=True, exist_ok=True)
+    scopes = [("file", None)] + ([(f"lines of {commit}", commit)] if commit else [])
+    print(f"\nBy file, {len(runs)} Verilator runs merged")
+    print(f"{'file':<28} {'scope':<16} {'lines':>16} {'branches':>16}")
+    for path in files:
+        for label, scope_commit in scopes:
+            lines = blamed_lines(path, scope_commit) if scope_commit else None
+            subset = {key: count for key, count in kept.items()
+                      if parse_key(key)["f"] == path
+                      and (lines is None or span_of(parse_key(key)) & lines)}
+            name = pathlib.Path(path).name
+            if not subset:
+                print(f"{name:<28} {label:<16} {'no point':>33}")
+                continue
+            figures = summarize(subset, folder, f"{pathlib.Path(path).stem}_{label.split()[0]}")
+            cells = [f"{percent(*figures[m]):5.1f}% {figures[m][0]:>4}/{figures[m][1]:<4}"
+                     if figures[m][1] else "no point" for m in METRICS]
+            print(f"{name:<28} {label:<16} {cells[0]:>16} {cells[1]:>16}")
+            if scope_commit:
+                missed = sorted({(int(parse_key(key)["l"]), parse_key(key)["t"],
+                                  parse_key(key).get("o", ""))
+                                 for key, count in subset.items() if count == 0})
+                for number, kind, arm in missed:
+                    print(f"  not hit: {path}:{number} ({kind} {arm})")
 
 
 if __name__ == "__main__":
