@@ -2187,6 +2187,19 @@ given only when a top-level test ran. For example, the
 rotator's figures come from
 ``python3 dv/run.py --filter '^ldpc_rotate_' --coverage -j 2 --build build/rotate``
 followed by ``python3 scripts/coverage.py --partial --build build/rotate``.
+``--files`` adds the figures of each named file, and ``--changed COMMIT`` those
+of the points in these files whose statements include a line that ``git
+blame`` gives to that commit, with every such point that no run hit. A point
+stands for a block or a branch arm, so a changed statement inside an older
+block is counted through that block. That is how we measure a change before
+the whole suite runs. For example, the soft-combining change of the control
+unit (commit ``3fa47b0``) was measured with::
+
+    python3 dv/run.py --tier all --sim verilator --coverage -j 2 --build build/cov \
+      --filter '^(ctl_default|ctl_lanes96_depth4|ctl_depth32_verilator|ctl_soft0_verilator|ctl_saturate|soft_.*)$'
+    python3 scripts/coverage.py --partial --build build/cov --changed 3fa47b0 \
+      --files rtl/ctl/ssn_ctl.sv rtl/ctl/ssn_ctl_burst.sv rtl/ctl/ssn_ctl_check.sv \
+      rtl/ctl/ssn_ctl_pkg.sv rtl/ctl/ssn_ctl_regs.sv rtl/ctl/ssn_ctl_track.sv
 
 Points that no simulation can count go into ``dv/coverage_exclusions.txt``,
 one line each with the file, a scope and the reason. A scope is
@@ -2431,8 +2444,8 @@ there:
   compiled at ``-O1``. With the files joined into four large units, as
   Verilator does by default for ``-j 4``, one of them holds the top-level
   build long after the other jobs end.
-* ``make mutants`` runs the mutants with an equivalence proof first, then
-  the longest. Within a mutant the shortest runs go first and the first
+* ``make mutants`` runs the mutants with an equivalence proof (eqy, or
+  SymbiYosys for a proof under input rules) first, then the longest. Within a mutant the shortest runs go first and the first
   failure stops the rest, because it already kills the mutant. In
   ``.ci/run`` the mutants start beside the tests at a lower priority and use
   the cores that the tests leave idle.
