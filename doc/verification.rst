@@ -2487,12 +2487,12 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 150
-     - 41
+     - 151
+     - 42
      - 98
      - 0
      - 11
-     - 201 in the simulator, 90 in Verilator, 12 of scripts, 303 in all
+     - 202 in the simulator, 91 in Verilator, 12 of scripts, 305 in all
    * - Long
      - 166
      - 92
@@ -2542,9 +2542,9 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (47 of its 440 tasks) have no measured time yet, and the
-estimate on this tree, 31.2 minutes, counts each of them at a tenth of its
-limit.
+the CI tier after it (113 of its 506 tasks) have no measured time yet. The estimate on this tree, 48.8 minutes, counts each of them at a tenth
+of its limit, which makes up 248 of its 389 CPU minutes, so it will not be
+a fair figure until ``dv/durations.txt`` is written again from a full pass.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
