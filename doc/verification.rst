@@ -1737,8 +1737,8 @@ Tiers and simulators of the other tests:
        ``ldpc_table``, ``ldpc_soft_model``, ``deint_pool_budget``,
        ``eq_quotient`` and ``regs_header``
    * - CI, both simulators
-     - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
-       ``top_ctl_full``
+     - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort``,
+       ``top_ctl_full``, and the soft-combining tests named above
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
@@ -2208,9 +2208,10 @@ Coverage
 top-level model of the default build, with line and branch coverage, and keeps
 one ``coverage.dat`` per run. Every Verilator run of a top-level test on the
 default parameters counts, the directed, random and control tests alike. In
-the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
-``top_ctl_full`` run there, and the rest run in the simulator alone (see
-`Verilator runs in CI`_). Top-level models of
+the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort``,
+``top_ctl_full``, ``soft_one_combine``, ``soft_killed_store``,
+``soft_kill_in_load`` and ``soft_reset_refused`` run there, and the rest run
+in the simulator alone (see `Verilator runs in CI`_). Top-level models of
 other parameter sets (a ``params=`` field in ``tests.txt``) are built without
 coverage to save their build time, and so is ``ldpc_l384`` (``coverage=0``).
 The points sit on the RTL only, because ``dv/coverage.vlt`` turns them off in
@@ -2542,9 +2543,10 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (113 of its 506 tasks) have no measured time yet. The estimate on this tree, 48.8 minutes, counts each of them at a tenth
-of its limit, which makes up 248 of its 389 CPU minutes, so it will not be
-a fair figure until ``dv/durations.txt`` is written again from a full pass.
+the CI tier after it (113 of its 506 tasks) have no measured time yet. The
+estimate on this tree, 48.8 minutes, counts each of them at a tenth of its
+limit, which makes up 248 of its 389 CPU minutes, so it will not be a fair
+figure until ``dv/durations.txt`` is written again from a full pass.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
