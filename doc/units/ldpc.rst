@@ -662,7 +662,11 @@ whole group in the cycle after it is dropped), no free in the cycle a group is
 taken and no group taken while columns are still held, and, with its own copy
 of the pending set, that no decode read hits a column with a write in flight
 and that the APP memory never sees a read and a write of one column in one
-cycle.
+cycle. It also checks the two rules that the soft buffer's record of a kill
+relies on: no group is taken while a load is under way, and a group's kill
+bit, once set during its load, stays set until the load ends. The proof of
+mutant 38 assumes the same two rules (Equivalent mutants, section Mutant 38,
+under the decoder's kill rule).
 
 ``ssn_ldpc_soft_chk`` checks that no bank is asked for a read and a write in
 one cycle, that a write-back is never due before its column's sum is queued,
