@@ -632,8 +632,9 @@ after the earlier group's columns are freed, which we take as long enough
 for that load to end, so its entry must keep what it wrote. (Behind a
 full-rate store on the same entry, one such load of the decoder ended 32 to
 36 cycles after the free.) A kill that comes two cycles after the free may
-meet the write-back, and the specification leaves the entry either as the
-load wrote it or not valid. The testbench then checks the next burst on that
+meet the write-back, and the ports do not show whether the load has ended by
+then, so the entry may be either as the load wrote it or not valid. The
+testbench then checks the next burst on that
 entry against whichever of the two expected outcomes its first differing
 beat matches, and logs the choice. A drop bit comes two cycles after the
 free, and the load before it must write back in full all the same. For a
@@ -645,10 +646,10 @@ ORed into the flags it came in with (a drop burst's trailer comes in with
 ``drop``), killed bursts included. For a killed burst the model counts the
 groups whose loads began before the kill, and the group whose load the kill
 meets is among them, because it has already found its entry matching or
-not. A group sent after the kill counts for nothing. The Interface
-specification (section Completions) says only that the decoder adds the
-flags of the groups it loaded, so counting the load under way is our
-reading. The killed bursts show every pair of flags, and the last sequence
+not. A group sent after the kill counts for nothing. This is the rule of
+the Interface specification (section Completions), which names the group
+whose load the kill cut short among those that add their flags. The killed
+bursts show every pair of flags, and the last sequence
 of the list tells a group dropped before its load, which must not raise
 ``soft_mismatch``, from one whose load the kill meets, which must.
 
