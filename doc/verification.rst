@@ -923,12 +923,19 @@ Plus arguments
    * - ``+refused_z=<k>``
      - ``k`` posts, legal but for a Z above the build's ``LANES``, refused in
        the same way
+   * - ``+refused_soft=<k>``
+     - ``k`` posts, legal but for their soft fields, refused in the same
+       way: every second one with ``soft`` = 3, the others with an ``sbuf``
+       whose range runs past ``SOFT_ENTRIES``
    * - ``+bound_every_burst``
      - Completion bound on every burst with a cap of 10 or less
    * - ``+pace``
      - Decoder pace check (see `Decoder pace`_)
    * - ``+llr_trace``
      - LLR latency of every symbol in the log
+   * - ``+load_trace``
+     - Every soft group's load window in the log (see `Top-level
+       testbench`_)
    * - ``+slot_len=<s>``
      - ``SLOT_LEN`` other than the summary's
    * - ``+timeout=<c>``
