@@ -558,6 +558,35 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
        sample, at another phase on each antenna. The first mark moves back by
        16,384 samples, four time constants of the block's DC average, and the
        model's receiver sees the stream without the offset.
+   * - ``--dc-residual``
+     - A DC offset on every port that drifts so that the block's DC average
+       trails it by a constant residual this many dB below the signal RMS,
+       at another phase on each antenna (``top_dc_residual_cfo``)
+   * - ``--lanes``, ``--soft-entries``
+     - Decoder lanes and soft-buffer entries of the build, which set the
+       codeword groups and the entries the model keeps
+   * - ``--absent SEQ``
+     - A burst that is posted but never sent, so that it completes
+       ``MISSED``
+   * - ``--abort SEQ:SYMBOL``
+     - The testbench aborts a burst in the chain inside one of its data
+       symbols
+   * - ``--abort-load SEQ:GROUP``
+     - The testbench aborts a burst while that group loads into the soft
+       buffer (see `Top-level tests`_)
+   * - ``--hold SEQ``
+     - The testbench holds a burst's payload from its first beat to its last
+       sample, which overruns the history (``DROP``)
+   * - ``--drop-from SEQ:GROUP``
+     - The held burst's groups from ``GROUP`` on carry random bits and must
+       load under its drop bit (see `Top-level tests`_)
+   * - ``--reset SEQ``
+     - The testbench resets the block inside a data symbol of this burst
+   * - ``--alone-fails SEQ``
+     - A retransmission whose own LLRs must fail to decode every codeword,
+       over the LLR spread, or the generator stops
+   * - ``--out``
+     - Folder of the vector files, the current one by default
    * - ``--no-check``
      - Skips the floating-point receiver
 
