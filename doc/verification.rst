@@ -60,6 +60,10 @@ stage.
    * - ``measure``
      - The DC average of the sample ports, the FFT's scale and the ranges
        of ``noise`` and ``sat_count`` that a completion must meet.
+   * - ``soft``
+     - The soft-buffer entries of the Soft combining section of the
+       specification: codeword groups, stored columns, store, combine, the
+       records and the ``combined`` and ``soft_mismatch`` flags of a burst.
 
 .. list-table:: Scripts
    :header-rows: 1
@@ -80,8 +84,12 @@ stage.
        with aborts.
    * - ``dv/model/fer.py``, ``dv/fer/run_fer.py``
      - Frame error rate of the decoder (see `Decoder frame error rate`_).
-   * - ``check_ldpc.py``, ``check_model.py``, ``check_scenarios.py``
+   * - ``check_ldpc.py``, ``check_model.py``, ``check_scenarios.py``,
+       ``check_snr_spread.py``
      - Self-checks of the model, listed in ``dv/model/tests.txt``.
+   * - ``check_soft.py``
+     - Self-check of the soft-buffer model (``ldpc_soft_model``, listed in
+       ``dv/ldpc/tests.txt``).
 
 The floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
