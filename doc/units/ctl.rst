@@ -179,4 +179,7 @@ the sets taken on the ports up to ``PORT_CTL_LAG`` cycles before. The kill proof
 well. ``dv/ctl/tb_ssn_ram.sv`` runs both RAM
 wrappers at flop and macro sizes against a plain array.
 
-Counter saturation at 0xFFFFFFFF is not reached by any test.
+No test counts a counter up to 0xFFFFFFFF. ``ctl_saturate`` instead forces
+each counter's storage to 0xFFFFFFFD for one cycle and then raises its event
+four times through the unit's ports, so the counter reads 0xFFFFFFFE and then
+stays at 0xFFFFFFFF (Verification, section Requests that meet).
