@@ -2088,6 +2088,34 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``build_depth4_reset``, ``build_depth4_ctl_reset`` (long)
      - ``build_depth32_reset``, ``build_depth32_ctl_reset`` (long)
 
+Soft combining changes with ``SOFT_ENTRIES``, ``LANES`` (the groups an entry
+holds) and ``LLR_W`` (the width of the entries and of the saturating add).
+No top-level test combines on a build with 5- or 7-bit LLRs. The decoder's
+``ldpc_soft_llr5`` combines at ``LLR_W`` = 5, and no test of the RTL combines at
+``LLR_W`` = 7.
+
+.. list-table:: Soft combining on the lane, LLR and entry builds
+   :header-rows: 1
+
+   * - Build
+     - Top-level tests
+   * - Default (384 lanes, 8 entries)
+     - The ``soft_`` tests but ``soft_groups_lanes96`` and ``soft_overrun``,
+       ``build_lanes384_soft``, ``dec_worst_z384_soft``, ``rand_soft``,
+       ``rand_long_soft`` (long)
+   * - ``LANES`` = 96
+     - ``soft_groups_lanes96``, ``build_lanes96_soft``,
+       ``rand_long_soft_lanes96`` (long). ``soft_overrun`` runs on 96 lanes
+       with 16 entries, which is not a shipped build.
+   * - ``LANES`` = 192
+     - ``build_lanes192_soft``
+   * - ``LLR_W`` = 5 or 7
+     - None
+   * - ``SOFT_ENTRIES`` = 0
+     - ``build_soft0`` (soft posts refused)
+   * - ``SOFT_ENTRIES`` = 16
+     - ``build_soft16`` (entries 12 to 15), ``dec_worst_cpl_lookahead3_soft``
+
 Shared multiplier
 -----------------
 
