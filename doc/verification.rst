@@ -1767,6 +1767,17 @@ of random bits.
      - The second of the 8 bursts that seed 501 draws on the four-antenna
        build, alone (``--keep 1``), 15 % aborted, no ``TIMEOUT``
      - Long tier in both simulators
+   * - ``rand_soft``
+     - Seed 35, 1 burst and one retransmission sequence (``--retx 1``),
+       codewords in at most 6 symbols, a quarter of the other bursts aborted
+     - CI in the simulator
+   * - ``rand_long_soft``, ``rand_long_soft_lanes96``
+     - Seeds 1101 to 1104 on the default build and 1201 and 1202 on 96
+       lanes, 4 bursts and two retransmission sequences, codewords in at most
+       16 symbols, 15 % of the other bursts aborted, and on the default build
+       15 % of those left picked for ``TIMEOUT``
+     - Long tier, ``make regress``, the default build in both simulators and
+       96 lanes in the simulator
 
 Tiers and simulators of the other tests:
 
