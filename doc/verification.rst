@@ -1663,7 +1663,7 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
 ``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
-and 32). ``gen_rand.py`` draws two formats of FFT size and prefix, and for
+and 32), but none for ``SOFT_ENTRIES`` 0 and 16. ``gen_rand.py`` draws two formats of FFT size and prefix, and for
 each burst a legal descriptor (every QAM order, Z up to ``LANES``, every
 ``kb``, E short of, equal to or wrapping the buffer, cap 1 to 16, random
 antenna mask), a channel (AWGN, two-path Rayleigh with the second path inside
