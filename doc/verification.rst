@@ -1463,10 +1463,13 @@ and, in the long tier, ``rand_long_soft`` and ``rand_long_soft_lanes96``
 draw retransmission sequences among the random bursts (``--retx``): a store
 and one to three combines of one block at new QAM orders, E, symbol counts,
 formats and channels, whose payloads, flags and iteration counts come from
-the same entries. Every line but the long ones runs in CI, about 15 CPU
-minutes in all (10.8 in the simulator, 3.1 in Verilator and 1.0 in the
-generators, the Verilator build shared with the other default-build tests).
-Every CI line passed in both of its simulators on the RTL of commit
+the same entries. ``dec_worst_z384_soft``, ``build_lanes384_soft`` and
+``rand_soft`` run on the default build in the simulator alone and have no
+Verilator line in either tier, and the lines of the other builds run in the
+simulator alone too. Every line but the long ones runs in CI. Before
+``soft_kill_in_load`` was added they took about 15 CPU minutes in all (10.8
+in the simulator, 3.1 in Verilator and 1.0 in the generators, the Verilator
+build shared with the other default-build tests), and every CI line passed in both of its simulators on the RTL of commit
 ``de2f088``, and so did ``rand_long_soft`` on its four seeds and
 ``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
 issue (an iteration count one above the model's on a store, which the block
