@@ -1469,8 +1469,8 @@ Verilator line in either tier, and the lines of the other builds run in the
 simulator alone too. Every line but the long ones runs in CI. Before
 ``soft_kill_in_load`` was added they took about 15 CPU minutes in all (10.8
 in the simulator, 3.1 in Verilator and 1.0 in the generators, the Verilator
-build shared with the other default-build tests), and every CI line passed in both of its simulators on the RTL of commit
-``de2f088``, and so did ``rand_long_soft`` on its four seeds and
+build shared with the other default-build tests), and every CI line passed
+in both of its simulators on the RTL of commit ``de2f088``, and so did ``rand_long_soft`` on its four seeds and
 ``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
 issue (an iteration count one above the model's on a store, which the block
 gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
@@ -2105,8 +2105,8 @@ that the model cannot decode. A burst aborted in the queue is not counted.
 Soft combining changes with ``SOFT_ENTRIES``, ``LANES`` (the groups an entry
 holds) and ``LLR_W`` (the width of the entries and of the saturating add).
 No top-level test combines on a build with 5- or 7-bit LLRs. The decoder's
-``ldpc_soft_llr5`` combines at ``LLR_W`` = 5, and no test of the RTL combines at
-``LLR_W`` = 7.
+``ldpc_soft_llr5`` combines at ``LLR_W`` = 5, and no test of the RTL
+combines at ``LLR_W`` = 7.
 
 .. list-table:: Soft combining on the lane, LLR and entry builds
    :header-rows: 1
