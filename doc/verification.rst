@@ -1470,7 +1470,8 @@ simulator alone too. Every line but the long ones runs in CI. Before
 ``soft_kill_in_load`` was added they took about 15 CPU minutes in all (10.8
 in the simulator, 3.1 in Verilator and 1.0 in the generators, the Verilator
 build shared with the other default-build tests), and every CI line passed
-in both of its simulators on the RTL of commit ``de2f088``, and so did ``rand_long_soft`` on its four seeds and
+in both of its simulators on the RTL of commit ``de2f088``, and so did
+``rand_long_soft`` on its four seeds and
 ``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
 issue (an iteration count one above the model's on a store, which the block
 gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
@@ -1665,16 +1666,16 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
      - As ``top_ctl_regs``
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
-``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
-and 32), but none for ``SOFT_ENTRIES`` 0 and 16. ``gen_rand.py`` draws two formats of FFT size and prefix, and for
-each burst a legal descriptor (every QAM order, Z up to ``LANES``, every
-``kb``, E short of, equal to or wrapping the buffer, cap 1 to 16, random
-antenna mask), a channel (AWGN, two-path Rayleigh with the second path inside
-the prefix, CFO up to ±0.45 subcarrier, or a sampling offset of at most one
-sample over the burst), an SNR from a floor per QAM order up to 30 dB, and
-aborts in the queue or in the chain. ``--caps`` narrows the range of caps,
-and ``--timeouts`` picks a share of the bursts without an abort to be ended
-by ``TIMEOUT`` (below).
+``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4 and
+32), but none for ``SOFT_ENTRIES`` 0 and 16. ``gen_rand.py`` draws two formats
+of FFT size and prefix, and for each burst a legal descriptor (every QAM order,
+Z up to ``LANES``, every ``kb``, E short of, equal to or wrapping the buffer,
+cap 1 to 16, random antenna mask), a channel (AWGN, two-path Rayleigh with the
+second path inside the prefix, CFO up to ±0.45 subcarrier, or a sampling offset
+of at most one sample over the burst), an SNR from a floor per QAM order up to
+30 dB, and aborts in the queue or in the chain. ``--caps`` narrows the range of
+caps, and ``--timeouts`` picks a share of the bursts without an abort to be
+ended by ``TIMEOUT`` (below).
 
 The model's receiver must find every burst at its start. Under a cap of 4 or
 more it must decode every codeword two iterations inside the cap. Under a cap

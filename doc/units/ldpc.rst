@@ -634,8 +634,7 @@ full-rate store on the same entry, one such load of the decoder ended 32 to
 36 cycles after the free.) A kill that comes two cycles after the free may
 meet the write-back, and the ports do not show whether the load has ended by
 then, so the entry may be either as the load wrote it or not valid. The
-testbench then checks the next burst on that
-entry against whichever of the two expected outcomes its first differing
+testbench then checks the next burst on that entry against whichever of the two expected outcomes its first differing
 beat matches, and logs the choice. A drop bit comes two cycles after the
 free, and the load before it must write back in full all the same. For a
 kill during a load the testbench stops the pool read port for 24 cycles
@@ -649,8 +648,7 @@ meets is among them, because it has already found its entry matching or
 not. A group sent after the kill counts for nothing. This is the rule of
 the Interface specification (section Completions), which names the group
 whose load the kill cut short among those that add their flags. The killed
-bursts show every pair of flags, and the last sequence
-of the list tells a group dropped before its load, which must not raise
+bursts show every pair of flags, and the last sequence of the list tells a group dropped before its load, which must not raise
 ``soft_mismatch``, from one whose load the kill meets, which must.
 
 Coverage cannot count the saturating arms of the soft buffer's add, so the
