@@ -60,6 +60,10 @@ stage.
    * - ``measure``
      - The DC average of the sample ports, the FFT's scale and the ranges
        of ``noise`` and ``sat_count`` that a completion must meet.
+   * - ``soft``
+     - The soft-buffer entries of the Soft combining section of the
+       specification: codeword groups, stored columns, store, combine, the
+       records and the ``combined`` and ``soft_mismatch`` flags of a burst.
 
 .. list-table:: Scripts
    :header-rows: 1
@@ -80,8 +84,12 @@ stage.
        with aborts.
    * - ``dv/model/fer.py``, ``dv/fer/run_fer.py``
      - Frame error rate of the decoder (see `Decoder frame error rate`_).
-   * - ``check_ldpc.py``, ``check_model.py``, ``check_scenarios.py``
+   * - ``check_ldpc.py``, ``check_model.py``, ``check_scenarios.py``,
+       ``check_snr_spread.py``
      - Self-checks of the model, listed in ``dv/model/tests.txt``.
+   * - ``check_soft.py``
+     - Self-check of the soft-buffer model (``ldpc_soft_model``, listed in
+       ``dv/ldpc/tests.txt``).
 
 The floating-point receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -558,6 +566,35 @@ preamble, which is measured before the hold. ``plan.txt`` marks it with a
        sample, at another phase on each antenna. The first mark moves back by
        16,384 samples, four time constants of the block's DC average, and the
        model's receiver sees the stream without the offset.
+   * - ``--dc-residual``
+     - A DC offset on every port that drifts so that the block's DC average
+       trails it by a constant residual this many dB below the signal RMS,
+       at another phase on each antenna (``top_dc_residual_cfo``)
+   * - ``--lanes``, ``--soft-entries``
+     - Decoder lanes and soft-buffer entries of the build, which set the
+       codeword groups and the entries the model keeps
+   * - ``--absent SEQ``
+     - A burst that is posted but never sent, so that it completes
+       ``MISSED``
+   * - ``--abort SEQ:SYMBOL``
+     - The testbench aborts a burst in the chain inside one of its data
+       symbols
+   * - ``--abort-load SEQ:GROUP``
+     - The testbench aborts a burst while that group loads into the soft
+       buffer (see `Top-level tests`_)
+   * - ``--hold SEQ``
+     - The testbench holds a burst's payload from its first beat to its last
+       sample, which overruns the history (``DROP``)
+   * - ``--drop-from SEQ:GROUP``
+     - The held burst's groups from ``GROUP`` on carry random bits and must
+       load under its drop bit (see `Top-level tests`_)
+   * - ``--reset SEQ``
+     - The testbench resets the block inside a data symbol of this burst
+   * - ``--alone-fails SEQ``
+     - A retransmission whose own LLRs must fail to decode every codeword,
+       over the LLR spread, or the generator stops
+   * - ``--out``
+     - Folder of the vector files, the current one by default
    * - ``--no-check``
      - Skips the floating-point receiver
 
@@ -923,12 +960,19 @@ Plus arguments
    * - ``+refused_z=<k>``
      - ``k`` posts, legal but for a Z above the build's ``LANES``, refused in
        the same way
+   * - ``+refused_soft=<k>``
+     - ``k`` posts, legal but for their soft fields, refused in the same
+       way: every second one with ``soft`` = 3, the others with an ``sbuf``
+       whose range runs past ``SOFT_ENTRIES``
    * - ``+bound_every_burst``
      - Completion bound on every burst with a cap of 10 or less
    * - ``+pace``
      - Decoder pace check (see `Decoder pace`_)
    * - ``+llr_trace``
      - LLR latency of every symbol in the log
+   * - ``+load_trace``
+     - Every soft group's load window in the log (see `Top-level
+       testbench`_)
    * - ``+slot_len=<s>``
      - ``SLOT_LEN`` other than the summary's
    * - ``+timeout=<c>``
@@ -1419,11 +1463,15 @@ and, in the long tier, ``rand_long_soft`` and ``rand_long_soft_lanes96``
 draw retransmission sequences among the random bursts (``--retx``): a store
 and one to three combines of one block at new QAM orders, E, symbol counts,
 formats and channels, whose payloads, flags and iteration counts come from
-the same entries. Every line but the long ones runs in CI, about 15 CPU
-minutes in all (10.8 in the simulator, 3.1 in Verilator and 1.0 in the
-generators, the Verilator build shared with the other default-build tests).
-Every CI line passed in both of its simulators on the RTL of commit
-``de2f088``, and so did ``rand_long_soft`` on its four seeds and
+the same entries. ``dec_worst_z384_soft``, ``build_lanes384_soft`` and
+``rand_soft`` run on the default build in the simulator alone and have no
+Verilator line in either tier, and the lines of the other builds run in the
+simulator alone too. Every line but the long ones runs in CI. Before
+``soft_kill_in_load`` was added they took about 15 CPU minutes in all (10.8
+in the simulator, 3.1 in Verilator and 1.0 in the generators, the Verilator
+build shared with the other default-build tests), and every CI line passed
+in both of its simulators on the RTL of commit ``de2f088``, and so did
+``rand_long_soft`` on its four seeds and
 ``rand_long_soft_lanes96`` on seed 1201. Seed 1202 of that line is a known
 issue (an iteration count one above the model's on a store, which the block
 gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
@@ -1618,16 +1666,16 @@ Control cases (``dv/top/ctl/tests.txt``) run ``tb_top`` with ``+case=`` on
      - As ``top_ctl_regs``
 
 Random (``dv/top/rand/tests.txt``): one line per shipped build (default,
-``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4
-and 32). ``gen_rand.py`` draws two formats of FFT size and prefix, and for
-each burst a legal descriptor (every QAM order, Z up to ``LANES``, every
-``kb``, E short of, equal to or wrapping the buffer, cap 1 to 16, random
-antenna mask), a channel (AWGN, two-path Rayleigh with the second path inside
-the prefix, CFO up to ±0.45 subcarrier, or a sampling offset of at most one
-sample over the burst), an SNR from a floor per QAM order up to 30 dB, and
-aborts in the queue or in the chain. ``--caps`` narrows the range of caps,
-and ``--timeouts`` picks a share of the bursts without an abort to be ended
-by ``TIMEOUT`` (below).
+``LANES`` 96 and 192, ``NANT`` 1 and 4, ``LLR_W`` 5 and 7, ``DESC_DEPTH`` 4 and
+32), but none for ``SOFT_ENTRIES`` 0 and 16. ``gen_rand.py`` draws two formats
+of FFT size and prefix, and for each burst a legal descriptor (every QAM order,
+Z up to ``LANES``, every ``kb``, E short of, equal to or wrapping the buffer,
+cap 1 to 16, random antenna mask), a channel (AWGN, two-path Rayleigh with the
+second path inside the prefix, CFO up to ±0.45 subcarrier, or a sampling offset
+of at most one sample over the burst), an SNR from a floor per QAM order up to
+30 dB, and aborts in the queue or in the chain. ``--caps`` narrows the range of
+caps, and ``--timeouts`` picks a share of the bursts without an abort to be
+ended by ``TIMEOUT`` (below).
 
 The model's receiver must find every burst at its start. Under a cap of 4 or
 more it must decode every codeword two iterations inside the cap. Under a cap
@@ -1723,6 +1771,17 @@ of random bits.
      - The second of the 8 bursts that seed 501 draws on the four-antenna
        build, alone (``--keep 1``), 15 % aborted, no ``TIMEOUT``
      - Long tier in both simulators
+   * - ``rand_soft``
+     - Seed 35, 1 burst and one retransmission sequence (``--retx 1``),
+       codewords in at most 6 symbols, a quarter of the other bursts aborted
+     - CI in the simulator
+   * - ``rand_long_soft``, ``rand_long_soft_lanes96``
+     - Seeds 1101 to 1104 on the default build and 1201 and 1202 on 96
+       lanes, 4 bursts and two retransmission sequences, codewords in at most
+       16 symbols, 15 % of the other bursts aborted, and on the default build
+       15 % of those left picked for ``TIMEOUT``
+     - Long tier, ``make regress``, the default build in both simulators and
+       96 lanes in the simulator
 
 Tiers and simulators of the other tests:
 
@@ -1737,8 +1796,8 @@ Tiers and simulators of the other tests:
        ``ldpc_table``, ``ldpc_soft_model``, ``deint_pool_budget``,
        ``eq_quotient`` and ``regs_header``
    * - CI, both simulators
-     - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
-       ``top_ctl_full``
+     - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort``,
+       ``top_ctl_full``, and the soft-combining tests named above
    * - CI, simulator only
      - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
        non-default ``rand_`` lines, because each needs a Verilator build of
@@ -2044,6 +2103,34 @@ that the model cannot decode. A burst aborted in the queue is not counted.
      - ``build_depth4_reset``, ``build_depth4_ctl_reset`` (long)
      - ``build_depth32_reset``, ``build_depth32_ctl_reset`` (long)
 
+Soft combining changes with ``SOFT_ENTRIES``, ``LANES`` (the groups an entry
+holds) and ``LLR_W`` (the width of the entries and of the saturating add).
+No top-level test combines on a build with 5- or 7-bit LLRs. The decoder's
+``ldpc_soft_llr5`` combines at ``LLR_W`` = 5, and no test of the RTL
+combines at ``LLR_W`` = 7.
+
+.. list-table:: Soft combining on the lane, LLR and entry builds
+   :header-rows: 1
+
+   * - Build
+     - Top-level tests
+   * - Default (384 lanes, 8 entries)
+     - The ``soft_`` tests but ``soft_groups_lanes96`` and ``soft_overrun``,
+       ``build_lanes384_soft``, ``dec_worst_z384_soft``, ``rand_soft``,
+       ``rand_long_soft`` (long)
+   * - ``LANES`` = 96
+     - ``soft_groups_lanes96``, ``build_lanes96_soft``,
+       ``rand_long_soft_lanes96`` (long). ``soft_overrun`` runs on 96 lanes
+       with 16 entries, which is not a shipped build.
+   * - ``LANES`` = 192
+     - ``build_lanes192_soft``
+   * - ``LLR_W`` = 5 or 7
+     - None
+   * - ``SOFT_ENTRIES`` = 0
+     - ``build_soft0`` (soft posts refused)
+   * - ``SOFT_ENTRIES`` = 16
+     - ``build_soft16`` (entries 12 to 15), ``dec_worst_cpl_lookahead3_soft``
+
 Shared multiplier
 -----------------
 
@@ -2208,9 +2295,10 @@ Coverage
 top-level model of the default build, with line and branch coverage, and keeps
 one ``coverage.dat`` per run. Every Verilator run of a top-level test on the
 default parameters counts, the directed, random and control tests alike. In
-the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort`` and
-``top_ctl_full`` run there, and the rest run in the simulator alone (see
-`Verilator runs in CI`_). Top-level models of
+the CI tier only ``top_drop``, ``rand_short_caps``, ``top_ctl_abort``,
+``top_ctl_full``, ``soft_one_combine``, ``soft_killed_store``,
+``soft_kill_in_load`` and ``soft_reset_refused`` run there, and the rest run
+in the simulator alone (see `Verilator runs in CI`_). Top-level models of
 other parameter sets (a ``params=`` field in ``tests.txt``) are built without
 coverage to save their build time, and so is ``ldpc_l384`` (``coverage=0``).
 The points sit on the RTL only, because ``dv/coverage.vlt`` turns them off in
@@ -2329,17 +2417,22 @@ runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
 ``6fd6781``. The deinterleaver and the decoder have changed since. That
-pass ran the 101 tests of the CI tier
-of its day. The 18 top-level tests added to CI since (``top_dc_offset``
-and its ``_nant1`` and ``_nant4`` lines, ``top_level_low``,
-``top_level_high``, ``top_sat_step``, ``top_lookahead3``,
-``top_lookahead_banks``, ``top_backoff``, ``top_detect``, ``top_ctl_regs``
-and its ``_nant1`` and ``_nant4`` lines, ``top_ctl_races``,
-``dec_worst_cpl_lookahead3``, ``build_lanes192_refused``,
-``build_llr5_orders`` and ``build_llr7_orders``) run in the simulator alone
-in CI and took no part in the choice, and ``deint_pool_budget`` is a script.
-``ctl_saturate``, also added since, runs in both simulators, because its
-Verilator run takes under a second on the model that ``ctl_default`` builds.
+pass ran the 101 tests of the CI tier of its day, and none of the 50 CI
+tests added since took part in the choice. The 21 top-level tests among them
+that predate soft combining (``top_dc_offset`` and its ``_nant1`` and
+``_nant4`` lines, ``top_dc_residual_cfo`` and ``top_dc_residual_cfo_neg``,
+``top_level_low``, ``top_level_high``, ``top_sat_step``,
+``top_lookahead3``, ``top_lookahead_banks``, ``top_backoff``,
+``top_detect``, ``top_ctl_regs`` and its ``_nant1`` and ``_nant4`` lines,
+``top_ctl_races``, ``dec_worst_cpl_lookahead3``, ``dec_three_groups``,
+``build_lanes192_refused``, ``build_llr5_orders`` and
+``build_llr7_orders``) run in the simulator alone in CI, and
+``deint_pool_budget``, ``eq_quotient`` and ``model_snr_spread`` are
+scripts. ``ctl_saturate`` runs in both simulators, because its Verilator run
+takes under a second on the model that ``ctl_default`` builds, and so does
+``eq_nsym255``. Of the 24 soft-combining tests, ``ldpc_soft_l96`` and the
+four ``soft_`` tests named under `Top-level tests`_ run in both simulators,
+``ldpc_soft_model`` is a script, and the rest run in the simulator alone.
 Each covered run's points were read as ``make coverage`` reads them, and tests
 were moved one at a time, the one that saves the most CPU first, as long as
 the Verilator runs left in CI still reach every point that the whole set
@@ -2487,12 +2580,12 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 150
-     - 41
+     - 151
+     - 42
      - 98
      - 0
      - 11
-     - 201 in the simulator, 90 in Verilator, 12 of scripts, 303 in all
+     - 202 in the simulator, 91 in Verilator, 12 of scripts, 305 in all
    * - Long
      - 166
      - 92
@@ -2542,9 +2635,10 @@ that file after a full pass (``make test TEST_OPTIONS="--coverage
 --save-durations"``). A task without a measured time counts a tenth of its
 test's time limit. The committed file holds the CPU times of the full pass
 of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (47 of its 440 tasks) have no measured time yet, and the
-estimate on this tree, 31.2 minutes, counts each of them at a tenth of its
-limit.
+the CI tier after it (113 of its 506 tasks) have no measured time yet. The
+estimate on this tree, 48.8 minutes, counts each of them at a tenth of its
+limit, which makes up 248 of its 389 CPU minutes, so it will not be a fair
+figure until ``dv/durations.txt`` is written again from a full pass.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
