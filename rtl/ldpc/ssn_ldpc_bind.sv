@@ -31,7 +31,8 @@ bind ssn_ldpc ssn_ldpc_chk #(
 
 bind ssn_ldpc_soft ssn_ldpc_soft_chk #(
     .LANES       (LANES),
-    .SOFT_ENTRIES(SOFT_ENTRIES)
+    .SOFT_ENTRIES(SOFT_ENTRIES),
+    .COLS        (COLS)
 ) u_soft_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -42,6 +43,7 @@ bind ssn_ldpc_soft ssn_ldpc_soft_chk #(
     .hdr_z_i       (hdr_z_i),
     .start_i       (start),
     .soft_i        (soft_i),
+    .drop_i        (drop_i),
     .sbuf_i        (sbuf_i),
     .z_i           (z_i),
     .cw_base_i     (cw_base_i),
@@ -56,5 +58,6 @@ bind ssn_ldpc_soft ssn_ldpc_soft_chk #(
     .write_lagged_i(write_lagged),
     .write_back_i  (write_back_q),
     .queued_i      (queued_q),
-    .valid_i       (valid_q)
+    .valid_i       (valid_q),
+    .records_i     (rec_q)
 );

@@ -11,7 +11,9 @@ module ssn_ldpc_soft
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned LLR_W = 6,
-    parameter int unsigned SOFT_ENTRIES = 8
+    parameter int unsigned SOFT_ENTRIES = 8,
+    // Buffer columns per entry, reduced only by the proof
+    parameter int unsigned COLS = SOFT_COLS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -46,7 +48,7 @@ module ssn_ldpc_soft
     output logic mismatch_o
 );
 
-  localparam int unsigned PAIRS = SOFT_COLS / 2;
+  localparam int unsigned PAIRS = COLS / 2;
   localparam int unsigned BANK_DEPTH = SOFT_ENTRIES * PAIRS;
   localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int unsigned WORD_W = LANES * LLR_W;

@@ -1,5 +1,5 @@
 // Checker for the soft buffer: bank ports, write-back order per entry,
-// record updates and the clearing of store ranges
+// record updates, the clearing of store ranges and dropped groups
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
 module ssn_ldpc_soft_chk
@@ -7,10 +7,12 @@ module ssn_ldpc_soft_chk
 #(
     parameter int unsigned LANES = 384,
     parameter int unsigned SOFT_ENTRIES = 8,
-    localparam int unsigned PAIRS = SOFT_COLS / 2,
+    parameter int unsigned COLS = SOFT_COLS,
+    localparam int unsigned PAIRS = COLS / 2,
     localparam int unsigned BANK_DEPTH = SOFT_ENTRIES * PAIRS,
     localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1,
-    localparam int unsigned ENTRY_W = (SOFT_ENTRIES > 1) ? $clog2(SOFT_ENTRIES) : 1
+    localparam int unsigned ENTRY_W = (SOFT_ENTRIES > 1) ? $clog2(SOFT_ENTRIES) : 1,
+    localparam int unsigned RECORD_W = $bits(lift_e) + KB_W + 4 + SOFT_COL_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -23,6 +25,7 @@ module ssn_ldpc_soft_chk
 
     input logic                start_i,
     input soft_e               soft_i,
+    input logic                drop_i,
     input logic  [ SBUF_W-1:0] sbuf_i,
     input lift_e               z_i,
     input logic  [  NCW_W-1:0] cw_base_i,
@@ -39,15 +42,20 @@ module ssn_ldpc_soft_chk
     input logic                    write_lagged_i,
     input logic                    write_back_i,
     input logic [             1:0] queued_i,
-    input logic [SOFT_ENTRIES-1:0] valid_i
+    input logic [SOFT_ENTRIES-1:0] valid_i,
+    input logic [    RECORD_W-1:0] records_i     [SOFT_ENTRIES]
 );
 
   logic [1:0][BANK_DEPTH-1:0] owed_q;
   logic [SOFT_ENTRIES-1:0] valid_prev_q;
+  logic [RECORD_W-1:0] records_prev_q[SOFT_ENTRIES];
+  logic hdr_prev_q;
+  logic dropped_q;
   logic load_end_prev_q;
   logic [ENTRY_W-1:0] entry_prev_q;
   int unsigned range_end_q;
   int unsigned claim_addr;
+  int unsigned start_entry;
 
   function automatic int unsigned ceil_groups(int unsigned count, lift_e z);
     int unsigned group_size;
@@ -106,11 +114,18 @@ module ssn_ldpc_soft_chk
       valid_prev_q <= '0;
       load_end_prev_q <= 1'b0;
       entry_prev_q <= '0;
+      hdr_prev_q <= 1'b0;
     end else begin
       valid_prev_q <= valid_i;
       load_end_prev_q <= load_end_i;
       entry_prev_q <= entry_i;
+      hdr_prev_q <= hdr_valid_i;
     end
+  end
+
+  // Record contents carry no reset, so they are compared with ===
+  always_ff @(posedge clk_i) begin
+    records_prev_q <= records_i;
   end
 
   for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_record
@@ -129,17 +144,33 @@ module ssn_ldpc_soft_chk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && start_i && (soft_i == SOFT_STORE)) begin
-      for (
-          int unsigned e = int'(sbuf_i) + ceil_groups(int'(cw_base_i), z_i);
-          e < SOFT_ENTRIES && e < range_end_q;
-          e++
-      ) begin
-        assert (!valid_i[e])
-        else $error("store group loaded with entry %0d of its range still valid", e);
-      end
+  assign start_entry = int'(sbuf_i) + ceil_groups(int'(cw_base_i), z_i);
+
+  for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_store
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_i && (soft_i == SOFT_STORE) && (e >= start_entry) && (e < range_end_q) |-> !valid_i[e])
+    else $error("store group loaded with entry %0d of its range still valid", e);
+  end
+
+  // A group that starts with its burst's drop bit set writes neither bank
+  // and changes no record. The flag holds until the next group starts, and
+  // only a store header may clear valid bits meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else if (start_i) begin
+      dropped_q <= drop_i;
     end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_q |-> bank_write_i == '0)
+  else $error("soft bank written by a group that started with its drop bit set");
+
+  for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_drop
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dropped_q |-> (records_i[e] === records_prev_q[e]) && !(valid_i[e] && !valid_prev_q[e]) &&
+        (hdr_prev_q || (valid_i[e] == valid_prev_q[e])))
+    else $error("soft record %0d changed by a group that started with its drop bit set", e);
   end
 
 endmodule
