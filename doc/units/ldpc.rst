@@ -655,7 +655,11 @@ entry column is read while an earlier group still owes its write-back, that
 every write-back was owed and that no group starts before the drain is done.
 It also checks that a record turns valid only in the cycle after its group's
 load ended, and that a store group finds its own entry and the rest of its
-burst's range not valid. Each of these assertions was seen to fire on a copy
-of the RTL broken for it (an even or a short lag, a drain after the load's
-end, a wrong write address, a record made valid at the load's start, no
-header clear).
+burst's range not valid. A group that starts with its drop bit set must write
+neither bank and leave every record as it was until the next group starts,
+except for the valid bits that a store header clears. Each of these
+assertions was seen to fire on a copy of the RTL broken for it (an even or a
+short lag, a drain after the load's end, a wrong write address, a record made
+valid at the load's start, no header clear, the drop bit ignored). The bank,
+order, record, store-range and drop assertions are also proved at a reduced
+size (Formal proofs, section What each proof shows).

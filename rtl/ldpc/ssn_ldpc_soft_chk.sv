@@ -68,6 +68,7 @@ module ssn_ldpc_soft_chk
 
   // A read and a write on one bank in one cycle would lose the read
   for (genvar b = 0; b < 2; b++) begin : g_bank
+    bank_one_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(bank_read_i[b] && bank_write_i[b]))
     else $error("soft bank %0d read and written in one cycle", b);
   end
@@ -92,18 +93,22 @@ module ssn_ldpc_soft_chk
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_order
+    read_after_write_back :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_read_i[b] |-> !owed_q[b][read_addr_i])
     else $error("soft entry column read before the earlier group wrote it back");
 
+    write_back_owed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         bank_write_i[b] |-> owed_q[b][write_addr_i])
     else $error("soft entry column written back that no group passed");
   end
 
+  start_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> owed_q == '0)
   else $error("soft group started before the last write-backs drained");
 
+  sum_before_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_lagged_i && write_back_i |-> queued_i != '0)
   else $error("soft write-back due before its column's sum");
@@ -129,6 +134,7 @@ module ssn_ldpc_soft_chk
   end
 
   for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_record
+    record_after_load :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid_i[e] && !valid_prev_q[e] |-> load_end_prev_q && (entry_prev_q == ENTRY_W'(e)))
     else $error("soft record %0d turned valid outside the end of its load", e);
@@ -147,6 +153,7 @@ module ssn_ldpc_soft_chk
   assign start_entry = int'(sbuf_i) + ceil_groups(int'(cw_base_i), z_i);
 
   for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_store
+    store_range_clear :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         start_i && (soft_i == SOFT_STORE) && (e >= start_entry) && (e < range_end_q) |-> !valid_i[e])
     else $error("store group loaded with entry %0d of its range still valid", e);
@@ -163,10 +170,12 @@ module ssn_ldpc_soft_chk
     end
   end
 
+  drop_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dropped_q |-> bank_write_i == '0)
   else $error("soft bank written by a group that started with its drop bit set");
 
   for (genvar e = 0; e < SOFT_ENTRIES; e++) begin : g_drop
+    drop_no_record :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         dropped_q |-> (records_i[e] === records_prev_q[e]) && !(valid_i[e] && !valid_prev_q[e]) &&
         (hdr_prev_q || (valid_i[e] == valid_prev_q[e])))
