@@ -20,6 +20,8 @@ FORMAL_TASKS := \
   fifo_ram/fifo_ram.sby:cover \
   deint_pool/deint_pool.sby:bmc \
   deint_pool/deint_pool.sby:cover \
+  soft_order/soft_order.sby:prove \
+  soft_order/soft_order.sby:cover \
   mul/mul.sby:bmc_s6_s6 \
   mul/mul.sby:bmc_s7_u5
 

@@ -3,7 +3,8 @@ Formal proofs
 
 SymbiYosys proves the handoffs that simulation reaches least often: the
 ordering of the control unit's queues, the coefficient bank binding, the kill
-handshake, the FFT ring slots and the deinterleaver's column pool. Each proof
+handshake, the FFT ring slots, the deinterleaver's column pool and the
+decoder's soft buffer. Each proof
 lives in its own folder under ``formal/`` with a harness that instantiates
 the unit or the submodule holding the state, a ``.sby`` script and a README
 with the property table. ``make formal`` runs every task in ``FORMAL_TASKS``
@@ -20,7 +21,8 @@ also exists as concurrent SVA in the unit's bound checker so that the
 simulators run it. The assertions that the checkers lacked are in
 ``ssn_ctl_queues_sva``, ``ssn_ctl_coef_sva``, ``ssn_ctl_kill_sva`` and
 ``ssn_fft_ring_sva``, bound beside the units' checkers, and in
-``ssn_deint_chk`` for the column pool. Where a proof cuts out a part of the
+``ssn_deint_chk`` and ``ssn_ldpc_soft_chk`` for the column pool and the soft
+buffer. Where a proof cuts out a part of the
 unit and assumes its rule instead, the checker asserts that rule. Each task
 has cover points that show the interesting cases are reached within its depth,
 so that a pass cannot come from assumptions that exclude everything.
@@ -74,6 +76,11 @@ Results
      - 96 lanes, 104 columns
      - 16 cycles
      - PASS, bounded
+   * - Soft buffer ordering
+     - ``ssn_ldpc_soft``, data path removed
+     - 96 lanes, 2 entries, 6 columns
+     - unbounded
+     - PASS, complete
    * - Product two enabled edges on
      - ``ssn_mul``
      - 6 x 6 signed, 7 x 5 signed by unsigned
@@ -149,6 +156,10 @@ their checker assertions in simulation.
      - RAM FIFO, complete at depths 2, 3, 5 and 6. Both queues are
        ``ssn_fifo_ram``. The output queue's depth of 2 is among these, the
        job queue's depth of 4 is not.
+   * - Soft-buffer entries
+     - ``ssn_ldpc``
+     - loads of a store, loads of the combines after it
+     - soft buffer ordering, complete at 2 entries of 6 columns
    * - Hard-decision buffers
      - ``ssn_ldpc``
      - decoder core, payload packing
@@ -207,6 +218,16 @@ column and a second claim that wraps the ring by cycle 15. A k-induction with
 lemmas on the unit's pointers and queues is in the same folder, but its
 induction step did not finish, so it is not part of ``make formal``.
 
+Soft buffer. No bank sees a read and a write in one cycle, no entry column is
+read while an earlier group still owes its write-back, every write-back goes
+to a column that a group read and owes, and a group starts only when nothing
+is owed. A record turns valid only in the cycle after the load of a group
+that writes back into its entry, a store group finds its own entry and the
+rest of its burst's range not valid, and a group that starts with its drop
+bit set writes neither bank and changes no record. The proof is complete
+(``abc pdr``), and its cover task reaches a combine that reads an entry an
+earlier group wrote back by cycle 12.
+
 What they leave out
 -------------------
 
@@ -229,6 +250,12 @@ What they leave out
   The divisions may end in any cycle with any result, so every stored column
   count from 0 to 63 is covered, but a fault in the rows' column arithmetic
   is found only by the unit tests.
+* The soft buffer proof is of two entries of six columns at 96 lanes. The
+  entry count and the column count only widen the addresses and counters, and
+  the product's 50 columns and up to 16 entries are checked by the
+  checker in every decoder and top-level run with the soft buffer. The
+  decoder and loader around it are replaced by their rules, and the LLR
+  values and the saturating sum are not checked by the proof.
 * Progress holds only within the unit, given an environment that cooperates.
   Progress of the chain as a whole is measured by the top-level tests.
 * Reset is applied only in the first cycle.
