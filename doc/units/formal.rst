@@ -27,13 +27,14 @@ unit and assumes its rule instead, the checker asserts that rule. Each task
 has cover points that show the interesting cases are reached within its depth,
 so that a pass cannot come from assumptions that exclude everything.
 
-``make formal`` runs 17 tasks: a check and a cover task for each of the
-queues, the bank binding, the kill handshake, the ring slots and the column
-pool, four sizes and a cover task for the RAM FIFO, and the multiplier's two
-widths. All 17 passed in one ``make formal`` run of 3 minutes 24 seconds wall
-clock and 3 minutes 10 seconds of CPU time, on the RTL and proofs of commit
-``6fd6781``, on a machine shared with other jobs (load average 20 to 27 on 8
-cores).
+``make formal`` runs 19 tasks: a check and a cover task for each of the
+queues, the bank binding, the kill handshake, the ring slots, the column pool
+and the soft buffer, four sizes and a cover task for the RAM FIFO, and the
+multiplier's two widths. All 19 passed in one ``make formal`` run of 8 minutes
+28 seconds wall clock and 6 minutes 23 seconds of CPU time, on the RTL and
+proofs of commit ``b39805b``, on a machine shared with other jobs (load
+average 23 to 31 on 8 cores). The soft buffer's ``prove`` task took 5 minutes
+53 seconds of it.
 
 Results
 -------
