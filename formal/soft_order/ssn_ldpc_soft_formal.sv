@@ -223,8 +223,9 @@ module ssn_ldpc_soft_formal
     end
   end
 
-  // Records: last cycle's valid bits and contents, and whether the load of
-  // a group that writes back ended then, on which entry
+  // Records: last cycle's valid bits and contents, whether the load of a
+  // group that writes back ended then, on which entry, and whether a
+  // dropped group was taken or held then
   logic [SOFT_ENTRIES-1:0] valid_prev_q;
   logic [$bits(lift_e)+KB_W+4+SOFT_COL_W-1:0] record_prev_q[SOFT_ENTRIES];
   logic load_end_prev_q;
@@ -241,7 +242,7 @@ module ssn_ldpc_soft_formal
       valid_prev_q <= u_dut.valid_q;
       load_end_prev_q <= done_i && write_back;
       hdr_prev_q <= hdr_i;
-      group_drop_prev_q <= load_q && group_soft_q && group_drop_q;
+      group_drop_prev_q <= take_i ? (take_soft && drop_i) : (group_soft_q && group_drop_q);
     end
   end
 
@@ -278,13 +279,15 @@ module ssn_ldpc_soft_formal
                   (NCW_W + 2)'(e) >= take_entry && (NCW_W + 2)'(e) < range_end) ||
                 !u_dut.valid_q[e]);
 
-        // a dropped group's load leaves the records alone
+        // a dropped group leaves the records alone until the next group is
+        // taken, and only a store header clears valid bits meanwhile
         assert (!group_drop_prev_q || (u_dut.rec_q[e] == record_prev_q[e] &&
-                                       u_dut.valid_q[e] == valid_prev_q[e]));
+                                       (u_dut.valid_q[e] == valid_prev_q[e] ||
+                                        (hdr_prev_q && !u_dut.valid_q[e]))));
       end
 
       // and writes nothing back
-      assert (!(load_q && group_soft_q && group_drop_q) || u_dut.bank_write == '0);
+      assert (!(group_soft_q && group_drop_q) || u_dut.bank_write == '0);
     end
   end
 
