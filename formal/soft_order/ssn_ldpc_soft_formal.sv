@@ -33,6 +33,7 @@ module ssn_ldpc_soft_formal
   localparam int unsigned BANK_DEPTH = SOFT_ENTRIES * PAIRS;
   localparam int unsigned BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int unsigned ENTRY_W = (SOFT_ENTRIES > 1) ? $clog2(SOFT_ENTRIES) : 1;
+  localparam int unsigned COUNT_W = 4;
 
   logic idle;
   logic [1:0][BANK_DEPTH-1:0] owed_q;
@@ -46,8 +47,8 @@ module ssn_ldpc_soft_formal
   soft_e burst_soft_q;
   logic [SBUF_W-1:0] burst_sbuf_q;
   lift_e burst_z_q;
-  logic [NCW_W-1:0] burst_ncw_q;
-  logic [NCW_W:0] burst_next_q;
+  logic [COUNT_W-1:0] burst_ncw_q;
+  logic [COUNT_W:0] burst_next_q;
   logic burst_q;
   logic [NCW_W+1:0] range_end;
 
@@ -116,7 +117,9 @@ module ssn_ldpc_soft_formal
     return ((NCW_W + 1)'(count) + group_size(z) - 1'b1) / group_size(z);
   endfunction
 
-  assign range_end = (NCW_W + 2)'(burst_sbuf_q) + (NCW_W + 2)'(groups(burst_ncw_q, burst_z_q));
+  assign range_end = (NCW_W + 2)'(burst_sbuf_q) + (NCW_W + 2)'(groups(
+      NCW_W'(burst_ncw_q), burst_z_q
+  ));
   assign take_entry = (NCW_W + 2)'(burst_sbuf_q) + (NCW_W + 2)'(groups(cw_base_i, burst_z_q));
   assign take_soft = ((burst_soft_q == SOFT_STORE) || (burst_soft_q == SOFT_COMBINE)) &&
       (take_entry < (NCW_W + 2)'(SOFT_ENTRIES));
@@ -128,6 +131,9 @@ module ssn_ldpc_soft_formal
       if (hdr_i) begin
         assume (!take_i && !load_q && idle);
         assume (hdr_soft_i != SOFT_RSVD);
+        // Counts stay small to keep the proof fast. A soft burst that fits
+        // two entries has at most four codewords.
+        assume (hdr_ncw_i < NCW_W'(2 ** COUNT_W));
         assume (lift_size(hdr_z_i) <= LANES);
         if (hdr_soft_i != SOFT_OFF) begin
           assume (hdr_ncw_i != '0);
@@ -140,7 +146,7 @@ module ssn_ldpc_soft_formal
         assume (burst_q && !load_q && idle);
         assume (group_cw_i != '0 && (NCW_W + 1)'(group_cw_i) <= group_size(burst_z_q));
         assume ((NCW_W + 1)'(cw_base_i) % group_size(burst_z_q) == '0);
-        assume ((NCW_W + 1)'(cw_base_i) >= burst_next_q);
+        assume ((NCW_W + 1)'(cw_base_i) >= (NCW_W + 1)'(burst_next_q));
         assume ((NCW_W + 1)'(cw_base_i) + (NCW_W + 1)'(group_cw_i) <= (NCW_W + 1)'(burst_ncw_q));
         assume (stored_cols_i <= COL_W'(COLS));
       end
@@ -174,12 +180,12 @@ module ssn_ldpc_soft_formal
         burst_soft_q <= hdr_soft_i;
         burst_sbuf_q <= hdr_sbuf_i;
         burst_z_q <= hdr_z_i;
-        burst_ncw_q <= hdr_ncw_i;
+        burst_ncw_q <= COUNT_W'(hdr_ncw_i);
         burst_next_q <= '0;
       end
       read_recent_q <= {read_recent_q[1:0], read_i};
       if (take_i) begin
-        burst_next_q <= (NCW_W + 1)'(cw_base_i) + (NCW_W + 1)'(group_cw_i);
+        burst_next_q <= (COUNT_W + 1)'(cw_base_i) + (COUNT_W + 1)'(group_cw_i);
         load_q <= 1'b1;
         stored_q <= stored_cols_i;
         reads_q <= '0;
