@@ -30,11 +30,11 @@ so that a pass cannot come from assumptions that exclude everything.
 ``make formal`` runs 19 tasks: a check and a cover task for each of the
 queues, the bank binding, the kill handshake, the ring slots, the column pool
 and the soft buffer, four sizes and a cover task for the RAM FIFO, and the
-multiplier's two widths. All 19 passed in one ``make formal`` run of 8 minutes
-28 seconds wall clock and 6 minutes 23 seconds of CPU time, on the RTL and
-proofs of commit ``b39805b``, on a machine shared with other jobs (load
-average 23 to 31 on 8 cores). The soft buffer's ``prove`` task took 5 minutes
-53 seconds of it.
+multiplier's two widths. All 19 passed in one ``make formal`` run of 6 minutes
+19 seconds wall clock and 5 minutes 35 seconds of CPU time, on the RTL and
+proofs of commit ``430d57c``, on a machine shared with other jobs (load
+average 26 to 29 on 8 cores). The soft buffer's ``prove`` task took 3 minutes
+21 seconds of it.
 
 Results
 -------
@@ -251,12 +251,13 @@ What they leave out
   The divisions may end in any cycle with any result, so every stored column
   count from 0 to 63 is covered, but a fault in the rows' column arithmetic
   is found only by the unit tests.
-* The soft buffer proof is of two entries of six columns at 96 lanes. The
-  entry count and the column count only widen the addresses and counters, and
-  the product's 50 columns and up to 16 entries are checked by the
-  checker in every decoder and top-level run with the soft buffer. The
-  decoder and loader around it are replaced by their rules, and the LLR
-  values and the saturating sum are not checked by the proof.
+* The soft buffer proof is of two entries of six columns at 96 lanes, with
+  bursts of fewer than 16 codewords. The entry and column counts only widen
+  the addresses and counters, and the product's 50 columns and up to 16
+  entries are checked by ``ssn_ldpc_soft_chk`` in every decoder and
+  top-level run with the soft buffer. The decoder and loader around it are
+  replaced by their rules, and the proof does not check the LLR values or
+  the saturating sum.
 * Progress holds only within the unit, given an environment that cooperates.
   Progress of the chain as a whole is measured by the top-level tests.
 * Reset is applied only in the first cycle.
