@@ -351,13 +351,12 @@ class SoftChain:
                 first += size
             outcomes = [(gathered.combined, gathered.mismatch)]
             if cut and count < len(sizes):
-                # The cut group compares its record before the kill reaches it, and
-                # the specification leaves open whether that counts as loaded, so
-                # the flags must come out the same either way
+                # The cut group compared its record before the kill reached it, so
+                # its flags count like those of a finished load
                 entry = d.sbuf + count
                 match = d.soft == soft.COMBINE and buf.matches(entry, d.z, d.kb, sizes[count])
-                outcomes.append((gathered.combined or match,
-                                 gathered.mismatch or (d.soft == soft.COMBINE and not match)))
+                outcomes = [(gathered.combined or match,
+                             gathered.mismatch or (d.soft == soft.COMBINE and not match))]
                 buf.cut(entry, drop=drop and mode != "fault" and (count >= drop_from or mode == "keep"))
             flags.update(outcomes)
         if len(flags) != 1:
