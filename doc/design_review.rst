@@ -9,7 +9,8 @@ design itself are entered from R17 on. The redesign of the noise report
 (R32) was reviewed in the same way, and its findings are R33 to R39. So was
 the deinterleaver's output queue (R44), and its finding is R45. The plan for
 soft combining of retransmissions was reviewed before its RTL, and its
-findings are R46 to R48. Each row
+findings are R46 to R48. A code review of the soft-combining RTL and its tests
+found R49 to R52. Each row
 gives the failing case, its severity, what was changed, and the test or run
 that covers it. A row that no test covers says so and gives the reason.
 
@@ -630,3 +631,55 @@ that covers it. A row that no test covers says so and gives the reason.
        a retransmission that decodes from the first transmission's
        entries), the drop cases of ``ldpc_soft_l96`` and ``ctl_default``,
        and the drop bits in the kill proof (``formal/ctl_kill``).
+   * - R49
+     - ``soft_overrun`` decoded its third transmission whether or not the held
+       combine wrote its groups back, because those groups carried the same
+       block. A decoder that wrote overrun groups into the entries still
+       passed, so the test could not fail for the fault that R48 names.
+     - medium
+     - The held combine sends random bits from group 5 on, whose loads the
+       testbench checks to start under the drop bit. The third transmission
+       runs at 12 dB, where the generator shows that all 22 codewords of
+       groups 5 to 15 decode from the stored entries and fail with those
+       groups written back, and it refuses any plan where the two outcomes
+       agree. The soft buffer's checker asserts that a group whose load
+       starts under the drop bit writes neither bank and changes no record
+       until the next group starts (``drop_no_write``, ``drop_no_record``),
+       and the soft buffer's ordering proof proves the same. No RTL change.
+     - ``soft_overrun`` (CI, in the simulator). With the soft buffer's drop
+       input forced low on a copy of the testbench (a deliberate test bug),
+       20 of its 22 codewords failed. On a copy of the RTL that writes back
+       whatever the drop bit (a deliberate test bug), ``drop_no_write``
+       fired in ``soft_overrun`` about 86,000 cycles before its scoreboard
+       found the payload wrong, in ``ldpc_soft_l96`` in both simulators, and
+       the ``soft_order`` proof failed.
+   * - R50
+     - No top-level test killed a burst while one of its groups was loading
+       into the soft buffer, so a cut load that left its entry valid was
+       caught only by the decoder's own testbench.
+     - medium
+     - ``soft_kill_in_load`` aborts a store and a combine five cycles into
+       group 1's 45-cycle load, timed from the load's start at the soft
+       buffer's ports. Each retransmission must report ``soft_mismatch`` and
+       decode the cut group as a store, the groups loaded before the kill
+       combine, and the run fails if the kill lands outside that load. No
+       RTL change.
+     - ``soft_kill_in_load`` (CI, both simulators). With the soft buffer's
+       kill input forced low on a copy of the testbench (a deliberate test
+       bug), it failed its landing check and codewords 4 to 7 of both
+       retransmissions.
+   * - R51
+     - The decoder's testbench accepted either value of ``combined`` and
+       ``soft_mismatch`` on a killed soft burst's trailer, so a decoder that
+       flagged a group dropped before its load, or lost the flag of a group
+       loaded before the kill, would have passed.
+     - low
+     - The Interface specification states that the groups whose loads began
+       before the kill add their flags, the cut one included. The generator
+       takes each killed burst's flags from the soft-buffer model over those
+       groups and the testbench checks them exactly. New killed combines
+       tell a group dropped before its load from one whose load the kill
+       cut short. No RTL change.
+     - ``ldpc_soft_l96`` (both simulators), ``ldpc_soft_l384`` and
+       ``ldpc_soft_llr5``.
+

@@ -472,28 +472,31 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * The column pool ownership proof is bounded at 16 cycles. Its k-induction did
   not finish, and the proof leaves out the rows' column arithmetic, which
   only the unit tests check.
-* Rows 38 and 39 of the mutant table are the soft buffer's share. Mutant 39
-  (the reset value of ``write_back_q``) is proved equivalent by an eqy job
-  that starts both sides from reset (Equivalent mutants page in
-  ``formal/mutants``). Mutant 38 survives ``ldpc_soft_l96`` and is listed
-  open: it stops a kill seen during a load from being remembered, but the
-  decoder's kill input stays set from the kill until the burst's trailer,
-  which comes after all of its loads, so no legal stimulus tells it apart,
-  and an eqy job cannot assume that input rule. A proof under that
-  assumption is still to come.
-* Of the 30 mutants before the soft buffer, 28 are killed or proved
-  equivalent and 2 are waived with reasons (``make mutants`` in the ``.ci/run`` on commit ``0662502``, the
-  release's RTL, as on the earlier trees). Mutant 17's line moved when the
-  rows changed, and the runner applies it to the nearest copy of its text,
-  which its equivalence proof still covers. The proofs of mutants 27 (an extra
-  loop pass that writes past the end of a 12-tap array) and 32 (an extra pass
-  of the demapper's component loop) take ``ssn_mul`` as a black box, so its
-  operands and products meet at its pins on both sides, and the proof of 27
-  also leaves out the frequency filter behind the mutated array, being the
-  same source on both sides. Rows 31 to 37 were drawn as earlier rows left
-  the table. Rows 4, 21, 22, 24, 29 and 31 left it when their lines were
-  rewritten or removed, and 34 left at once, because slang refuses its
-  out-of-range generate loop.
+* Rows 38 and 39 of the mutant table are the soft buffer's share, and both
+  are proved equivalent from reset (Equivalent mutants page in
+  ``formal/mutants``). Mutant 39 (the reset value of ``write_back_q``) is
+  proved by an eqy job. Mutant 38 stops a kill seen during a load from being
+  remembered, which no legal stimulus tells apart, because the decoder's kill
+  bit for the group stays set from the kill until the burst's trailer. It is
+  proved by a SymbiYosys miter of the two soft buffers, unbounded by
+  k-induction, under that input rule as an assumption, and
+  ``ssn_ldpc_chk`` asserts the same rule on the decoder's kill bits in every
+  decoder and top-level run. Mutant 12 (the reset value of ``hdr_wait_q``),
+  waived before, is now proved from reset by eqy in the same way, so mutant
+  10 is the only waiver. Rows 12, 38 and 39 were run by ``python3
+  scripts/mutants.py run --only 12 38 39`` on commit ``416c196``, and the
+  whole table by ``make mutants`` in the last CI run (Runs with soft
+  combining).
+* Mutant 17's line moved when the rows changed, and the runner applies it to
+  the nearest copy of its text, which its equivalence proof still covers. The
+  proofs of mutants 27 (an extra loop pass that writes past the end of a
+  12-tap array) and 32 (an extra pass of the demapper's component loop) take
+  ``ssn_mul`` as a black box, so its operands and products meet at its pins
+  on both sides, and the proof of 27 also leaves out the frequency filter
+  behind the mutated array, being the same source on both sides. Rows 31 to
+  37 were drawn as earlier rows left the table. Rows 4, 21, 22, 24, 29 and 31
+  left it when their lines were rewritten or removed, and 34 left at once,
+  because slang refuses its out-of-range generate loop.
 * Seed 603 of ``rand_long_llr5`` fails in both simulators (``make
   regress``): the first burst's second codeword (256-QAM, Z=96, 29 dB)
   converges in 2 iterations in the block and in 3 in the model's decoder,
@@ -527,15 +530,25 @@ Each line is one open item and its reason. Tests that fail today are listed in
   Neither the whole design nor the decoder's layout has been run with the
   soft buffer, and its proof and the frame error rate of combined decoding
   are not done yet.
+* The soft buffer's ordering proof (``soft_order``, abc pdr) is complete,
+  but at 96 lanes, two entries of six columns and bursts of fewer than 16
+  codewords. The decoder and loader around the soft buffer are replaced by
+  their rules, and the LLR values are not checked. It took 3 minutes 21
+  seconds in ``make formal`` on commit ``430d57c``. The product's 50 columns
+  and up to 16 entries are checked only by ``ssn_ldpc_soft_chk`` in
+  simulation.
 * ``soft_overrun`` runs on a 96-lane build with 16 entries, which is not a
-  shipped build, because the held payload that overruns the history there
-  did not overrun it on the shipped 96-lane build or on 384 lanes with 16
-  entries. The test checks the ``DROP`` and ``combined`` flags exactly and
-  the third transmission's payload, which decodes whether or not the held
-  burst wrote back, so a write-back of lost samples need not break it.
-* No top-level test kills a burst while one of its groups is being loaded.
-  The top-level tests place kills where a group has clearly been loaded or
-  clearly not started, because the exact cycle decides the outcome.
+  shipped build, because the same hold did not overrun the history on the
+  shipped 96-lane build or at 384 lanes. Its held combine sends random bits
+  from group 5 on, whose loads the testbench checks to start under the drop
+  bit. The third transmission at 12 dB decodes from the stored entries, and
+  the generator checks that all 22 codewords of groups 5 to 15 would fail if
+  those groups were written back.
+* ``soft_kill_in_load`` kills a store and a combine while group 1 loads into
+  the soft buffer, in both simulators in CI. The kill reaches the soft buffer
+  five cycles into a 45-cycle load, and the testbench fails the run if it
+  lands anywhere else. The other top-level kill tests place the kill where a
+  group has clearly loaded or clearly not started.
 * The decoder keeps one APP memory, so loading the next group overlaps only the
   previous group's output, not its decode. Each group then adds about 78 cycles
   of load, copy and drain, which the measured latencies include.
