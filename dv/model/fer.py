@@ -9,7 +9,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from ssn_model import ldpc, tx  # noqa: E402
+from ssn_model import ldpc, soft, tx  # noqa: E402
 
 # Codes of the comparison: name, Qm, Z, kb, E
 CODES = {
@@ -17,6 +17,9 @@ CODES = {
     "qam256_r2_3": (8, 96, 10, 1440),
 }
 ITERS = 10
+# Soft buffer of the decoder build in the comparison
+SOFT_ENTRIES = 8
+SOFT_LANES = 96
 
 # Demapper constants: 1/A in Q.12 and 1/A^2
 INV_A_Q12 = {2: 5793, 4: 12953, 6: 26545, 8: 53405}
@@ -30,10 +33,14 @@ NOISE_MAX = 65535
 HALVINGS_MAX = 10
 
 
-def frame_seed(code, snr_db, base):
-    """Fixed seed per code and SNR point, so that any point can be rerun alone."""
+def frame_seed(code, snr_db, base, transmissions=1):
+    """Fixed seed per code and SNR point, so that any point can be rerun alone.
+
+    Points of combined decoding draw from seeds of their own.
+    """
     index = list(CODES).index(code)
-    return [base, index, int(round(snr_db * 1000)) + 100000]
+    seed = [base, index, int(round(snr_db * 1000)) + 100000]
+    return seed if transmissions == 1 else seed + [transmissions]
 
 
 # Demapper
@@ -115,56 +122,103 @@ class Point:
 
     The channel does not depend on the LLR width, so one point serves every
     width through fixed(llr_w). With llr_w given, app_fixed holds that width's
-    decoder input.
+    decoder input. With two or more transmissions every frame is sent again
+    at the same code and SNR with noise of its own, app_float holds the sum
+    of the transmissions' LLRs, and fixed() and combined() give the fixed-point
+    input of one transmission and of the soft buffer's combine.
     """
 
-    def __init__(self, code, snr_db, frames, llr_w=None, seed=1, step_shift=0):
+    def __init__(self, code, snr_db, frames, llr_w=None, seed=1, step_shift=0, transmissions=1):
         qm, z, kb, e = CODES[code]
         self.code, self.snr_db, self.llr_w = code, snr_db, llr_w
         self.qm, self.z, self.kb, self.e = qm, z, kb, e
         self.step_shift = step_shift
+        self.transmissions = transmissions
         self.layers = ldpc.layers_run(z, kb, e)
-        rng = np.random.default_rng(frame_seed(code, snr_db, seed))
+        rng = np.random.default_rng(frame_seed(code, snr_db, seed, transmissions))
         sigma2 = 10 ** (-snr_db / 10)
         self.csi = csi_word(CHANNEL_POWER)
         sync_noise, halvings = noise_report(sigma2, CHANNEL_POWER)
         self.header = (sync_noise, halvings)
         self.info = np.zeros((frames, kb * z), dtype=np.uint8)
         self.app_float = np.zeros((frames, ldpc.COLS, z))
-        self.equalized = []
+        self.received = [[] for _ in range(transmissions)]
+        self.equalized = self.received[0]
         filler = np.zeros(ldpc.COLS, dtype=bool)
         filler[kb:ldpc.SYS_COLS] = True
+        pos = ldpc.buffer_index(z, kb)[np.arange(e) % ldpc.ncb(z, kb)]
         for f in range(frames):
             info = ldpc.attach_crc(rng.integers(0, 2, kb * z - 16))
             stream = ldpc.rate_match(ldpc.encode(info, z, kb), z, kb, e)
             sym = tx.qam_map(tx.interleave(stream, qm).reshape(-1), qm)
-            noise = rng.normal(size=(2, sym.size)) * np.sqrt(sigma2 / 2)
-            y = sym + noise[0] + 1j * noise[1]
-            x_i = np.clip(np.rint(y.real * 4096), -32767, 32767).astype(np.int64)
-            x_q = np.clip(np.rint(y.imag * 4096), -32767, 32767).astype(np.int64)
-            self.equalized.append((x_i, x_q))
             self.info[f] = info
             app = np.zeros(ldpc.COLS * z)
-            pos = ldpc.buffer_index(z, kb)[np.arange(e) % ldpc.ncb(z, kb)]
-            np.add.at(app, pos, tx.deinterleave(demap_float(y, sigma2, qm), qm))
+            for sent in self.received:
+                noise = rng.normal(size=(2, sym.size)) * np.sqrt(sigma2 / 2)
+                y = sym + noise[0] + 1j * noise[1]
+                x_i = np.clip(np.rint(y.real * 4096), -32767, 32767).astype(np.int64)
+                x_q = np.clip(np.rint(y.imag * 4096), -32767, 32767).astype(np.int64)
+                sent.append((x_i, x_q))
+                np.add.at(app, pos, tx.deinterleave(demap_float(y, sigma2, qm), qm))
             app = app.reshape(ldpc.COLS, z)
             # Filler bits are known zeros: a large finite LLR keeps min-sum exact
             app[filler] = 1e3
             self.app_float[f] = app
         self.app_fixed = None if llr_w is None else self.fixed(llr_w)
 
-    def fixed(self, llr_w):
+    def fixed(self, llr_w, transmission=0):
         """Decoder input of every frame at one LLR width, shape (frames, 52, z)."""
         qm, z, kb, e = self.qm, self.z, self.kb, self.e
         order = ldpc.arrival_order(e, qm)
         sync_noise, halvings = self.header
         app_fixed = np.zeros((len(self.equalized), ldpc.COLS, z), dtype=np.int64)
-        for f, (x_i, x_q) in enumerate(self.equalized):
+        for f, (x_i, x_q) in enumerate(self.received[transmission]):
             llr_q = demap_fixed(x_i, x_q, qm, llr_w, self.csi, sync_noise, halvings,
                                 step_shift=self.step_shift)
             app_fixed[f] = ldpc.rate_recover(tx.deinterleave(llr_q, qm), z, kb, e, llr_w, order)
         assert np.all(app_fixed[:, kb:ldpc.SYS_COLS] == 2 ** (llr_w - 1) - 1)
         return app_fixed
+
+    def combined(self, llr_w, entries=SOFT_ENTRIES, lanes=SOFT_LANES):
+        """Every transmission at one LLR width, through the soft buffer.
+
+        The frames go through the soft buffer's model in bursts of one
+        codeword group per entry: the first transmission of a burst stores
+        into entries 0 to g - 1 and every later one combines with them.
+        Returns the transmissions' own inputs and the decoder inputs of their
+        bursts, both of shape (transmissions, frames, 52, z), and the flags of
+        every burst in the order sent, as (soft, first frame, ncw, combined,
+        mismatch).
+        """
+        sent = np.stack([self.fixed(llr_w, t) for t in range(self.transmissions)])
+        inputs, flags = self.through_buffer(sent, llr_w, entries, lanes)
+        return sent, inputs, flags
+
+    def through_buffer(self, sent, llr_w, entries=SOFT_ENTRIES, lanes=SOFT_LANES):
+        """The soft buffer's part of combined(), from the transmissions' own inputs."""
+        z, kb, e = self.z, self.kb, self.e
+        frames = sent.shape[1]
+        per_burst = entries * (lanes // z)
+        buffer = soft.SoftBuffer(entries, lanes, llr_w)
+        inputs = np.zeros_like(sent)
+        flags = []
+        for first in range(0, frames, per_burst):
+            ncw = min(per_burst, frames - first)
+            for t in range(self.transmissions):
+                mode = soft.STORE if t == 0 else soft.COMBINE
+                buffer.header(mode, 0, z, ncw)
+                burst = soft.BurstFlags()
+                start = first
+                for entry, count in enumerate(soft.group_sizes(ncw, z, lanes)):
+                    x = np.stack([soft.own_llrs(sent[t, f], z, kb, e)
+                                  for f in range(start, start + count)])
+                    load = buffer.load(mode, entry, z, kb, x)
+                    burst.add(load)
+                    for c in range(count):
+                        inputs[t, start + c] = soft.decoder_input(load.y[c], z, kb, llr_w)
+                    start += count
+                flags.append((mode, first, ncw, burst.combined, burst.mismatch))
+        return inputs, flags
 
     def frame_errors(self, hard):
         return np.any(hard.reshape(hard.shape[0], -1)[:, :self.kb * self.z] != self.info, axis=1)
@@ -256,6 +310,8 @@ def main():
     parser.add_argument("--frames", type=int, default=2000)
     parser.add_argument("--llr-w", type=int, default=6)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--transmissions", type=int, default=1,
+                        help="transmissions of every frame, combined in the soft buffer")
     parser.add_argument("--step-shift", type=int, default=0,
                         help="channel LLR step of 2^(5 - llr_w - shift) nats instead of the rule's")
     parser.add_argument("--variant", action="append", default=[],
@@ -273,11 +329,15 @@ def main():
         [f"var{'_'.join(str(v) for v in var)}" for var in variants]
     qm, z, kb, e = CODES[opts.code]
     print(f"# {opts.code}: Qm={qm} Z={z} kb={kb} E={e} rate={kb * z / e:.3f} llr_w={opts.llr_w} "
-          f"step_shift={opts.step_shift} iters={ITERS} frames={opts.frames}")
+          f"step_shift={opts.step_shift} iters={ITERS} frames={opts.frames} "
+          f"transmissions={opts.transmissions}")
     print("# snr_db " + " ".join(columns) + "  (frame errors)")
     table = {c: [] for c in columns}
     for snr in snrs:
-        point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed, opts.step_shift)
+        point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed, opts.step_shift,
+                      opts.transmissions)
+        if opts.transmissions > 1:
+            point.app_fixed = point.combined(opts.llr_w)[1][-1]
         counts = [int(point.frame_errors(point.decode_model()[0]).sum()),
                   int(point.frame_errors(point.decode_float()).sum())]
         counts += [int(point.frame_errors(point.decode_float(o)).sum()) for o in opts.float_offset]
