@@ -84,10 +84,12 @@ regress:
 mutants:
 	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants
 
-# Frame error rate sweep of the decoder, outside CI
+# Frame error rate sweeps of the decoder, outside CI: one transmission and two combined in the
+# soft buffer (FER_SWEEP=single or combined runs one of them)
 FER_JOBS ?= 3
+FER_SWEEP ?= both
 fer:
-	$(PYTHON) dv/fer/run_fer.py -j $(FER_JOBS) --build $(abspath $(BUILD))/fer
+	$(PYTHON) dv/fer/run_fer.py -j $(FER_JOBS) --sweep $(FER_SWEEP) --build $(abspath $(BUILD))/fer
 
 # Full-size synthesis of the default build, one netlist module per unit
 SYNTH_DIR := $(abspath $(BUILD))/synth
