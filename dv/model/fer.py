@@ -320,6 +320,9 @@ def main():
                         help="extra floating-point offset min-sum, offset in nats")
     parser.add_argument("--float-quantized", type=float, action="append", default=[],
                         help="floating-point offset min-sum on the fixed-point channel LLRs")
+    parser.add_argument("--unsaturated", action="store_true",
+                        help="with two or more transmissions, the extra decoders take the plain "
+                        "sum of their LLRs, as an entry without a width limit would hold it")
     opts = parser.parse_args()
 
     snrs = [float(s) for s in opts.snr.split(",")]
@@ -336,17 +339,25 @@ def main():
     for snr in snrs:
         point = Point(opts.code, snr, opts.frames, opts.llr_w, opts.seed, opts.step_shift,
                       opts.transmissions)
+        extra = point.app_fixed
         if opts.transmissions > 1:
-            point.app_fixed = point.combined(opts.llr_w)[1][-1]
+            sent, inputs, _ = point.combined(opts.llr_w)
+            point.app_fixed = extra = inputs[-1]
+            cols = ldpc.buffer_columns(kb)[:-(-e // z)]
+            total = sent.sum(axis=0)[:, cols]
+            print(f"# {snr:.2f} dB: {np.mean(np.abs(total) > 2 ** (opts.llr_w - 1) - 1):.4f} of "
+                  f"the summed LLRs beyond the LLR_W range, {np.mean(total == 0):.3f} at 0")
+            if opts.unsaturated:
+                extra = sent.sum(axis=0)
         counts = [int(point.frame_errors(point.decode_model()[0]).sum()),
                   int(point.frame_errors(point.decode_float()).sum())]
         counts += [int(point.frame_errors(point.decode_float(o)).sum()) for o in opts.float_offset]
         step = 2.0 ** (5 - opts.llr_w - opts.step_shift)
         for o in opts.float_quantized:
-            hard, _, _ = ldpc.decode_float(point.app_fixed * step, z, kb, point.layers, ITERS, o)
+            hard, _, _ = ldpc.decode_float(extra * step, z, kb, point.layers, ITERS, o)
             counts.append(int(point.frame_errors(hard).sum()))
         for var in variants:
-            hard = decode_variant(point.app_fixed, z, kb, point.layers, ITERS, *var)
+            hard = decode_variant(extra, z, kb, point.layers, ITERS, *var)
             counts.append(int(point.frame_errors(hard).sum()))
         for c, n in zip(columns, counts):
             table[c].append((snr, n, opts.frames))
