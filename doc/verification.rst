@@ -2027,6 +2027,122 @@ differs from the model on any frame it decoded. Plain min-sum is added with
 ``--minsum``. ``fer_smoke`` runs six frames of the QPSK code at -3.0 dB
 through the same testbench in CI and compares them with the bit-exact model.
 
+``make fer`` runs this sweep and the one of combined decoding below in one
+pool of ``FER_JOBS`` processes (3 by default). ``FER_SWEEP=single`` or
+``FER_SWEEP=combined`` runs one of them alone. A combined run alone takes
+one transmission's crossings for its gains from the points that an earlier
+run left in the build folder, when they are there.
+
+Combined decoding
+~~~~~~~~~~~~~~~~~
+
+The same target is measured with soft combining (interface specification,
+section Soft combining). Every frame is sent twice, at the same code and SNR,
+with noise of its own, and the points draw their frames from seeds other than
+those of one transmission. Each transmission's LLRs are quantized by the
+demapper's rule at ``LLR_W`` and rate recovered as above. The model then
+passes them through the soft buffer of ``ssn_model/soft.py`` in bursts of
+eight frames, one codeword group per entry at Z=96 and 96 lanes. The first
+transmission is stored in entries 0 to 7, and the second is combined with
+them, which gives the decoder input ``sat(e + x)``. The run checks that input
+against the sum of both transmissions saturated to the ``LLR_W`` range, and
+checks that every combine burst combined. The bit-exact decoder decodes the
+combined input. The reference is the same floating-point offset min-sum on
+the sum of both transmissions' exact max-log LLRs.
+
+The points lie about 3 dB below those of one transmission and were chosen
+with a pilot run of 200 to 400 frames. The gap is taken as before, and the
+gain of a width is its crossing with one transmission less its crossing with
+two, both from the bit-exact model.
+
+The RTL decodes the first 200 frames of every point at every width through
+its own soft buffer. ``tb_fer`` sends them as bursts of eight codewords, a
+store burst (``soft`` = 1, ``sbuf`` = 0) with the first transmission's LLRs
+and then a combine burst of the same codewords with the second one's, so the
+RTL adds the stored LLRs itself. The decisions, iteration counts and
+convergence flags of both decodes of every frame must equal the model's, and
+so must the ``combined`` and ``soft_mismatch`` flags of every trailer (1 and 0
+after a combine, 0 and 0 after a store). ``fer_soft_smoke`` runs ten QPSK
+frames at -6.0 dB through the same path in CI, in the simulator.
+
+On commit ``84da0f9`` ``make fer`` ran both sweeps in 34 minutes with three
+processes on a loaded machine. The RTL decoded 27,000 codewords, every one
+equal to the model's, and every trailer's flags matched. One transmission
+gave the crossings on the Status page again. With two transmissions (2,000
+frames per point, 200 of them in the RTL, SNR per transmission):
+
+.. list-table:: FER 1e-2 crossings with two transmissions
+   :header-rows: 1
+
+   * - Code
+     - ``LLR_W``
+     - Decoder
+     - Floating point
+     - Gap
+     - One transmission
+     - Gain
+   * - QPSK rate 1/5
+     - 5
+     - -5.69 dB
+     - -6.03 dB
+     - 0.34 dB
+     - -2.82 dB
+     - 2.87 dB
+   * - QPSK rate 1/5
+     - 6
+     - -5.87 dB
+     - -6.03 dB
+     - 0.16 dB
+     - -2.91 dB
+     - 2.96 dB
+   * - QPSK rate 1/5
+     - 7
+     - -5.98 dB
+     - -6.03 dB
+     - 0.05 dB
+     - -2.95 dB
+     - 3.02 dB
+   * - 256-QAM rate 2/3
+     - 5
+     - 16.89 dB
+     - 16.81 dB
+     - 0.08 dB
+     - 19.44 dB
+     - 2.54 dB
+   * - 256-QAM rate 2/3
+     - 6
+     - 16.85 dB
+     - 16.81 dB
+     - 0.04 dB
+     - 19.41 dB
+     - 2.56 dB
+   * - 256-QAM rate 2/3
+     - 7
+     - 16.82 dB
+     - 16.81 dB
+     - 0.01 dB
+     - 19.35 dB
+     - 2.53 dB
+
+The 5-bit build misses the 0.2 dB limit at QPSK rate 1/5 by 0.14 dB, so
+``make fer`` fails. Its crossing lies between 21 and 8 frame errors in 2,000,
+and the floating-point one between 43 and 14, so the miss is far outside the
+spread of the counts. The points of the combined sweep took 69 minutes summed
+over the processes, 20 of them in the RTL.
+
+The loss lies in the channel LLRs and not in the soft buffer or the decoder.
+We ran ``dv/model/fer.py --transmissions 2 --llr-w 5 --unsaturated --variant
+9,6,1,1 --float-quantized 0.5`` at -5.9, -5.8 and -5.7 dB (commit
+``c7c26a4``). No sum of the two transmissions' 5-bit LLRs lies beyond the
+5-bit range there, so the saturating add changes nothing, and about a fifth
+of the sums are 0. The decoder fed with the plain sums one bit wider, and
+floating-point offset min-sum on the same sums, made exactly the model's
+frame errors (163, 59 and 21). Each transmission is rounded to the 1-nat
+step of the 5-bit rule before the add, so the sum carries two rounding
+errors where one transmission at the same total SNR carries one. The decoder's
+arithmetic is the same at 5 and 6 bits, so the 6-bit row shows what the
+5-bit build would reach with the 6-bit rule's LLRs in its entries.
+
 Gate-level run
 --------------
 
