@@ -170,7 +170,8 @@ module tb_fer #(
   end
 
   // Next line of expect.txt, which must be of the given kind
-  function automatic bit expect_next(string kind, output int fields[5], output logic [LANES-1:0] bits);
+  function automatic bit expect_next(string kind, output int fields[5],
+                                     output logic [LANES-1:0] bits);
     string tag;
     int count;
     if ($fscanf(expect_fd, "%s", tag) != 1) begin
@@ -178,9 +179,8 @@ module tb_fer #(
       return 0;
     end
     if (tag == "D") begin
-      count = $fscanf(
-          expect_fd, "%d %d %d %d %d %h", fields[0], fields[1], fields[2], fields[3], fields[4], bits
-      );
+      count = $fscanf(expect_fd, "%d %d %d %d %d %h", fields[0], fields[1], fields[2], fields[3],
+                      fields[4], bits);
       if (count != 6) $fatal(1, "expect.txt: unreadable data line");
     end else if (tag == "T") begin
       count = $fscanf(expect_fd, "%d %d %d", fields[0], fields[1], fields[2]);
