@@ -91,6 +91,22 @@ Measured
        iteration counts and flags on the first 200 frames of every point, on
        commit ``1201f42``, the current RTL
      - ``make fer``
+   * - Decoder frame error rate with two transmissions of each frame, each
+       with its own noise, stored then combined in the soft buffer, against
+       floating-point layered offset min-sum on the sum of both
+       transmissions' LLRs, at FER 1e-2, 2,000 frames per point, Z=96,
+       ``kb`` = 10
+     - within 0.2 dB (specification)
+     - Missed at ``LLR_W`` 5 on QPSK. QPSK rate 1/5 at -6.03 dB floating
+       point: 0.34 dB at ``LLR_W`` 5 (-5.69 dB, missed), 0.16 dB at 6
+       (-5.87 dB), 0.05 dB at 7 (-5.98 dB). 256-QAM rate 2/3 at 16.81 dB:
+       0.08 dB at 5, 0.04 dB at 6, 0.01 dB at 7. The gain over one
+       transmission is 2.87 to 3.02 dB at QPSK and 2.53 to 2.56 dB at
+       256-QAM. The RTL stored and combined in its own soft buffer and gave
+       the model's decisions, iteration counts and flags on all 19,200
+       combined decodes it ran (the first 200 frames of every point), on
+       commit ``84da0f9``
+     - ``make fer``
    * - Decoder iteration at 42 layers
      - under 400 cycles (budget)
      - 353 cycles at ``LLR_W`` 5, 6 and 7, on commit ``15d8679``
@@ -446,6 +462,19 @@ Each line is one open item and its reason. Tests that fail today are listed in
   between registers when the unit is synthesized alone and 0.1 ps in the
   whole-design run (commit ``99a248d``). The routed unit meets the clock by
   126.6 ps (``make pnr``).
+* The 5-bit build misses the frame error rate target with two transmissions
+  combined at QPSK rate 1/5, by 0.34 dB against 0.2 dB (-5.69 against
+  -6.03 dB, ``make fer`` on commit ``84da0f9``). Every other width and code
+  meets it. The architecture's remedy for a combined gap, entries of
+  ``LLR_W`` + 1 bits, was tried in the model as the second attempt and
+  changes nothing here: at -5.9, -5.8 and -5.7 dB no sum of two 5-bit LLRs
+  leaves the 5-bit range, and the decoder fed the unsaturated sums makes
+  exactly the same frame errors (163, 59 and 21 of 2,000, ``python3
+  dv/model/fer.py --transmissions 2 --llr-w 5 --unsaturated``). The loss
+  comes from rounding each transmission to the 1-nat step of the 5-bit rule
+  before the add, so the wider entries were not built. Closing the gap needs
+  a finer step for the channel LLRs of a soft burst, which the 6-bit build
+  has (0.16 dB). The miss stays listed after these two attempts.
 * The 5-bit decoder build meets the frame error rate target at QPSK rate 1/5
   by 0.01 dB (0.19 dB against 0.2 dB). That margin is below the statistical
   spread of a crossing interpolated from 38 and 17 frame errors, which is
