@@ -1799,8 +1799,8 @@ Tiers and simulators of the other tests:
      - ``top_drop``, ``rand_short_caps``, ``top_ctl_abort``,
        ``top_ctl_full``, and the soft-combining tests named above
    * - CI, simulator only
-     - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke`` and the
-       non-default ``rand_`` lines, because each needs a Verilator build of
+     - ``top_ctl_credit4``, ``top_ctl_credit32``, ``fer_smoke``,
+       ``fer_soft_smoke`` and the non-default ``rand_`` lines, because each needs a Verilator build of
        its own. ``top_nant1``, ``top_nant4``, ``top_nant4_ant3``,
        ``build_lanes96_llr5``, ``top_corners``, ``top_ctl_coef_timeout``,
        ``top_ctl_timeout_decode``, ``top_ctl_drop``, ``top_ctl_full4``,
@@ -2556,7 +2556,8 @@ reaches and hit every point that it hits. A test saves its Verilator runs,
 and its build too when no CI test is left on that build. Two rules held throughout. Every unit
 testbench (file list) keeps at least one run in Verilator in CI, and so does
 every test that ``make mutants`` runs. The frame error rate testbench is the
-exception, because ``fer_smoke`` ran in the simulator alone before the choice.
+exception, because ``fer_smoke`` ran in the simulator alone before the choice,
+and ``fer_soft_smoke`` joined it there.
 ``ldpc_l384`` is built without coverage, so its Verilator half adds only a
 second simulator and moved as well.
 
