@@ -559,6 +559,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   Neither the whole design nor the decoder's layout has been run with the
   soft buffer, and its proof and the frame error rate of combined decoding
   are not done yet.
+* The specification decides a kill's effect on a group by whether its load
+  had ended, which no port shows exactly, so the decoder's testbench accepts
+  either outcome for a kill that reaches the decoder within two cycles of a
+  load's last column. ``soft_kill_in_load`` places its kill well inside a
+  load.
 * The soft buffer's ordering proof (``soft_order``, abc pdr) is complete,
   but at 96 lanes, two entries of six columns and bursts of fewer than 16
   codewords. The decoder and loader around the soft buffer are replaced by
