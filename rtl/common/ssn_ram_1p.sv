@@ -1,7 +1,8 @@
 // Single-port RAM wrapper: one read or one write per cycle, read data one
 // cycle after a read and held until the next one. Up to FLOP_BITS_MAX bits it
 // is a flop array; above that it is tiled in width and depth from the fakeram
-// macro shape that wastes the fewest bits, with a registered row select.
+// macro shape with the smallest footprint in the layout, with a registered row
+// select.
 module ssn_ram_1p #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
@@ -17,6 +18,8 @@ module ssn_ram_1p #(
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam int unsigned SHAPES = 15;
+  // Placement halo on each side of a macro, as MACRO_PLACE_HALO in pnr/config.mk
+  localparam int unsigned HALO = 200;
 
   // Macro shapes on the platform, words and bits
   function automatic int unsigned shape_depth(int unsigned shape);
@@ -61,45 +64,85 @@ module ssn_ram_1p #(
     endcase
   endfunction
 
-  function automatic int unsigned tiles(int unsigned shape);
-    return ((WIDTH + shape_width(shape) - 1) / shape_width(shape)) *
-        ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape));
+  // Outline of each shape from its LEF, width and height in units of 10 nm
+  function automatic int unsigned shape_x(int unsigned shape);
+    case (shape)
+      0: return 1672;
+      1: return 2033;
+      2: return 3325;
+      3: return 836;
+      4: return 893;
+      5: return 551;
+      6: return 1311;
+      7: return 3325;
+      8: return 1463;
+      9: return 1672;
+      10: return 1672;
+      11: return 608;
+      12: return 418;
+      13: return 532;
+      14: return 589;
+      default: return 1;
+    endcase
   endfunction
 
-  // Fewest macro bits, then fewest macros
+  function automatic int unsigned shape_y(int unsigned shape);
+    case (shape)
+      0: return 2160;
+      1: return 16660;
+      2: return 8400;
+      3: return 4200;
+      4: return 4200;
+      5: return 1120;
+      6: return 600;
+      7: return 4680;
+      8: return 600;
+      9: return 8400;
+      10: return 4200;
+      11: return 1120;
+      12: return 4200;
+      13: return 1120;
+      14: return 1120;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned macros(int unsigned shape);
+    int unsigned cols;
+    int unsigned rows;
+    cols = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
+    rows = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
+    return cols * rows;
+  endfunction
+
+  // The halo is counted because layout keeps it clear around every macro, so
+  // many small macros take far more room than their outlines add up to
+  function automatic longint unsigned footprint(int unsigned shape);
+    longint unsigned x;
+    longint unsigned y;
+    x = 64'(shape_x(shape) + 2 * HALO);
+    y = 64'(shape_y(shape) + 2 * HALO);
+    return 64'(macros(shape)) * x * y;
+  endfunction
+
+  function automatic int unsigned wasted(int unsigned shape);
+    return macros(shape) * shape_depth(shape) * shape_width(shape) - WIDTH * DEPTH;
+  endfunction
+
+  // Smallest footprint, then fewest wasted bits, then fewest macros
   function automatic int unsigned pick_shape();
     int unsigned best;
+    logic better;
     best = 0;
     for (int unsigned s = 1; s < SHAPES; s++) begin
-      if (tiles(
-              s
-          ) * shape_depth(
-              s
-          ) * shape_width(
-              s
-          ) < tiles(
-              best
-          ) * shape_depth(
-              best
-          ) * shape_width(
-              best
-          ) || (tiles(
-              s
-          ) * shape_depth(
-              s
-          ) * shape_width(
-              s
-          ) == tiles(
-              best
-          ) * shape_depth(
-              best
-          ) * shape_width(
-              best
-          ) && tiles(
-              s
-          ) < tiles(
-              best
-          ))) begin
+      if (footprint(s) != footprint(best)) begin
+        better = footprint(s) < footprint(best);
+      end else if (wasted(s) != wasted(best)) begin
+        better = wasted(s) < wasted(best);
+      end else begin
+        better = macros(s) < macros(best);
+      end
+      if (better) begin
         best = s;
       end
     end

@@ -1,7 +1,8 @@
 // Two-port RAM wrapper: one read and one write per cycle, read data one
 // cycle after a read and held until the next one. Up to FLOP_BITS_MAX bits it
 // is a flop array; above that it is tiled from the fakeregfile macro shape
-// that wastes the fewest bits. The write mask is tied to all ones.
+// with the smallest footprint in the layout. The write mask is tied to all
+// ones.
 module ssn_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,
@@ -18,6 +19,8 @@ module ssn_ram_1r1w #(
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam int unsigned SHAPES = 3;
+  // Placement halo on each side of a macro, as MACRO_PLACE_HALO in pnr/config.mk
+  localparam int unsigned HALO = 200;
 
   // Macro shapes on the platform, words and bits
   function automatic int unsigned shape_depth(int unsigned shape);
@@ -38,45 +41,61 @@ module ssn_ram_1r1w #(
     endcase
   endfunction
 
-  function automatic int unsigned tiles(int unsigned shape);
-    return ((WIDTH + shape_width(shape) - 1) / shape_width(shape)) *
-        ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape));
+  // Outline of each shape from its LEF, width and height in units of 10 nm
+  function automatic int unsigned shape_x(int unsigned shape);
+    case (shape)
+      0: return 836;
+      1: return 608;
+      2: return 836;
+      default: return 1;
+    endcase
   endfunction
 
-  // Fewest macro bits, then fewest macros
+  function automatic int unsigned shape_y(int unsigned shape);
+    case (shape)
+      0: return 3360;
+      1: return 1680;
+      2: return 2800;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned macros(int unsigned shape);
+    int unsigned cols;
+    int unsigned rows;
+    cols = (WIDTH + shape_width(shape) - 1) / shape_width(shape);
+    rows = (DEPTH + shape_depth(shape) - 1) / shape_depth(shape);
+    return cols * rows;
+  endfunction
+
+  // The halo is counted because layout keeps it clear around every macro, so
+  // many small macros take far more room than their outlines add up to
+  function automatic longint unsigned footprint(int unsigned shape);
+    longint unsigned x;
+    longint unsigned y;
+    x = 64'(shape_x(shape) + 2 * HALO);
+    y = 64'(shape_y(shape) + 2 * HALO);
+    return 64'(macros(shape)) * x * y;
+  endfunction
+
+  function automatic int unsigned wasted(int unsigned shape);
+    return macros(shape) * shape_depth(shape) * shape_width(shape) - WIDTH * DEPTH;
+  endfunction
+
+  // Smallest footprint, then fewest wasted bits, then fewest macros
   function automatic int unsigned pick_shape();
     int unsigned best;
+    logic better;
     best = 0;
     for (int unsigned s = 1; s < SHAPES; s++) begin
-      if (tiles(
-              s
-          ) * shape_depth(
-              s
-          ) * shape_width(
-              s
-          ) < tiles(
-              best
-          ) * shape_depth(
-              best
-          ) * shape_width(
-              best
-          ) || (tiles(
-              s
-          ) * shape_depth(
-              s
-          ) * shape_width(
-              s
-          ) == tiles(
-              best
-          ) * shape_depth(
-              best
-          ) * shape_width(
-              best
-          ) && tiles(
-              s
-          ) < tiles(
-              best
-          ))) begin
+      if (footprint(s) != footprint(best)) begin
+        better = footprint(s) < footprint(best);
+      end else if (wasted(s) != wasted(best)) begin
+        better = wasted(s) < wasted(best);
+      end else begin
+        better = macros(s) < macros(best);
+      end
+      if (better) begin
         best = s;
       end
     end
