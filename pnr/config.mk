@@ -24,6 +24,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
+# The input unit's two history buffers are each one 2048 x 39 macro, 166.6 um
+# tall, taller than the side of the square core that this rule gives the unit,
+# so its core is made twice as tall as it is wide
+ifeq ($(PNR_UNIT),ssn_ingress)
+export CORE_ASPECT_RATIO = 2
+endif
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
