@@ -14,12 +14,6 @@ export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram*.lef $(PL
 export ADDITIONAL_LIBS = $(sort $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram*.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile*.lib))
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
-# The channel estimator's 72 register files of 128 x 64 each have 210 pins on
-# one 33.6 um side. With a 2 um halo the placer set that side 2 to 5 um from
-# the next macro, too little for the router to reach the pins.
-ifeq ($(PNR_UNIT),ssn_chest)
-export MACRO_PLACE_HALO = 4 4
-endif
 
 # Setup at the slow corner, hold at the fast one
 export CORNER = WC
