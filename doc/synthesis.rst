@@ -12,9 +12,9 @@ does not fail on negative slack: the table says which units miss.
 
 Each unit is kept as a module with the ports of its text and built on its own,
 as layout will take it unit by unit. RAM wrappers above 4,096 bits are mapped
-to the platform's fakeram and fakeregfile macros, as described in
-``rtl/common/ssn_ram_1p.sv`` and ``rtl/common/ssn_ram_1r1w.sv``. Smaller
-arrays are flops.
+to the platform's fakeram and fakeregfile macros, as described under RAM
+macros below and in ``rtl/common/ssn_ram_1p.sv`` and
+``rtl/common/ssn_ram_1r1w.sv``. Smaller arrays are flops.
 
 Constraints
 -----------
@@ -44,16 +44,356 @@ placement the reset net reaches every register without a buffer tree. The
 reset's recovery and removal checks must be timed again after clock tree
 synthesis, in layout, without that line.
 
+RAM macros
+----------
+
+Above 4,096 bits each RAM wrapper tiles its array from the one macro shape
+whose tiles cover the least area in the layout, counting for each macro its
+LEF outline and the 2 um halo that layout keeps clear on every side
+(``MACRO_PLACE_HALO`` in ``pnr/config.mk``). A tie goes to the shape that
+wastes fewer bits, then to fewer macros. The halo is what makes a few large
+macros win: a soft-buffer bank of the default build takes nine macros of
+256 x 256 (29,502 um² with their halos, 25,137 um² without) instead of the
+357 of 32 x 46 (54,698 um² with halos, 24,311 um² without) that the earlier
+rule, the fewest macro bits, chose.
+
+The table gives every memory above 4,096 bits at the default and the 96-lane
+build. Words x bits is per instance, with the number of instances in front,
+and the last but one column is the bits of one instance over the bits of its
+macros. The last column is the shape and the macro count of the earlier rule.
+The shapes and counts are read from the netlists of ``make synth`` (the
+default build) and ``make gls`` (the 96-lane build) on commit ``4bc9737``,
+and agree with those of ``make synth-units`` and of the synthesis for layout
+in ``make pnr``. The earlier rule's column is worked out from that rule, and
+its totals per unit match the macro counts of the earlier runs. The
+controller, the equalizer and the demapper hold no array above 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Memory
+     - Build
+     - Words x bits
+     - Shape
+     - Macros
+     - Bits used / macro bits
+     - Earlier rule
+   * - ``ssn_ingress``
+     - ``g_hist[a].u_ram``, sample history per antenna
+     - both
+     - 2 x (2,048 x 32)
+     - ``fakeram7_2048x39``
+     - 2 x 1 = 2
+     - 65,536 / 79,872
+     - ``fakeram7_256x32``, 16
+   * - ``ssn_sync``
+     - ``u_acorr.g_buf[a].u_ram``, sample buffer per antenna
+     - both
+     - 2 x (2,048 x 32)
+     - ``fakeram7_2048x39``
+     - 2 x 1 = 2
+     - 65,536 / 79,872
+     - ``fakeram7_256x32``, 16
+   * - ``ssn_fft``
+     - ``u_bf.g_ram`` banks of stage 0
+     - both
+     - 2 x (512 x 34)
+     - ``fakeram7_256x34``
+     - 2 x 2 = 4
+     - 17,408 / 17,408
+     - the same
+   * - ``ssn_fft``
+     - ``u_bf.g_ram`` banks of stage 1
+     - both
+     - 2 x (256 x 36)
+     - ``fakeram_256x64``
+     - 2 x 1 = 2
+     - 9,216 / 16,384
+     - ``fakeram_64x20``, 16
+   * - ``ssn_fft``
+     - ``u_bf.g_ram`` banks of stage 2
+     - both
+     - 2 x (128 x 40)
+     - ``fakeram7_128x64``
+     - 2 x 1 = 2
+     - 5,120 / 8,192
+     - ``fakeram_64x20``, 8
+   * - ``ssn_fft``
+     - ``u_ring.g_ant[a].g_slot[s].g_bank[b].u_ram``, output ring
+     - both
+     - 16 x (420 x 32)
+     - ``fakeram7_256x32``
+     - 16 x 2 = 32
+     - 13,440 / 16,384
+     - the same
+   * - ``ssn_pilot``
+     - ``g_ant[a].u_reference``, reference per antenna
+     - both
+     - 2 x (280 x 64)
+     - ``fakeram7_128x64``
+     - 2 x 3 = 6
+     - 17,920 / 24,576
+     - ``fakeram_64x22``, 30
+   * - ``ssn_pilot``
+     - ``g_buffer[a].u_buffer``, pilot buffer per antenna
+     - both
+     - 2 x (70 x 96)
+     - ``fakeram7_128x64``
+     - 2 x 2 = 4
+     - 6,720 / 16,384
+     - ``fakeram7_64x25``, 16
+   * - ``ssn_chest``
+     - ``g_ant[a].u_ant.g_slot[s].u_hist``, pilot history
+     - both
+     - 8 x (280 x 32)
+     - ``fakeregfile_128x64``
+     - 8 x 3 = 24
+     - 8,960 / 24,576
+     - ``fakeregfile_32x46``, 72
+   * - ``ssn_chest``
+     - ``u_coef.g_copy[c].g_freq[i].u_freq``, frequency filter taps
+     - both
+     - 24 x (144 x 32)
+     - ``fakeregfile_128x64``
+     - 24 x 2 = 48
+     - 4,608 / 16,384
+     - ``fakeregfile_32x46``, 120
+   * - ``ssn_deint``
+     - ``u_pool.g_bank[b].u_ram``, pool banks
+     - default
+     - 8 x (104 x 288)
+     - ``fakeram7_128x64``
+     - 8 x 5 = 40
+     - 29,952 / 40,960
+     - ``fakeram7_64x21``, 224
+   * - ``ssn_deint``
+     -
+     - 96 lanes
+     - 2 x (104 x 288)
+     - ``fakeram7_128x64``
+     - 2 x 5 = 10
+     - 29,952 / 40,960
+     - ``fakeram7_64x21``, 56
+   * - ``ssn_deint``
+     - ``u_pool.u_side``, side entries
+     - both
+     - 16 x 288
+     - ``fakeregfile_32x46``
+     - 7
+     - 4,608 / 10,304
+     - the same
+   * - ``ssn_ldpc``
+     - ``g_soft.u_soft.g_bank[b].u_ram``, soft buffer banks
+     - default
+     - 2 x (200 x 2,304)
+     - ``fakeram7_256x256``
+     - 2 x 9 = 18
+     - 460,800 / 589,824
+     - ``fakeram_32x46``, 714
+   * - ``ssn_ldpc``
+     -
+     - 96 lanes
+     - 2 x (200 x 576)
+     - ``fakeram_256x64``
+     - 2 x 9 = 18
+     - 115,200 / 147,456
+     - ``fakeram_32x46``, 182
+   * - ``ssn_ldpc``
+     - ``u_app_ram``, posterior LLRs
+     - default
+     - 52 x 3,456
+     - ``fakeregfile_64x64``
+     - 54
+     - 179,712 / 221,184
+     - the same
+   * - ``ssn_ldpc``
+     -
+     - 96 lanes
+     - 52 x 864
+     - ``fakeregfile_64x64``
+     - 14
+     - 44,928 / 57,344
+     - ``fakeregfile_32x46``, 38
+   * - ``ssn_ldpc``
+     - ``u_core.g_check_bank[b].u_check_ram``, check messages
+     - default
+     - 4 x (42 x 2,592)
+     - ``fakeregfile_64x64``
+     - 4 x 41 = 164
+     - 108,864 / 167,936
+     - ``fakeregfile_32x46``, 456
+   * - ``ssn_ldpc``
+     -
+     - 96 lanes
+     - 1 x (42 x 2,592)
+     - ``fakeregfile_64x64``
+     - 41
+     - 108,864 / 167,936
+     - ``fakeregfile_32x46``, 114
+   * - ``ssn_ldpc``
+     - ``u_core.u_q_ram``, message queue
+     - default
+     - 32 x 6,933
+     - ``fakeregfile_32x46``
+     - 151
+     - 221,856 / 222,272
+     - the same
+   * - ``ssn_ldpc``
+     -
+     - 96 lanes
+     - 32 x 1,749
+     - ``fakeregfile_32x46``
+     - 39
+     - 55,968 / 57,408
+     - the same
+   * - ``ssn_ldpc``
+     - ``u_out.u_hd_ram``, hard decisions
+     - default
+     - 32 x 384
+     - ``fakeregfile_32x46``
+     - 9
+     - 12,288 / 13,248
+     - the same
+   * - ``ssn_ldpc``
+     -
+     - 96 lanes
+     - 32 x 96
+     - flops (3,072 bits)
+     - 0
+     -
+     - the same
+   * - ``ssn_out``
+     - ``u_buffer``, output buffer
+     - both
+     - 20 x 384
+     - ``fakeregfile_32x46``
+     - 9
+     - 7,680 / 13,248
+     - the same
+
+In all, the default build takes 578 macros instead of 1,954, of which the
+decoder 396 instead of 1,384, and the 96-lane build 264 instead of 775, of
+which the decoder 112 instead of 373.
+
 Results
 -------
 
+The latest run of ``make synth`` at its default settings (medium effort,
+buffer trees built into the netlist) with ``SYNTH_THREADS=3`` was on commit
+``4bc9737``, the tree with soft combining and with the RAM shapes picked by
+footprint. It took 8.6 min beside the layout runs below and other jobs. The
+whole design missed the clock by 116 ps, on the input unit's feeder rotator
+(``u_ingress/g_feeder[0].u_feeder.u_rotate.g_iter[16].step_q`` to
+``prod_y_q``, an angle step into the y product), and the module estimates of
+``ssn_ingress`` (-25.0 ps, the same path), ``ssn_chest`` (-3.8 ps) and
+``ssn_out`` (-1.0 ps) missed between registers. Alone, on the same commit,
+the input unit met its own estimate by 31.8 ps (``make synth-units``, below).
+The columns are those of the table after it, which is explained there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um²)
+     - Flops
+     - RAM macros
+     - Inner slack (ps)
+     - Port slack (ps)
+   * - ``ssn_ctl``
+     - 29,793
+     - 4,486
+     - 7,846
+     - 0
+     - 2.7
+     - 0.7
+   * - ``ssn_ingress``
+     - 18,651
+     - 9,829
+     - 5,777
+     - 2
+     - -25.0
+     - -29.8
+   * - ``ssn_sync``
+     - 100,757
+     - 22,023
+     - 19,355
+     - 2
+     - 16.5
+     - 4.0
+   * - ``ssn_fft``
+     - 82,813
+     - 26,682
+     - 19,023
+     - 40
+     - 9.4
+     - 8.9
+   * - ``ssn_pilot``
+     - 50,712
+     - 11,214
+     - 10,739
+     - 10
+     - 19.8
+     - -3.7
+   * - ``ssn_chest``
+     - 276,794
+     - 59,069
+     - 41,199
+     - 72
+     - -3.8
+     - -7.0
+   * - ``ssn_eq``
+     - 83,858
+     - 12,274
+     - 16,774
+     - 0
+     - 9.7
+     - 5.7
+   * - ``ssn_demap``
+     - 43,826
+     - 6,076
+     - 7,265
+     - 0
+     - 11.7
+     - 10.0
+   * - ``ssn_deint``
+     - 76,370
+     - 25,004
+     - 15,516
+     - 47
+     - 6.3
+     - -14.5
+   * - ``ssn_ldpc``
+     - 403,997
+     - 167,985
+     - 72,884
+     - 396
+     - 17.1
+     - -15.5
+   * - ``ssn_out``
+     - 11,831
+     - 2,568
+     - 3,151
+     - 9
+     - -1.0
+     - -6.9
+   * - Whole design
+     - 1,179,402
+     - 347,209
+     - 219,529
+     - 578
+     - -116
+     -
+
 The figures below are from one run of ``make synth`` at its default settings
 (medium effort, buffer trees built into the netlist) with ``SYNTH_THREADS=3``,
-on commit ``b469a23``, the release's RTL. The same run on commit
-``30f3116``, which differs only in the control unit's sample stamp, gave
--177 ps for the whole design, as on commit ``1201f42``. Slacks are
-those of the synthesis estimate of the layout (wires by a rough placement,
-buffered high-fanout nets, an estimated clock tree), not of a routed design.
+on commit ``b469a23``, the release's RTL, before soft combining. The same
+run on commit ``30f3116``, which differs only in the control unit's sample
+stamp, gave -177 ps for the whole design, as on commit ``1201f42``. Slacks
+are those of the synthesis estimate of the layout (wires by a rough
+placement, buffered high-fanout nets, an estimated clock tree), not of a
+routed design.
 The "inner" column is the worst path that starts and ends at registers or
 macros inside the unit. The "ports" column is the worst path that starts or
 ends at a port of the unit, timed against the share of the period that
@@ -228,18 +568,27 @@ jobs beside them.
      - -100
      - pilot unit, turn product
      - 7.6 min (``1201f42``)
+   * - medium effort (default)
+     - ``4bc9737``
+     - 1,179,402
+     - 347,209
+     - -116
+     - input unit, feeder rotator's angle step into its y product
+     - 8.6 min
 
 No run meets the clock, so the whole-design miss stays listed on the
-Status page, with -136 ps on the release's RTL and -100 ps as the best
-figure of any run.
+Status page, with -136 ps on the release's RTL, -116 ps on commit
+``4bc9737`` and -100 ps as the best figure of any run.
 
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
-table below is from one such run with ``SYNTH_UNIT_JOBS=2`` and
-``SYNTH_THREADS=2``, on commit ``1201f42``, whose RTL is the release's but
-for the control unit's sample stamp. The ``ssn_ctl`` row is from ``make
-synth-alone-ssn_ctl`` on commit ``b469a23`` (38.4 ps between registers on
-``1201f42``). The inner and
+rows of the seven units whose RAM mapping changed with the shape rule (RAM
+macros, above) are from ``make synth-alone-<unit>`` with
+``SYNTH_THREADS=2``, one unit after another, on commit ``4bc9737``. The rows
+of ``ssn_eq``, ``ssn_demap`` and ``ssn_out`` are from one run of ``make
+synth-units`` with ``SYNTH_UNIT_JOBS=2`` and ``SYNTH_THREADS=2`` on commit
+``1201f42``, whose RTL of those units is the release's, and the ``ssn_ctl``
+row from ``make synth-alone-ssn_ctl`` on commit ``b469a23``. The inner and
 port columns are the unit's own estimate as above, and the last column is the
 timing of the whole unit, with its wires and repair taken as in the
 whole-design row.
@@ -251,6 +600,7 @@ whole-design row.
      - Cells
      - Area (um²)
      - Flops
+     - RAM macros
      - Inner slack (ps)
      - Port slack (ps)
      - Whole unit (ps)
@@ -258,48 +608,55 @@ whole-design row.
      - 28,245
      - 4,242
      - 7,411
+     - 0
      - 3.9
      - 12.7
      - 4
    * - ``ssn_ingress``
-     - 18,551
-     - 8,606
-     - 5,727
-     - 12.9
-     - 211.8
-     - 13
+     - 18,423
+     - 9,800
+     - 5,761
+     - 2
+     - 31.8
+     - 189.6
+     - 32
    * - ``ssn_sync``
-     - 98,230
-     - 20,612
-     - 19,153
-     - 70.2
-     - 404.1
-     - 70
+     - 98,474
+     - 21,944
+     - 19,355
+     - 2
+     - 64.5
+     - 455.9
+     - 64
    * - ``ssn_fft``
-     - 81,812
-     - 25,828
-     - 18,973
-     - 16.4
-     - 690.3
-     - 16
+     - 82,077
+     - 26,622
+     - 19,023
+     - 40
+     - 6.0
+     - 269.3
+     - 6
    * - ``ssn_pilot``
-     - 50,441
-     - 10,634
-     - 10,703
-     - 12.8
-     - 513.5
-     - 13
+     - 52,841
+     - 11,509
+     - 10,737
+     - 10
+     - 17.9
+     - 489.4
+     - 18
    * - ``ssn_chest``
-     - 276,321
-     - 55,297
-     - 42,057
-     - 15.9
-     - 619.0
-     - -101
+     - 275,792
+     - 59,145
+     - 42,119
+     - 72
+     - 24.6
+     - 666.8
+     - -73
    * - ``ssn_eq``
      - 80,510
      - 11,849
      - 16,152
+     - 0
      - 16.3
      - 432.0
      - -85
@@ -307,43 +664,58 @@ whole-design row.
      - 41,401
      - 5,739
      - 7,031
+     - 0
      - 11.8
      - 168.2
      - 12
    * - ``ssn_deint``
-     - 77,679
-     - 24,038
-     - 15,476
-     - 0.8
-     - 551.7
+     - 75,884
+     - 24,941
+     - 15,516
+     - 47
+     - 0.6
+     - 740.2
      - 1
    * - ``ssn_ldpc``
-     - 356,622
-     - 112,338
-     - 63,112
-     - 4.5
-     - 390.8
-     - 4
+     - 398,568
+     - 167,567
+     - 72,884
+     - 396
+     - 4.7
+     - 380.0
+     - 5
    * - ``ssn_out``
      - 11,716
      - 2,551
      - 3,127
+     - 9
      - 76.9
      - 525.8
      - 77
 
-The deinterleaver's own estimate now has 0.8 ps, on its symbol walk
-(``j_q`` into the group context ``ctx_q``), not on the chunk pick. A timing
-of the pick by hand on the same netlist (not a make target) gave 266.6 ps
-or more into the pick's registers and 322.6 ps or more from the issue stage
-into the rows' registers.
+On commit ``4bc9737`` the decoder alone took 398,568 cells and 396 macros
+(1,384 with the earlier rule) and met its own estimate by 4.7 ps between
+registers, on the rotator's position into a check node's write
+(``u_core.wr1_pos_q`` to ``u_core.g_lane[296].u_cnu.wr2_app_o``). The wall
+times of the seven runs were 3.4 min (``ssn_ldpc``), 2.4 min (``ssn_chest``),
+1.8 min (``ssn_pilot``), 1.1 min (``ssn_sync``, ``ssn_deint``), 0.7 min
+(``ssn_fft``) and 0.3 min (``ssn_ingress``), beside the layout runs below and
+other jobs on the machine.
+
+The deinterleaver's own estimate has 0.6 ps on commit ``4bc9737`` (0.8 ps
+on ``1201f42``), on its symbol walk (``j_q`` into the rows' positions
+``u_rows.pos_q``, on ``1201f42`` into the group context ``ctx_q``), not on
+the chunk pick. A timing of the pick by hand on the netlist of ``1201f42``
+(not a make target) gave 266.6 ps or more into the pick's registers and
+322.6 ps or more from the issue stage into the rows' registers.
 
 Every unit meets the clock by its own estimate. The timing of the whole unit
-misses in ``ssn_chest`` (-101 ps, a window register into the first stage of a
-frequency filter product) and ``ssn_eq`` (-85 ps, the numerator into the
-first stage of its product with the reciprocal). We tried the equalizer with
-the two operands of that product swapped, so that the reciprocal is split
-instead of the numerator. Alone it then missed by 72 ps and its own estimate
+misses in ``ssn_chest`` (-73 ps on commit ``4bc9737``, a pilot register
+``pilot_s2`` into the first stage of a time filter product; -101 ps on
+``1201f42``, into a frequency filter product) and ``ssn_eq`` (-85 ps, the
+numerator into the first stage of its product with the reciprocal). We
+tried the equalizer with the two operands of that product swapped, so that
+the reciprocal is split instead of the numerator. Alone it then missed by 72 ps and its own estimate
 by 10.7 ps, so the swap was not kept.
 
 We studied why each unit comes out near zero. A wrapper holding ``ssn_mul``
@@ -839,11 +1211,18 @@ buffers to the reset tree.
      - 45 %, 0.60
      - One floorplan rule for all units, with room for the repair and hold
        buffers. These were not tuned per unit.
+   * - ``CORE_ASPECT_RATIO``
+     - 1, 2 for ``ssn_ingress``
+     - The input unit's sample history is one 2,048 x 39 macro per antenna,
+       166.6 um tall, more than the side of the square core that the
+       utilization gives the unit. Its core is twice as tall as it is wide
+       (109 x 214 um).
    * - ``MACRO_PLACE_HALO``
      - 2 um
-     - In place of the platform's 10 um. The macros are small, and a 10 um
-       ring around each of the dozens in one unit would take a large share of
-       its core.
+     - In place of the platform's 10 um. A 10 um ring around each of the
+       dozens of macros in one unit would take a large share of its core. The
+       RAM wrappers count this halo when they pick a macro shape (RAM macros,
+       above).
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The fakeram and fakeregfile macros have no layout.
@@ -856,12 +1235,39 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The figures come from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over
-all eleven units on commit ``30f3116``, whose RTL is the release's but for
-the control unit's sample stamp. The ``ssn_ctl`` row is from
-``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2`` on commit ``b469a23`` after that
-change (on ``30f3116`` it had 33,872 cells and 117.5 ps). Every unit met all
-five criteria in its run.
+The rows of the seven units whose RAM mapping changed with the shape rule
+(RAM macros, above) are from one call of ``make pnr PNR_UNITS="ssn_ldpc
+ssn_chest ssn_sync ssn_fft ssn_deint ssn_pilot ssn_ingress" PNR_JOBS=2
+PNR_CORES=2`` on commit ``4bc9737``, which took 76 min. ``ssn_ldpc`` was
+laid out with its soft buffer: ``PNR_TAKES_ssn_ldpc`` passes only ``LANES``
+and ``LLR_W``, so ``SOFT_ENTRIES`` is the decoder's default, 8, the same as
+``ssn_top``'s. The rows of ``ssn_out``, ``ssn_demap`` and ``ssn_eq`` are
+from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over all eleven units
+on commit ``30f3116``, whose RTL of those units is the release's, and the
+``ssn_ctl`` row from ``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2`` on commit
+``b469a23`` (on ``30f3116`` it had 33,872 cells and 117.5 ps).
+
+Every unit but the chest met all five criteria in the run of its row. The
+six relaid units that met them also have no negative slack at the other two
+checks: setup at BC is 432.5 ps or more (``ssn_ingress``) and hold at WC
+10.3 ps or more (``ssn_fft``).
+
+The chest did not route. In the run above the router left 5,460 violations,
+and extraction refused the layout for its shorts, so the flow gave no
+sign-off figures and the proof did not run. Nearly all the violations are M4
+spacing at the pin edges of its 72 register files of 128 x 64, which have
+all 210 pins on one side (the earlier mapping, 192 register files of
+32 x 46, routed clean on commit ``30f3116``). Two more attempts, each ``make
+pnr PNR_UNITS=ssn_chest PNR_CORES=2`` of 48 min, gave the chest's macros a
+wider halo, 4 um on commit ``44e65fc`` and 8 um on the same tree otherwise (a
+copy outside the repository), so that no pin side came within 4.9 um and
+8.1 um of another macro. They also failed in routing, with 6,219 and 4,342
+violations, so the halo is not the cure and it was taken back out (commit
+``7126586``, whose tree is that of ``4bc9737``). The chest's row gives the
+best attempt, with 8 um. Its estimate after global routing was 80.9 ps of
+setup slack at WC and 11.4 ps of hold at BC. The chest's layout on this tree
+is open.
+
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
 are in ps, from the extracted parasitics of the routed layout. Layout time is
@@ -909,17 +1315,17 @@ gives the wall time of the proof.
      - 1.4
      - 0.77
    * - ``ssn_ingress``
-     - 29,820
-     - 9,492
-     - 16
-     - 241.0
+     - 31,987
+     - 10,711
+     - 2
+     - 154.2
      - 0
+     - 2.2
+     - 0
+     - 0
+     - proved (70 s)
      - 4.8
-     - 0
-     - 0
-     - proved (13 s)
-     - 0.8
-     - 0.60
+     - 0.57
    * - ``ssn_ctl``
      - 33,672
      - 4,680
@@ -933,17 +1339,17 @@ gives the wall time of the proof.
      - 4.6
      - 0.62
    * - ``ssn_pilot``
-     - 65,140
-     - 11,966
-     - 46
-     - 116.3
+     - 68,785
+     - 12,749
+     - 10
+     - 141.1
      - 0
-     - 0.9
+     - 5.2
      - 0
      - 0
-     - proved (76 s)
-     - 1.9
-     - 1.01
+     - proved (458 s)
+     - 10.5
+     - 1.03
    * - ``ssn_eq``
      - 94,607
      - 12,972
@@ -957,70 +1363,69 @@ gives the wall time of the proof.
      - 2.6
      - 1.34
    * - ``ssn_fft``
-     - 113,361
-     - 28,685
-     - 60
-     - 126.6
+     - 114,980
+     - 29,507
+     - 40
+     - 110.7
      - 0
-     - 4.9
+     - 0.3
      - 0
      - 0
-     - proved (52 s)
-     - 3.9
+     - proved (208 s)
+     - 6.5
      - 1.67
    * - ``ssn_deint``
-     - 90,730
-     - 15,986
-     - 63
-     - 339.3
+     - 89,814
+     - 15,989
+     - 17
+     - 172.7
      - 0
-     - 10.8
+     - 11.3
      - 0
      - 0
-     - proved (134 s)
-     - 3.0
-     - 1.46
+     - proved (212 s)
+     - 5.3
+     - 1.39
    * - ``ssn_sync``
-     - 120,125
-     - 22,242
-     - 16
-     - 147.1
+     - 125,195
+     - 23,798
+     - 2
+     - 157.2
      - 0
-     - 7.4
+     - 5.2
      - 0
      - 0
-     - proved (364 s)
-     - 9.9
-     - 1.72
+     - proved (72 s)
+     - 9.2
+     - 1.73
    * - ``ssn_chest``
-     - 336,281
-     - 63,557
-     - 192
-     - 68.3
-     - 0
-     - 6.1
-     - 0
-     - 0
-     - proved (417 s)
-     - 57.6
-     - 4.74
+     - 330,648 after clock tree synthesis
+     - -
+     - 72
+     - none, not extracted
+     - -
+     - none
+     - 4,342 (best of three)
+     - -
+     - not run
+     - -
+     - -
    * - ``ssn_ldpc``
-     - 161,509
-     - 38,825
-     - 191
-     - 383.2
+     - 176,594
+     - 50,323
+     - 112
+     - 396.2
      - 0
-     - 5.0
+     - 7.8
      - 0
      - 0
-     - proved (479 s)
-     - 38.3
-     - 2.84
+     - proved (232 s)
+     - 23.6
+     - 2.85
 
 The latest setup path of each unit is listed below, for the margin it leaves.
-The chest's input slice is now the thinnest. The deinterleaver's issue path
-(``u_rows.issue_col_q`` to ``u_rows.issue_data_q``), the thinnest at
-13.1 ps before its rebuild, no longer appears among its latest paths.
+The FFT's output slice is now the thinnest of the routed units, and the chest
+has no routed layout on the current tree (above).
 
 .. list-table::
    :header-rows: 1
@@ -1029,39 +1434,40 @@ The chest's input slice is now the thinnest. The deinterleaver's issue path
      - Latest setup path at WC
      - Slack (ps)
    * - ``ssn_chest``
-     - ``pilot_chest_valid_i`` to ``u_in.spare_q``, the input slice
-     - 68.3
-   * - ``ssn_pilot``
-     - ``out_pilot_q`` to ``u_out_turn.lo_q``, a turn product's first stage
-     - 116.3
+     - no routed layout on commit ``4bc9737`` (on ``30f3116`` 68.3 ps, the
+       input slice)
+     - -
+   * - ``ssn_fft``
+     - ``fft_pilot_ready_i`` to ``u_merge.u_out.main_q``, the output slice
+     - 110.7
    * - ``ssn_ctl``
      - ``out_ctl_burst_i`` to ``u_regs.counter_q``
      - 117.5
-   * - ``ssn_fft``
-     - ``ingress_fft_valid_i[0]`` to ``g_pipe[0].u_pipe.u_feed.main_q``
-     - 126.6
-   * - ``ssn_sync``
-     - ``u_fine.g_square[0].u_square_im.p_q`` to ``u_fine.c_power_q``
-     - 147.1
+   * - ``ssn_pilot``
+     - ``g_out[0].u_correct.x_q`` to ``g_out[0].gain_re_q``, the gain correction
+     - 141.1
+   * - ``ssn_ingress``
+     - The feeder's rotation, ``step_q`` to ``prod_x_q``
+     - 154.2
    * - ``ssn_eq``
      - ``g_lane[0].u_lane.sin_s2`` to the rotation's partial product
        (``u_rot_qs.hi_q``)
      - 155.3
+   * - ``ssn_sync``
+     - ``sync_ingress_ready_i`` to ``u_out.main_q``, the output slice
+     - 157.2
+   * - ``ssn_deint``
+     - ``ncw_q`` to ``u_in.main_q``, into the input slice
+     - 172.7
    * - ``ssn_out``
      - ``share_first_q`` to ``crc_q``
      - 189.9
    * - ``ssn_demap``
      - ``xp_s3`` to the scale's partial product (``u_y.hi_q``)
      - 203.1
-   * - ``ssn_ingress``
-     - The feeder's rotation, ``step_q`` to ``prod_y_q``
-     - 241.0
-   * - ``ssn_deint``
-     - ``j_q`` to ``u_in.main_q``, the symbol walk into the input slice
-     - 339.3
    * - ``ssn_ldpc``
-     - ``u_core.edge_q[36]`` to ``u_core.edge_q[35]``
-     - 383.2
+     - ``u_core.edge_q[35]`` to ``u_core.edge_q[38]``
+     - 396.2
 
 Note that layout takes the 96-lane build unit by unit, each on a die of its
 own, so these figures say nothing of the whole-design miss that synthesis
@@ -1073,3 +1479,29 @@ x, and the check then lets each x of the RTL take any value in the netlist. As
 a check of the check, on an earlier tree, a copy of the routed ``ssn_out`` netlist with one XOR
 cell changed to XNOR was not proved (no answer within 300 s, with the CRC
 registers named as differing), so it counts as a failure.
+
+Gate-level run
+--------------
+
+``make gls`` synthesizes the 96-lane build at low effort and runs one QPSK
+burst on the netlist from X (described on the Verification page).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - RAM macros
+     - Result
+     - Wall time
+   * - ``b469a23``, the release's RTL
+     - 882,598
+     -
+     - passed, 1,320 checks, payload and completion exact
+     - 30 min
+   * - ``4bc9737``, soft combining and the RAM shapes by footprint
+     - 900,028
+     - 264
+     - passed, 1,320 checks, payload and completion exact, every control
+       output known from reset on
+     - 65 min, beside the layout runs and other jobs
