@@ -18,25 +18,25 @@ module ssn_ram_1r1w #(
 );
 
   localparam int unsigned FLOP_BITS_MAX = 4096;
-  localparam int unsigned SHAPES = 3;
+  localparam int unsigned SHAPES = 2;
   // Placement halo on each side of a macro, as MACRO_PLACE_HALO in pnr/config.mk
   localparam int unsigned HALO = 200;
 
-  // Macro shapes on the platform, words and bits
+  // Macro shapes on the platform, words and bits. The 128 x 64 shape is left
+  // out, because all of its pins sit on one short edge and the router could
+  // not reach them among the channel estimator's 72 copies.
   function automatic int unsigned shape_depth(int unsigned shape);
     case (shape)
-      0: return 128;
-      1: return 32;
-      2: return 64;
+      0: return 32;
+      1: return 64;
       default: return 1;
     endcase
   endfunction
 
   function automatic int unsigned shape_width(int unsigned shape);
     case (shape)
-      0: return 64;
-      1: return 46;
-      2: return 64;
+      0: return 46;
+      1: return 64;
       default: return 1;
     endcase
   endfunction
@@ -44,18 +44,16 @@ module ssn_ram_1r1w #(
   // Outline of each shape from its LEF, width and height in units of 10 nm
   function automatic int unsigned shape_x(int unsigned shape);
     case (shape)
-      0: return 836;
-      1: return 608;
-      2: return 836;
+      0: return 608;
+      1: return 836;
       default: return 1;
     endcase
   endfunction
 
   function automatic int unsigned shape_y(int unsigned shape);
     case (shape)
-      0: return 3360;
-      1: return 1680;
-      2: return 2800;
+      0: return 1680;
+      1: return 2800;
       default: return 1;
     endcase
   endfunction
@@ -167,20 +165,7 @@ module ssn_ram_1r1w #(
       assign row_write = we_i && (write_row == ROW_INDEX);
       for (genvar c = 0; c < COLS; c++) begin : g_col
         case (SHAPE)
-          0: begin : g_fakeregfile_128x64
-            fakeregfile_128x64 u_macro (
-                .rclk     (clk_i),
-                .wclk     (clk_i),
-                .ren_in   (row_read),
-                .raddr_in (read_local),
-                .rdata_out(row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wen_in   (row_write),
-                .waddr_in (write_local),
-                .wdata_in (wdata_wide[c*MACRO_WIDTH+:MACRO_WIDTH]),
-                .wmask_in ('1)
-            );
-          end
-          1: begin : g_fakeregfile_32x46
+          0: begin : g_fakeregfile_32x46
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
@@ -193,7 +178,7 @@ module ssn_ram_1r1w #(
                 .wmask_in ('1)
             );
           end
-          2: begin : g_fakeregfile_64x64
+          1: begin : g_fakeregfile_64x64
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
