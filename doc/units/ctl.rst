@@ -142,9 +142,13 @@ RAM mapping
 -----------
 
 ``ssn_ram_1p`` and ``ssn_ram_1r1w`` keep a flop array up to 4,096 bits. Above
-that, a constant function picks the macro shape with the fewest total macro
-bits (then the fewest macros), and a generate tiles it in width and depth with
-a registered row select. The models in ``rtl/common/macros`` are our own and
+that, a constant function picks the macro shape whose tiles take the least
+area in the layout, each counted with its LEF outline and the placement halo
+around it (then the fewest wasted bits, then the fewest macros), and a
+generate tiles it in width and depth with a registered row select. The
+two-port wrapper leaves out the 128 x 64 register file, whose pins sit on one
+short edge, because the router could not reach them among the channel
+estimator's 72 copies (Synthesis, section RAM macros). The models in ``rtl/common/macros`` are our own and
 are for simulation only. Synthesis must take the macros as black boxes from
 their LEF and Liberty views.
 

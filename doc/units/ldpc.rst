@@ -420,16 +420,18 @@ Results). The 96-lane build of ``make pnr`` is routed with 383.2 ps of setup
 slack at the slow corner. The 5-bit and 7-bit builds have not been
 synthesized on the release's RTL.
 
-With the soft buffer (eight entries, commit ``9cd9438``) the unit
-synthesized alone by the same script with ``SYNTH_THREADS=2`` has 410,962
-cells, 72,891 flops and 1,384 RAM macros, 714 of them the soft buffer's
-(each bank is tiled from 32 x 46 macros). Its estimate meets the period by
-8.8 ps between registers, on the same check-node path as before, and by
-212 ps at its ports. No path of the soft buffer is among the worst. Alone,
-the soft buffer's estimate meets it by 134 ps between registers, and its
+With the soft buffer (eight entries) and the RAM shapes picked by their
+footprint in the layout (commit ``4bc9737``), the unit synthesized alone by
+the same script with ``SYNTH_THREADS=2`` has 398,568 cells and 396 RAM
+macros, 18 of them the soft buffer's (each bank is nine 256 x 256 macros).
+Its estimate meets the period by 4.7 ps between registers and by 380.0 ps at
+its ports (``make synth-units``). Synthesized alone on commit ``9cd9438``,
+the soft buffer's estimate met it by 134 ps between registers, and its
 saturating add with the output select takes about 590 ps of the loader's
-arrival stage. The soft buffer has not been through the whole-design
-synthesis or layout.
+arrival stage. The 96-lane layout with the soft buffer's 18 macros of
+256 x 64 is routed with 396.2 ps of setup slack at the slow corner and
+7.8 ps of hold slack at the fast one, and proved equal to the RTL (``make
+pnr`` on commit ``4bc9737``).
 
 Convergence
 -----------
