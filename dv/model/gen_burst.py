@@ -295,6 +295,7 @@ class SoftChain:
         self.lanes = lanes
         self.llr_w = llr_w
         self.faults = []
+        self.clipped = 0
         modes = ("write", "keep") if overruns else ("write",)
         self.runs = {(db, mode): soft.SoftBuffer(max(entries, 1), lanes, llr_w)
                      for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB)
@@ -327,6 +328,7 @@ class SoftChain:
         order = ldpc.arrival_order(d.e, d.qm)
         decodes = [[] for _ in range(d.ncw)]
         self.faults = faults = [[] for _ in range(d.ncw)]
+        self.clipped = 0
         flags = set()
         own = {}
         for (db, mode), buf in self.runs.items():
@@ -343,6 +345,8 @@ class SoftChain:
                 result = buf.load(d.soft, d.sbuf + j, d.z, d.kb, np.stack(own[db][first:first + size]),
                                   drop=held)
                 gathered.add(result)
+                if (db, mode) == (0.0, "write"):
+                    self.clipped += result.clipped
                 app = np.stack([soft.decoder_input(y, d.z, d.kb, self.llr_w) for y in result.y])
                 hard, iters, conv = ldpc.decode_fixed(app, d.z, d.kb, layers, d.iters, self.llr_w)
                 for k in range(size):
@@ -451,6 +455,17 @@ def main():
     parser.add_argument("--drop-from", action="append", default=[], metavar="SEQ:GROUP",
                         help="the groups of a held burst from GROUP on load under its drop bit, which the "
                              "testbench checks, and carry random bits that must never reach the entries")
+    parser.add_argument("--late", action="append", type=int, default=[], metavar="SEQ",
+                        help="post a burst after its window opened, with its burst on the air, so that it completes LATE")
+    parser.add_argument("--coef-missing", action="append", type=int, default=[], metavar="SEQ",
+                        help="a burst on the air whose coefficient set is never loaded, so that it completes "
+                             "COEF_MISSING")
+    parser.add_argument("--abort-queue", action="append", type=int, default=[], metavar="SEQ",
+                        help="a burst on the air that the testbench aborts in the queue right after its post")
+    parser.add_argument("--timeout", action="append", default=[], metavar="SEQ:CYCLES[:GROUPS]",
+                        help="a burst ended by the TIMEOUT register while its payload is held; a soft burst's "
+                             "first GROUPS groups (all by default) load before the kill and the others do not, "
+                             "which the testbench checks")
     parser.add_argument("--reset", type=int, default=None, metavar="SEQ",
                         help="the testbench resets the block inside a data symbol of this burst")
     parser.add_argument("--alone-fails", action="append", type=int, default=[], metavar="SEQ",
@@ -487,6 +502,21 @@ def main():
     for seq in opts.hold:
         d, off, ch = bursts[seq]
         bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, hold=True)))
+    for seq in opts.late:
+        d, off, ch = bursts[seq]
+        bursts[seq] = (d, off, replace(ch, extra=dict(ch.extra, late=True)))
+    # A set number that no other burst uses and that is never loaded
+    for seq in opts.coef_missing:
+        d, off, ch = bursts[seq]
+        used = {e.coef for n, (e, _, _) in enumerate(bursts) if n not in opts.coef_missing}
+        bursts[seq] = (replace(d, coef=max(set(range(16)) - used)), off, ch)
+    timeouts, timeout_groups = {}, {}
+    for item in opts.timeout:
+        seq, cycles, *groups = (int(v) for v in item.split(":"))
+        timeouts[seq] = cycles
+        if groups:
+            timeout_groups[seq] = groups[0]
+    without_data = set(opts.late) | set(opts.coef_missing) | set(opts.abort_queue)
     aborts = {int(seq): int(symbol) for seq, symbol in (item.split(":") for item in opts.abort)}
     load_aborts = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.abort_load)}
     drop_from = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.drop_from)}
@@ -495,6 +525,18 @@ def main():
         if not d.soft or not 1 <= group < d.groups(opts.lanes) or seq in aborts:
             raise SystemExit(f"burst {seq}: a kill in the load of group {group} needs a soft burst with an "
                              f"earlier group and no other abort")
+    for seq, cycles in timeouts.items():
+        d = bursts[seq][0]
+        # The testbench holds the payload from the last sample, so the last codeword must
+        # reach into the last data symbol for the kill to find the burst unfinished
+        if cycles <= 0 or seq in aborts or seq in load_aborts or seq in opts.hold or seq in without_data or \
+                d.ncw * (d.e // d.qm) <= (d.nsym - 1) * d.data_carriers or \
+                not 0 <= timeout_groups.get(seq, 0) <= d.groups(opts.lanes):
+            raise SystemExit(f"burst {seq}: a timeout needs a burst with data in its last symbol and no "
+                             f"other kill, hold or abort")
+    if len(without_data) != len(opts.late) + len(opts.coef_missing) + len(opts.abort_queue) or \
+            without_data & (set(aborts) | set(load_aborts) | set(opts.hold) | set(opts.absent)):
+        raise SystemExit("a burst without data takes exactly one of --late, --coef-missing and --abort-queue")
     for seq, group in drop_from.items():
         d = bursts[seq][0]
         if seq not in opts.hold or not d.soft or not 0 < group < d.groups(opts.lanes):
@@ -614,8 +656,8 @@ def main():
 
     # one coefficient set per set number, from the first burst that uses it
     sets = {}
-    for d, _, ch in bursts:
-        if d.coef in sets:
+    for seq, (d, _, ch) in enumerate(bursts):
+        if d.coef in sets or seq in opts.coef_missing:
             continue
         back = min(opts.backoff, d.cp_len)
         delays, power = wiener.delay_window(d.cp_len, back)
@@ -628,6 +670,8 @@ def main():
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
     payload_lines, cpl_lines, iters_lines, summary_bursts, evm_lines = [], [], [], [], []
+    # Plan lines that gen_plan.py does not write, for the test to append
+    extra_plan = []
     chain = None
     if any(d.soft for d, _, _ in bursts):
         if opts.no_check:
@@ -646,7 +690,7 @@ def main():
         if source.get(seq) is not None:
             entry["retransmits"] = source[seq]
         # A store header clears its entries whatever becomes of the burst
-        if chain is not None and (b is None or seq in opts.expect_missed or ch.extra.get("late")):
+        if chain is not None and (b is None or seq in opts.expect_missed or seq in without_data):
             chain.header(d)
         if b is None:
             cpl_lines.append(f"{seq} {regs.MISSED} {regs.FLAG_MISSED} 0 0 0 -1 0 -1 0 0 0 0")
@@ -675,6 +719,18 @@ def main():
             cpl_lines.append(f"{seq} {regs.LATE} {regs.FLAG_LATE} 0 0 0 0 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry.update({"status": "LATE", "post_at": post_at})
+            summary_bursts.append(entry)
+            continue
+        if seq in opts.coef_missing or seq in opts.abort_queue:
+            # On the air, but the block reads none of its samples
+            if seq in opts.coef_missing:
+                status, flag = regs.COEF_MISSING, regs.FLAG_COEF
+            else:
+                status, flag = regs.ABORTED, regs.FLAG_ABORTED
+                extra_plan.append(f"abort {seq} queue 0")
+            cpl_lines.append(f"{seq} {status} {flag} 0 0 0 -1 0 -1 0 0 0 0")
+            iters_lines.append(f"{seq} 0")
+            entry.update({"status": regs.STATUS_NAMES[status], "preamble_start": None, "sent_start": start})
             summary_bursts.append(entry)
             continue
         hold = bool(ch.extra.get("hold"))
@@ -739,7 +795,8 @@ def main():
             if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
                     decoded == bool(ch.extra.get("undecodable")):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
-            if "evm_db" in model and not hold and seq not in aborts and seq not in load_aborts:
+            if "evm_db" in model and not hold and seq not in aborts and seq not in load_aborts and \
+                    seq not in timeouts:
                 evm_lines.append(f"burst {seq} {b.data_symbols.size} {int(round(model['evm_db'] * 100))} "
                                  f"{int(round(ch.extra.get('evm_tol', -0.01) * 100))}")
                 ref_re = np.round(b.data_symbols.real * EVM_SCALE).astype(np.int64).tolist()
@@ -776,6 +833,8 @@ def main():
                 loaded = groups_before(d, opts.lanes, sets[d.coef]["lookahead"], aborts[seq])
             if seq in load_aborts:
                 loaded = load_aborts[seq]
+            if seq in timeout_groups:
+                loaded = timeout_groups[seq]
             if d.soft == regs.SOFT_STORE:
                 spoiled -= set(range(d.sbuf, d.sbuf + d.groups(opts.lanes)))
             decodes, soft_flags = chain.burst(d, out["llr"], loaded, drop=hold, cut=seq in load_aborts,
@@ -804,7 +863,8 @@ def main():
                              "groups_loaded": loaded, "checks": [code for code, _, _ in soft_codes],
                              "iters": [[count for _, count, _ in runs] for runs in decodes]}
             print(f"burst {seq}: {regs.SOFT_NAMES[d.soft]} into entries {d.sbuf} to "
-                  f"{d.sbuf + d.groups(opts.lanes) - 1}, flags 0x{soft_flags:02x}, check codes "
+                  f"{d.sbuf + d.groups(opts.lanes) - 1}, flags 0x{soft_flags:02x}, "
+                  f"{chain.clipped} sums saturated at {opts.llr_w} bits, check codes "
                   + " ".join(str(code) for code, _, _ in soft_codes))
         if chain is not None and seq == opts.reset:
             chain.reset()
@@ -881,6 +941,13 @@ def main():
             # Packets, crc_pass, cw_done and the estimates depend on where the kill lands
             status, flags, crc_pass, cw_done, snr_tol, cfo_check = regs.ABORTED, regs.FLAG_ABORTED, -1, -1, -1, -1
             iters_lines[-1] = f"{seq} -1"
+        elif seq in timeouts:
+            status, flags, crc_pass, cw_done, snr_tol, cfo_check = (regs.TIMEOUT_STATUS, regs.FLAG_TIMEOUT,
+                                                                    -1, -1, -1, -1)
+            iters_lines[-1] = f"{seq} -1"
+            extra_plan.append(f"timeout {seq} {timeouts[seq]}")
+            if seq in timeout_groups:
+                extra_plan.append(f"timeout_groups {seq} {timeout_groups[seq]}")
         flags |= soft_flags
         cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {cw_done} {int(round(snr_expected * 16))} "
                          f"{snr_tol} {cfo_field} {cfo_check} " + " ".join(str(v) for v in ranges))
@@ -905,6 +972,8 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
+    with open(os.path.join(opts.out, "plan_extra.txt"), "w") as f:
+        f.write("".join(line + "\n" for line in extra_plan))
     with open(os.path.join(opts.out, "evm.txt"), "w") as f:
         f.write("\n".join(evm_lines) + ("\n" if evm_lines else ""))
     # iters_max of each burst where the model knows it, -1 elsewhere

@@ -61,6 +61,8 @@ class Load:
     y: np.ndarray
     combined: bool
     mismatch: bool
+    # Positions whose sum saturated
+    clipped: int = 0
 
 
 class SoftBuffer:
@@ -118,8 +120,11 @@ class SoftBuffer:
         if soft == OFF:
             return Load(x.copy(), False, False)
         match = soft == COMBINE and self.matches(entry, z, kb, count)
+        clipped = 0
         if match:
-            y = np.clip(self.read(entry, count, z, stored) + x, -self.top, self.top)
+            total = self.read(entry, count, z, stored) + x
+            clipped = int(np.count_nonzero(np.abs(total) > self.top))
+            y = np.clip(total, -self.top, self.top)
             held = max(self.records[entry].held, stored)
         else:
             y = x.copy()
@@ -127,7 +132,7 @@ class SoftBuffer:
         if not drop:
             self.llr[entry, :stored, :count * z] = y.transpose(1, 0, 2).reshape(stored, count * z)
             self.records[entry] = Record(True, z, kb, count, held)
-        return Load(y, match, soft == COMBINE and not match)
+        return Load(y, match, soft == COMBINE and not match, clipped)
 
     def cut(self, entry, drop=False):
         """A load under way when its burst is killed leaves its entry not valid,
