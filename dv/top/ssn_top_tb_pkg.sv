@@ -329,6 +329,8 @@ package ssn_top_tb_pkg;
     int        sent_cut = 0;
     int        crc_seen = 0;
     int        timeout_cycles = 0;
+    // Groups of a soft burst that load before its timeout, -1 for all
+    int        timeout_groups = -1;
     longint    post_at = -1;
     longint    post_cycle = -1;
     bit        hold = 0;
@@ -435,6 +437,11 @@ package ssn_top_tb_pkg;
             void'($sscanf(line, "%s %d %d", key, a, b));
             if (a >= bursts.size()) $fatal(1, "timeout of burst %0d before its burst line", a);
             bursts[a].timeout_cycles = b;
+          end
+          "timeout_groups": begin
+            void'($sscanf(line, "%s %d %d", key, a, b));
+            if (a >= bursts.size()) $fatal(1, "timeout groups of burst %0d before its burst line", a);
+            bursts[a].timeout_groups = b;
           end
           "late": begin
             void'($sscanf(line, "%s %d %d", key, a, la));
@@ -1765,6 +1772,29 @@ package ssn_top_tb_pkg;
                       eb.drop_from, eb.desc.groups() - eb.drop_from));
     endfunction
 
+    // The groups of a soft burst ended by TIMEOUT that the model loads must
+    // finish their loads before the kill bit rises, and the others must not
+    // start one before it
+    function void check_timeout_loads(exp_burst eb);
+      longint kill = kill_rise.exists(eb.dut_seq) ? kill_rise[eb.dut_seq] : -1;
+      int loaded = eb.timeout_groups < 0 ? eb.desc.groups() : eb.timeout_groups;
+      for (int g = 0; g < eb.desc.groups(); g++) begin
+        group_load load = find_load(eb.dut_seq, g);
+        longint start = load == null ? -1 : load.start;
+        longint done = load == null ? -1 : load.done;
+        $display("burst %0d ended by TIMEOUT: group %0d loaded from cycle %0d to %0d, kill bit at cycle %0d",
+                 eb.model_seq, g, start, done, kill);
+        if (g < loaded)
+          check(kill >= 0 && start >= 0 && done >= 0 && done < kill,
+                $sformatf("burst %0d: group %0d did not finish its load before the timeout's kill",
+                          eb.model_seq, g));
+        else
+          check(kill >= 0 && (start < 0 || start > kill),
+                $sformatf("burst %0d: group %0d started its load before the timeout's kill",
+                          eb.model_seq, g));
+      end
+    endfunction
+
     // Descriptors past the queue depth are posted while the samples run, each
     // as soon as a completion frees its entry
     task post_rest(int from);
@@ -1950,6 +1980,12 @@ package ssn_top_tb_pkg;
           cov.sample(all[i]);
         end
       if (plan.spread_low_milli >= 0) check_snr_spread();
+      foreach (all[i])
+        if (all[i].timeout_cycles > 0 && all[i].desc.soft_mode != 0 && !all[i].dropped) begin
+          if (INTERNAL_MONITORS) check_timeout_loads(all[i]);
+          else fail($sformatf("burst %0d: its loads before the timeout need the bound load monitors",
+                              all[i].model_seq));
+        end
       foreach (all[i])
         if (all[i].drop_from >= 0 && !all[i].dropped) begin
           if (INTERNAL_MONITORS) check_drop_groups(all[i]);
