@@ -39,6 +39,10 @@ SPREAD_DB = 1.5
 
 # Range of TIMEOUT values drawn for bursts ended by the register
 TIMEOUT_RANGE = (2, 3000)
+# A soft burst's groups may still load up to the LLR latency bound (3,000 cycles) after
+# its last sample, and the model cannot tell which of them a kill lands before. Its
+# TIMEOUT is drawn from here, so that every group has loaded, which the testbench checks.
+SOFT_TIMEOUT_RANGE = (5000, 8000)
 
 # Kinds written into plan.txt
 KINDS = ("awgn", "rayleigh", "cfo", "sfo")
@@ -246,7 +250,7 @@ def plan_timeouts(plan, opts):
         return
     trng = np.random.default_rng([opts.seed, 7])
     for p in plan:
-        if p["abort"] or trng.random() >= opts.timeouts or p["desc"].soft:
+        if p["abort"] or trng.random() >= opts.timeouts or (p["desc"].soft and not opts.soft_timeouts):
             continue
         d = p["desc"]
         carriers = 770 if d.nfft == 1024 else 385
@@ -258,6 +262,8 @@ def plan_timeouts(plan, opts):
         small = int(trng.integers(TIMEOUT_RANGE[0], 200))
         large = int(trng.integers(200, TIMEOUT_RANGE[1] + 1))
         p["timeout"] = small if trng.random() < 0.25 else large
+        if d.soft:
+            p["timeout"] = int(trng.integers(SOFT_TIMEOUT_RANGE[0], SOFT_TIMEOUT_RANGE[1] + 1))
 
 
 def synthesize(rng, plan, opts, seed):
@@ -384,6 +390,8 @@ def main():
                         help="soft-buffer entries of the build")
     parser.add_argument("--timeouts", type=float, default=0.0,
                         help="share of the bursts without an abort that the TIMEOUT register ends")
+    parser.add_argument("--soft-timeouts", action="store_true",
+                        help="let TIMEOUT end stores and combines too, after all of their groups have loaded")
     opts = parser.parse_args()
     opts.caps = tuple(int(x) for x in opts.caps.split("-"))
     if not 1 <= opts.caps[0] <= opts.caps[1] <= 16:
@@ -502,7 +510,8 @@ def main():
             entry["status"] = "ABORTED"
         elif p.get("timeout"):
             # Packets, crc_pass and cw_done depend on where the kill lands
-            cpl_lines.append(f"{seq} {regs.TIMEOUT_STATUS} {regs.FLAG_TIMEOUT} -1 -1 0 -1 0 -1 {ranges}")
+            cpl_lines.append(f"{seq} {regs.TIMEOUT_STATUS} {regs.FLAG_TIMEOUT | model['soft_flags']} -1 -1 0 -1 0 -1 "
+                             f"{ranges}")
             iters_lines.append(f"{seq} -1")
             entry.update({"status": "TIMEOUT", "timeout": p["timeout"]})
         else:
