@@ -1352,9 +1352,10 @@ converge: their packets are checked for framing and flags, not data, and their
        sends
 
 Soft combining (``dv/top/soft/tests.txt``), in the simulator.
-``soft_one_combine``, ``soft_killed_store``, ``soft_kill_in_load`` and
-``soft_reset_refused`` run in Verilator in CI too, the other default-build
-lines in the long tier (with ``_verilator`` added to their names). A test
+``soft_one_combine``, ``soft_killed_store``, ``soft_kill_in_load``,
+``soft_reset_refused``, ``soft_late_store`` and ``soft_timeout_store`` run in
+Verilator in CI too, the other default-build lines in the long tier (with
+``_verilator`` added to their names). A test
 names the first transmission of a block ``soft=store`` and each retransmission
 ``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
 retransmission with the same information bits. The generator keeps the
@@ -1405,6 +1406,21 @@ and the kill seen in it, and fails unless ``kill_i`` first rises after
 ``start_i`` and no later than ``done_i`` of that group. The load monitors are
 described in `Top-level testbench`_.
 
+Bursts without data and bursts ended by ``TIMEOUT`` are asked for with further
+generator options. ``--late SEQ`` posts the burst once its window has opened,
+``--coef-missing SEQ`` gives it a coefficient set number that is never loaded,
+and ``--abort-queue SEQ`` has the testbench abort it right after its post. Each
+of these bursts is on the air, and the block must complete it ``LATE``,
+``COEF_MISSING`` or ``ABORTED`` without reading its samples. The model clears
+the range of such a store at its header and leaves the entries alone for such a
+combine. ``--timeout SEQ:CYCLES[:GROUPS]`` ends a burst by ``TIMEOUT`` with its
+payload held, as the random bursts are (see `Top-level testbench`_). The model
+loads the first ``GROUPS`` groups of a soft burst, all by default, and the
+testbench checks that each of them finishes its load before the burst's kill
+bit rises at the decoder's port and that no other group starts one before it.
+The generator writes the plan lines of the queue aborts and timeouts into
+``plan_extra.txt``, which the test appends to ``plan.txt``.
+
 .. list-table::
    :header-rows: 1
 
@@ -1449,6 +1465,37 @@ described in `Top-level testbench`_.
        inside a combine with the AXI4-Lite access in the first cycle after
        it, a combine after the reset and a combine with another ``kb``, both
        ``soft_mismatch``
+   * - ``soft_late_store``
+     - Block W stored on entries 0 and 1, a store of block X on the same
+       entries posted after its window opened (``LATE``), then the combine of
+       X at 20 dB: ``soft_mismatch``, decoded as a store
+   * - ``soft_coef_missing_store``
+     - As ``soft_late_store``, with the store of X naming a coefficient set
+       that was never loaded (``COEF_MISSING``)
+   * - ``soft_queue_aborted_store``
+     - As ``soft_late_store``, with the store of X aborted in the queue
+       behind W (``ABORT_RESULT`` 1)
+   * - ``soft_nodata_combine``
+     - The burst of ``soft_one_combine`` stored, a combine of it aborted in
+       the queue and one posted late, then a combine that fails alone and
+       must report ``combined`` and decode from the untouched entry
+   * - ``soft_timeout_store``
+     - Block W stored in entry 0 (four codewords at Z=96, 16-QAM, E=2,400,
+       20 dB), a store of block X ended by ``TIMEOUT`` 6000 after its group
+       has loaded, then a combine of X at E=1,152 and 9 dB that fails alone:
+       ``combined``, decoded from the stored X
+   * - ``soft_timeout_store_early``
+     - As ``soft_timeout_store`` with ``TIMEOUT`` 2, whose kill comes before
+       the store of X is taken for its load, and the combine at 20 dB:
+       ``soft_mismatch``, decoded as a store
+   * - ``soft_one_combine_llr7``, ``soft_one_combine_llr5``
+     - ``soft_one_combine`` on the 7-bit and the 5-bit LLR build. In the
+       model 259 and 930 of the combine's 1,152 sums saturate.
+   * - ``rand_soft_timeout``
+     - ``rand_soft`` with ``--timeouts 0.5 --soft-timeouts``, which lets
+       ``TIMEOUT`` end soft bursts too, drawn from 5,000 to 8,000 cycles so
+       that every group has loaded. On seed 35 three combines of a block in
+       two groups, on seed 40 the store of a block whose combines complete.
 
 The latency worst cases run combined as well: ``dec_worst_z384_soft`` and
 ``dec_worst_cpl_lookahead3_soft`` store the burst of ``dec_worst_z384`` or
@@ -1477,7 +1524,12 @@ issue (an iteration count one above the model's on a store, which the block
 gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
 passed in both simulators (63 CPU seconds in the simulator, 140 in Verilator
 and 4 in its generator) and ``soft_overrun`` as it stands now passed in the
-simulator (30 seconds, 13 in its generator).
+simulator (30 seconds, 13 in its generator). On commit ``b8efcb5`` the
+lines from ``soft_late_store`` to ``rand_soft_timeout`` in the table below
+passed in each of their simulators. The ten runs in the simulator took 4.4 CPU
+minutes (22 to 37 seconds each), the two in Verilator 122 seconds without the
+build that they share with the other default-build lines, and the generators
+0.4 minutes.
 
 Both tests were also run on copies of the tree with a deliberate test bug,
 a bound testbench module that forces one input of the soft buffer low, and
@@ -1490,6 +1542,12 @@ and ``crc_pass`` read 12 against 32. With ``kill_i`` forced low
 ``soft_kill_in_load`` failed on its landing check, which reads the same
 input, and on codewords 4 to 7 of both retransmissions, and the second retransmission reported flags 0x40
 against 0xc0.
+``soft_late_store``, ``soft_coef_missing_store`` and
+``soft_queue_aborted_store`` were run in the simulator on a further copy, whose
+bound module forces ``hdr_valid_i`` of the soft buffer low, so that no header
+clears its range. Each failed with 47 errors: the combine of X found the
+entries of W, reported ``combined`` (flags 0x40 against 0x80) and decoded none
+of its five codewords (``crc_pass`` 0 against 5).
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
