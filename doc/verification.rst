@@ -1525,7 +1525,7 @@ gives with soft off as well). On commit ``73e5463`` ``soft_kill_in_load``
 passed in both simulators (63 CPU seconds in the simulator, 140 in Verilator
 and 4 in its generator) and ``soft_overrun`` as it stands now passed in the
 simulator (30 seconds, 13 in its generator). On commit ``b8efcb5`` the
-lines from ``soft_late_store`` to ``rand_soft_timeout`` in the table below
+lines from ``soft_late_store`` to ``rand_soft_timeout`` in the table above
 passed in each of their simulators. The ten runs in the simulator took 4.4 CPU
 minutes (22 to 37 seconds each), the two in Verilator 122 seconds without the
 build that they share with the other default-build lines, and the generators
