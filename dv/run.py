@@ -30,6 +30,9 @@ VERILATOR_VIOLATIONS = (r"Assertion failed in \S+: (unique0?|priority) case,",
 # The team simulator's own message text stays with its commands
 SIM_VIOLATIONS = ROOT / "tools" / "sim_violations.txt"
 DURATIONS = ROOT / "dv" / "durations.txt"
+# A run without a measured time starts ahead of every measured one, and the first seed of its
+# test ahead of the other seeds, so that a pass stopped part way leaves a time for most tests.
+UNMEASURED = 1e7
 COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
 # Modules built once per decoder lane, whose points the top-level builds leave to the unit builds
 COVERAGE_TOP_OPTIONS = (str(ROOT / "dv" / "coverage_top.vlt"),)
@@ -108,7 +111,7 @@ def load_violations():
 
 
 def load_durations():
-    """CPU seconds per task from the last full pass, to start the longest first."""
+    """CPU seconds per task from the latest pass that ran it, to start the longest first."""
     costs = {}
     if DURATIONS.exists():
         for line in DURATIONS.read_text().splitlines():
@@ -236,10 +239,26 @@ class Suite:
         self.failed_blocking = False
         self.print_lock = threading.Lock()
         self.on_progress = None
+        self.on_finish = None
         self.next_save = 0.0
 
     def estimate(self, key, test):
-        return self.costs.get(key, float(test["timeout"]) / 10)
+        """The measured time, else the longest measured seed of the same kind and test, else a
+        tenth of the time limit."""
+        if key in self.costs:
+            return self.costs[key]
+        if key.count(":") == 2:
+            prefix = key.rsplit(":", 1)[0] + ":"
+            seeds = [cost for name, cost in self.costs.items() if name.startswith(prefix)]
+            if seeds:
+                return max(seeds)
+        return float(test["timeout"]) / 10
+
+    def run_priority(self, task):
+        if task.name in self.costs:
+            return task.cost
+        first = task.seed == task.test["seeds"].split(",")[0]
+        return task.cost + UNMEASURED * (2 if first else 1)
 
     def plan(self):
         builds = {}
@@ -272,14 +291,18 @@ class Suite:
                     task.sim = sim
                     task.seed = seed
                     self.tasks.append(task)
-        # A build or generator is worth its own time plus its longest user. When
+        # A build or generator is worth its own time plus its most urgent user. When
         # the first failure ends the pass, the shortest go first to find it soon,
         # and a Verilator build waits until nothing else can run.
         for task in self.tasks:
             if self.stop_on_fail:
                 task.priority = -task.cost - (1e9 if task.kind == "build" else 0)
-            elif task.kind != "run":
-                task.priority = task.cost + max((user.cost for user in task.users), default=0)
+            elif task.kind == "run":
+                task.priority = self.run_priority(task)
+        if not self.stop_on_fail:
+            for task in self.tasks:
+                if task.kind != "run":
+                    task.priority = task.cost + max((user.priority for user in task.users), default=0)
 
     def say(self, text):
         with self.print_lock:
@@ -485,6 +508,8 @@ class Suite:
                 while finished:
                     task = finished.pop()
                     remaining -= 1
+                    if self.on_finish:
+                        self.on_finish(task)
                     busy -= getattr(task, "slots_taken", 0)
                     for user in task.users:
                         waiting[user] -= 1
@@ -551,12 +576,14 @@ class Suite:
         print(f"CPU minutes: {parts}, total {total:.1f}; wall {wall / 60:.1f} minutes")
 
 
-def save_durations(path, rows):
-    lines = ["# CPU seconds per task from the last full pass, written by dv/run.py --save-durations"]
-    for row in sorted(rows, key=lambda r: -r["cpu"]):
-        if row["cpu"] > 0:
-            lines.append(f"{row['task']} {row['cpu']:.0f}")
-    path.write_text("\n".join(lines) + "\n")
+def save_durations(path, costs):
+    lines = ["# CPU seconds per task from the latest pass that ran it, written by dv/run.py "
+             "--save-durations"]
+    for name, cost in sorted(costs.items(), key=lambda item: -item[1]):
+        lines.append(f"{name} {cost:.0f}")
+    partial = path.with_suffix(".tmp")
+    partial.write_text("\n".join(lines) + "\n")
+    partial.replace(path)
 
 
 def main():
@@ -576,7 +603,7 @@ def main():
     parser.add_argument("--estimate", action="store_true",
                         help="print the wall time the selection takes on --jobs idle cores, and run nothing")
     parser.add_argument("--save-durations", action="store_true",
-                        help="write every task's CPU time to dv/durations.txt")
+                        help="write each task's CPU time to dv/durations.txt as it finishes")
     opts = parser.parse_args()
 
     build = pathlib.Path(opts.build).resolve()
@@ -620,12 +647,22 @@ def main():
         partial.replace(results)
 
     suite.on_progress = lambda: save(False)
+
+    # Each finished task's time goes into the file at once, so a stopped pass keeps what ended.
+    # A task taken down by a stop has no whole time and is left out.
+    measured = dict(suite.costs)
+
+    def record(task):
+        if task.cpu > 0 and not suite.runner.stopping:
+            measured[task.name] = task.cpu
+            save_durations(DURATIONS, measured)
+
+    if opts.save_durations:
+        suite.on_finish = record
     suite.schedule(max(1, opts.jobs))
     wall = time.monotonic() - start
     save(True)
     rows = suite.records()
-    if opts.save_durations:
-        save_durations(DURATIONS, rows)
 
     runs = [row for row in rows if row["kind"] == "run"]
     failures = [row for row in runs if not row["ok"]]
