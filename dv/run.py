@@ -611,6 +611,8 @@ def main():
              and opts.tier in ("all", t["tier"])]
     sims = (SIMULATORS if opts.sim == "both" else (opts.sim,)) + (SCRIPTED,)
     if opts.list:
+        # A reader that stops early, such as head, ends the listing quietly
+        signal.signal(signal.SIGPIPE, signal.SIG_DFL)
         for test in tests:
             print(test["name"], test.get("top", "-"), test["seeds"], test["sims"], test["tier"])
         return 0
