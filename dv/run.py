@@ -204,6 +204,27 @@ def verilator_options(test, coverage):
     return options
 
 
+def take_next(ready, busy, held, jobs):
+    """Pops the ready task to start now, or returns None.
+
+    The first in order starts once its slots are free. While it waits for a build to end, a
+    one-slot task behind it may take a free slot, because the build frees enough slots for the
+    first one when it ends. busy counts the slots in use and held those of running builds."""
+    if not ready:
+        return None
+    need = min(ready[0][2].slots, jobs)
+    if busy == 0 or busy + need <= jobs:
+        return heapq.heappop(ready)[2]
+    if busy < jobs and held + need > jobs:
+        fillers = [entry for entry in ready if entry[2].slots == 1]
+        if fillers:
+            entry = min(fillers)
+            ready.remove(entry)
+            heapq.heapify(ready)
+            return entry[2]
+    return None
+
+
 class Task:
     def __init__(self, kind, name, cost, slots=1, deps=()):
         self.kind = kind
@@ -475,6 +496,7 @@ class Suite:
                 heapq.heappush(ready, (-task.priority, order, task))
                 order += 1
         busy = 0
+        held = 0
         done = threading.Condition()
         finished = []
 
@@ -487,8 +509,7 @@ class Suite:
         remaining = len(self.tasks)
         with done:
             while remaining:
-                while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
-                    _, _, task = heapq.heappop(ready)
+                while (task := take_next(ready, busy, held, jobs)) is not None:
                     if self.stop_on_fail and self.failed_blocking:
                         task.result = False
                         task.why = "not run, an earlier run failed"
@@ -499,6 +520,7 @@ class Suite:
                         continue
                     task.slots_taken = min(task.slots, jobs)
                     busy += task.slots_taken
+                    held += task.slots_taken if task.slots_taken > 1 else 0
                     threading.Thread(target=work, args=(task,), daemon=True).start()
                 while not finished:
                     done.wait()
@@ -511,6 +533,7 @@ class Suite:
                     if self.on_finish:
                         self.on_finish(task)
                     busy -= getattr(task, "slots_taken", 0)
+                    held -= task.slots_taken if getattr(task, "slots_taken", 0) > 1 else 0
                     for user in task.users:
                         waiting[user] -= 1
                         if waiting[user] == 0:
@@ -529,15 +552,17 @@ class Suite:
         running = []
         now = 0.0
         busy = 0
+        held = 0
         while ready or running:
-            while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
-                _, _, task = heapq.heappop(ready)
+            while (task := take_next(ready, busy, held, jobs)) is not None:
                 slots = min(task.slots, jobs)
                 busy += slots
+                held += slots if slots > 1 else 0
                 heapq.heappush(running, (now + task.cost / slots, order, task, slots))
                 order += 1
             now, _, task, slots = heapq.heappop(running)
             busy -= slots
+            held -= slots if slots > 1 else 0
             for user in task.users:
                 waiting[user] -= 1
                 if waiting[user] == 0:
