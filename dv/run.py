@@ -30,6 +30,9 @@ VERILATOR_VIOLATIONS = (r"Assertion failed in \S+: (unique0?|priority) case,",
 # The team simulator's own message text stays with its commands
 SIM_VIOLATIONS = ROOT / "tools" / "sim_violations.txt"
 DURATIONS = ROOT / "dv" / "durations.txt"
+# A run without a measured time starts ahead of every measured one, and the first seed of its
+# test ahead of the other seeds, so that a pass stopped part way leaves a time for most tests.
+UNMEASURED = 1e7
 COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "coverage.vlt"))
 # Modules built once per decoder lane, whose points the top-level builds leave to the unit builds
 COVERAGE_TOP_OPTIONS = (str(ROOT / "dv" / "coverage_top.vlt"),)
@@ -108,7 +111,7 @@ def load_violations():
 
 
 def load_durations():
-    """CPU seconds per task from the last full pass, to start the longest first."""
+    """CPU seconds per task from the latest pass that ran it, to start the longest first."""
     costs = {}
     if DURATIONS.exists():
         for line in DURATIONS.read_text().splitlines():
@@ -201,6 +204,27 @@ def verilator_options(test, coverage):
     return options
 
 
+def take_next(ready, busy, held, jobs):
+    """Pops the ready task to start now, or returns None.
+
+    The first in order starts once its slots are free. While it waits for a build to end, a
+    one-slot task behind it may take a free slot, because the build frees enough slots for the
+    first one when it ends. busy counts the slots in use and held those of running builds."""
+    if not ready:
+        return None
+    need = min(ready[0][2].slots, jobs)
+    if busy == 0 or busy + need <= jobs:
+        return heapq.heappop(ready)[2]
+    if busy < jobs and held + need > jobs:
+        fillers = [entry for entry in ready if entry[2].slots == 1]
+        if fillers:
+            entry = min(fillers)
+            ready.remove(entry)
+            heapq.heapify(ready)
+            return entry[2]
+    return None
+
+
 class Task:
     def __init__(self, kind, name, cost, slots=1, deps=()):
         self.kind = kind
@@ -236,10 +260,26 @@ class Suite:
         self.failed_blocking = False
         self.print_lock = threading.Lock()
         self.on_progress = None
+        self.on_finish = None
         self.next_save = 0.0
 
     def estimate(self, key, test):
-        return self.costs.get(key, float(test["timeout"]) / 10)
+        """The measured time, else the longest measured seed of the same kind and test, else a
+        tenth of the time limit."""
+        if key in self.costs:
+            return self.costs[key]
+        if key.count(":") == 2:
+            prefix = key.rsplit(":", 1)[0] + ":"
+            seeds = [cost for name, cost in self.costs.items() if name.startswith(prefix)]
+            if seeds:
+                return max(seeds)
+        return float(test["timeout"]) / 10
+
+    def run_priority(self, task):
+        if task.name in self.costs:
+            return task.cost
+        first = task.seed == task.test["seeds"].split(",")[0]
+        return task.cost + UNMEASURED * (2 if first else 1)
 
     def plan(self):
         builds = {}
@@ -272,14 +312,18 @@ class Suite:
                     task.sim = sim
                     task.seed = seed
                     self.tasks.append(task)
-        # A build or generator is worth its own time plus its longest user. When
+        # A build or generator is worth its own time plus its most urgent user. When
         # the first failure ends the pass, the shortest go first to find it soon,
         # and a Verilator build waits until nothing else can run.
         for task in self.tasks:
             if self.stop_on_fail:
                 task.priority = -task.cost - (1e9 if task.kind == "build" else 0)
-            elif task.kind != "run":
-                task.priority = task.cost + max((user.cost for user in task.users), default=0)
+            elif task.kind == "run":
+                task.priority = self.run_priority(task)
+        if not self.stop_on_fail:
+            for task in self.tasks:
+                if task.kind != "run":
+                    task.priority = task.cost + max((user.priority for user in task.users), default=0)
 
     def say(self, text):
         with self.print_lock:
@@ -452,6 +496,7 @@ class Suite:
                 heapq.heappush(ready, (-task.priority, order, task))
                 order += 1
         busy = 0
+        held = 0
         done = threading.Condition()
         finished = []
 
@@ -464,8 +509,7 @@ class Suite:
         remaining = len(self.tasks)
         with done:
             while remaining:
-                while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
-                    _, _, task = heapq.heappop(ready)
+                while (task := take_next(ready, busy, held, jobs)) is not None:
                     if self.stop_on_fail and self.failed_blocking:
                         task.result = False
                         task.why = "not run, an earlier run failed"
@@ -476,6 +520,7 @@ class Suite:
                         continue
                     task.slots_taken = min(task.slots, jobs)
                     busy += task.slots_taken
+                    held += task.slots_taken if task.slots_taken > 1 else 0
                     threading.Thread(target=work, args=(task,), daemon=True).start()
                 while not finished:
                     done.wait()
@@ -485,7 +530,10 @@ class Suite:
                 while finished:
                     task = finished.pop()
                     remaining -= 1
+                    if self.on_finish:
+                        self.on_finish(task)
                     busy -= getattr(task, "slots_taken", 0)
+                    held -= task.slots_taken if getattr(task, "slots_taken", 0) > 1 else 0
                     for user in task.users:
                         waiting[user] -= 1
                         if waiting[user] == 0:
@@ -504,15 +552,17 @@ class Suite:
         running = []
         now = 0.0
         busy = 0
+        held = 0
         while ready or running:
-            while ready and (busy == 0 or busy + min(ready[0][2].slots, jobs) <= jobs):
-                _, _, task = heapq.heappop(ready)
+            while (task := take_next(ready, busy, held, jobs)) is not None:
                 slots = min(task.slots, jobs)
                 busy += slots
+                held += slots if slots > 1 else 0
                 heapq.heappush(running, (now + task.cost / slots, order, task, slots))
                 order += 1
             now, _, task, slots = heapq.heappop(running)
             busy -= slots
+            held -= slots if slots > 1 else 0
             for user in task.users:
                 waiting[user] -= 1
                 if waiting[user] == 0:
@@ -551,12 +601,14 @@ class Suite:
         print(f"CPU minutes: {parts}, total {total:.1f}; wall {wall / 60:.1f} minutes")
 
 
-def save_durations(path, rows):
-    lines = ["# CPU seconds per task from the last full pass, written by dv/run.py --save-durations"]
-    for row in sorted(rows, key=lambda r: -r["cpu"]):
-        if row["cpu"] > 0:
-            lines.append(f"{row['task']} {row['cpu']:.0f}")
-    path.write_text("\n".join(lines) + "\n")
+def save_durations(path, costs):
+    lines = ["# CPU seconds per task from the latest pass that ran it, written by dv/run.py "
+             "--save-durations"]
+    for name, cost in sorted(costs.items(), key=lambda item: -item[1]):
+        lines.append(f"{name} {cost:.0f}")
+    partial = path.with_suffix(".tmp")
+    partial.write_text("\n".join(lines) + "\n")
+    partial.replace(path)
 
 
 def main():
@@ -576,7 +628,7 @@ def main():
     parser.add_argument("--estimate", action="store_true",
                         help="print the wall time the selection takes on --jobs idle cores, and run nothing")
     parser.add_argument("--save-durations", action="store_true",
-                        help="write every task's CPU time to dv/durations.txt")
+                        help="write each task's CPU time to dv/durations.txt as it finishes")
     opts = parser.parse_args()
 
     build = pathlib.Path(opts.build).resolve()
@@ -584,6 +636,8 @@ def main():
              and opts.tier in ("all", t["tier"])]
     sims = (SIMULATORS if opts.sim == "both" else (opts.sim,)) + (SCRIPTED,)
     if opts.list:
+        # A reader that stops early, such as head, ends the listing quietly
+        signal.signal(signal.SIGPIPE, signal.SIG_DFL)
         for test in tests:
             print(test["name"], test.get("top", "-"), test["seeds"], test["sims"], test["tier"])
         return 0
@@ -620,12 +674,22 @@ def main():
         partial.replace(results)
 
     suite.on_progress = lambda: save(False)
+
+    # Each finished task's time goes into the file at once, so a stopped pass keeps what ended.
+    # A task taken down by a stop has no whole time and is left out.
+    measured = dict(suite.costs)
+
+    def record(task):
+        if task.cpu > 0 and not suite.runner.stopping:
+            measured[task.name] = task.cpu
+            save_durations(DURATIONS, measured)
+
+    if opts.save_durations:
+        suite.on_finish = record
     suite.schedule(max(1, opts.jobs))
     wall = time.monotonic() - start
     save(True)
     rows = suite.records()
-    if opts.save_durations:
-        save_durations(DURATIONS, rows)
 
     runs = [row for row in rows if row["kind"] == "run"]
     failures = [row for row in runs if not row["ok"]]
