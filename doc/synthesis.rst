@@ -55,7 +55,13 @@ wastes fewer bits, then to fewer macros. The halo is what makes a few large
 macros win: a soft-buffer bank of the default build takes nine macros of
 256 x 256 (29,502 um² with their halos, 25,137 um² without) instead of the
 357 of 32 x 46 (54,698 um² with halos, 24,311 um² without) that the earlier
-rule, the fewest macro bits, chose.
+rule, the fewest macro bits, chose. The two-port wrapper leaves the 128 x 64
+register file out of its shapes. All 210 of its pins sit on one short edge,
+and with the channel estimator's memories on 72 of them the router left
+5,460 spacing faults on metal 4 at those edges, and 6,219 and 4,342 with
+halos of 4 and 8 um (``make pnr PNR_UNITS=ssn_chest`` on commit
+``4bc9737``). Without it those memories keep the 32 x 46 register files of
+the earlier rule, which route clean.
 
 The table gives every memory above 4,096 bits at the default and the 96-lane
 build. Words x bits is per instance, with the number of instances in front,
@@ -64,7 +70,9 @@ macros. The last column is the shape and the macro count of the earlier rule.
 The shapes and counts are read from the netlists of ``make synth`` (the
 default build) and ``make gls`` (the 96-lane build) on commit ``4bc9737``,
 and agree with those of ``make synth-units`` and of the synthesis for layout
-in ``make pnr``. The earlier rule's column is worked out from that rule, and
+in ``make pnr``. The channel estimator's rows and the totals are from the
+same two targets on commit ``7759fa6``, which left out the 128 x 64 register
+file. The earlier rule's column is worked out from that rule, and
 its totals per unit match the macro counts of the earlier runs. The
 controller, the equalizer and the demapper hold no array above 4,096 bits.
 
@@ -147,18 +155,18 @@ controller, the equalizer and the demapper hold no array above 4,096 bits.
      - ``g_ant[a].u_ant.g_slot[s].u_hist``, pilot history
      - both
      - 8 x (280 x 32)
-     - ``fakeregfile_128x64``
-     - 8 x 3 = 24
-     - 8,960 / 24,576
-     - ``fakeregfile_32x46``, 72
+     - ``fakeregfile_32x46``
+     - 8 x 9 = 72
+     - 8,960 / 13,248
+     - the same
    * - ``ssn_chest``
      - ``u_coef.g_copy[c].g_freq[i].u_freq``, frequency filter taps
      - both
      - 24 x (144 x 32)
-     - ``fakeregfile_128x64``
-     - 24 x 2 = 48
-     - 4,608 / 16,384
-     - ``fakeregfile_32x46``, 120
+     - ``fakeregfile_32x46``
+     - 24 x 5 = 120
+     - 4,608 / 7,360
+     - the same
    * - ``ssn_deint``
      - ``u_pool.g_bank[b].u_ram``, pool banks
      - default
@@ -272,24 +280,27 @@ controller, the equalizer and the demapper hold no array above 4,096 bits.
      - 7,680 / 13,248
      - the same
 
-In all, the default build takes 578 macros instead of 1,954, of which the
-decoder 396 instead of 1,384, and the 96-lane build 264 instead of 775, of
+In all, the default build takes 698 macros instead of 1,954, of which the
+decoder 396 instead of 1,384, and the 96-lane build 384 instead of 775, of
 which the decoder 112 instead of 373.
 
 Results
 -------
 
 The latest run of ``make synth`` at its default settings (medium effort,
-buffer trees built into the netlist) with ``SYNTH_THREADS=3`` was on commit
-``4bc9737``, the tree with soft combining and with the RAM shapes picked by
-footprint. It took 8.6 min beside the layout runs below and other jobs. The
-whole design missed the clock by 116 ps, on the input unit's feeder rotator
+buffer trees built into the netlist) with ``SYNTH_THREADS=2`` was on commit
+``7759fa6``, the final tree with soft combining and the RAM shapes picked by
+footprint, beside layout runs and simulations. The whole design missed the
+clock by 128 ps, on the input unit's feeder rotator
 (``u_ingress/g_feeder[0].u_feeder.u_rotate.g_iter[16].step_q`` to
 ``prod_y_q``, an angle step into the y product), and the module estimates of
-``ssn_ingress`` (-25.0 ps, the same path), ``ssn_chest`` (-3.8 ps) and
-``ssn_out`` (-1.0 ps) missed between registers. Alone, on the same commit,
-the input unit met its own estimate by 31.8 ps (``make synth-units``, below).
-The columns are those of the table after it, which is explained there.
+``ssn_ingress`` (-25.0 ps, the same path), ``ssn_deint`` (-6.1 ps),
+``ssn_chest`` (-3.4 ps) and ``ssn_out`` (-1.0 ps) missed between registers.
+The run on commit ``4bc9737``, whose RTL differs only in the channel
+estimator's register file shape, missed by 116 ps on the same path. Alone,
+every unit meets its own estimate between registers (``make synth-units``,
+below). The columns are those of the table after it, which is explained
+there.
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +313,11 @@ The columns are those of the table after it, which is explained there.
      - Inner slack (ps)
      - Port slack (ps)
    * - ``ssn_ctl``
-     - 29,793
+     - 29,775
      - 4,486
      - 7,846
      - 0
-     - 2.7
+     - 16.9
      - 0.7
    * - ``ssn_ingress``
      - 18,651
@@ -316,60 +327,60 @@ The columns are those of the table after it, which is explained there.
      - -25.0
      - -29.8
    * - ``ssn_sync``
-     - 100,757
-     - 22,023
+     - 100,760
+     - 22,025
      - 19,355
      - 2
-     - 16.5
-     - 4.0
+     - 4.9
+     - 4.1
    * - ``ssn_fft``
-     - 82,813
-     - 26,682
+     - 82,474
+     - 26,652
      - 19,023
      - 40
-     - 9.4
+     - 6.0
      - 8.9
    * - ``ssn_pilot``
-     - 50,712
-     - 11,214
+     - 50,794
+     - 11,221
      - 10,739
      - 10
-     - 19.8
+     - 19.3
      - -3.7
    * - ``ssn_chest``
-     - 276,794
-     - 59,069
-     - 41,199
-     - 72
-     - -3.8
-     - -7.0
+     - 276,303
+     - 55,154
+     - 41,205
+     - 192
+     - -3.4
+     - -5.5
    * - ``ssn_eq``
-     - 83,858
-     - 12,274
+     - 83,891
+     - 12,275
      - 16,774
      - 0
-     - 9.7
+     - 32.7
      - 5.7
    * - ``ssn_demap``
-     - 43,826
+     - 43,818
      - 6,076
      - 7,265
      - 0
-     - 11.7
+     - 9.6
      - 10.0
    * - ``ssn_deint``
-     - 76,370
-     - 25,004
+     - 76,373
+     - 25,005
      - 15,516
      - 47
-     - 6.3
+     - -6.1
      - -14.5
    * - ``ssn_ldpc``
-     - 403,997
-     - 167,985
+     - 404,006
+     - 167,986
      - 72,884
      - 396
-     - 17.1
+     - 18.7
      - -15.5
    * - ``ssn_out``
      - 11,831
@@ -378,12 +389,12 @@ The columns are those of the table after it, which is explained there.
      - 9
      - -1.0
      - -6.9
-   * - Whole design
-     - 1,179,402
-     - 347,209
-     - 219,529
-     - 578
-     - -116
+   * - whole design
+     - 1,178,676
+     - 343,277
+     - 219,535
+     - 698
+     - -128
      -
 
 The figures below are from one run of ``make synth`` at its default settings
