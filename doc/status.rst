@@ -324,9 +324,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
 ``dv/known_failures.txt`` with the same reasons and do not fail ``make test``.
 
 * The default build misses 575 MHz in synthesis of the whole design. On the
-  release's RTL it misses by 136 ps at medium effort (``make synth``, commit
-  ``b469a23``), on the equalizer's squares of the received values, and by
-  192 ps at high effort (``make synth SYNTH_EFFORT=high``), on the pilot
+  final tree with soft combining it misses by 128 ps at medium effort, on
+  the input unit's feeder rotator (``make synth``, commit ``7759fa6``). On
+  the release 1.0 RTL it missed by 136 ps at medium effort (``make synth``,
+  commit ``b469a23``), on the equalizer's squares of the received values,
+  and by 192 ps at high effort (``make synth SYNTH_EFFORT=high``), on the pilot
   unit's turn product. The best figure of any run is -100 ps, at high effort
   on commit ``1201f42``, whose RTL differs only in the control unit's sample
   stamp. The latest path moves between products from run to run, and every
@@ -550,15 +552,14 @@ Each line is one open item and its reason. Tests that fail today are listed in
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
-* The soft buffer's two banks are tiled by the RAM wrapper from the macro
-  shape with the fewest bits, which at the default build is 32 x 46: 357
-  macros per bank of 200 words of 2,304 bits, 714 in all, and 182 at 96
-  lanes. Synthesized alone with them, ``ssn_ldpc`` has 410,962 cells and 1,384
-  macros and meets the clock by 8.8 ps between registers (``make
-  synth-units``, its ``synth-alone-ssn_ldpc`` part, on commit ``cb00afe``).
-  Neither the whole design nor the decoder's layout has been run with the
-  soft buffer, and its proof and the frame error rate of combined decoding
-  are not done yet.
+* The RAM wrappers pick each memory's macro shape by its footprint in the
+  layout, halo included (Synthesis, section RAM macros). Each soft-buffer
+  bank is nine macros of 256 x 256 at the default build and nine of 256 x 64
+  at 96 lanes, and the whole default build takes 698 macros instead of
+  1,954. The two-port wrapper leaves out the 128 x 64 register file, because
+  the channel estimator did not route with it in two attempts. The register
+  files of 32 x 46 that the estimator keeps have all their pins on one edge
+  too, but route, as in every layout of that unit so far.
 * The specification decides a kill's effect on a group by whether its load
   had ended, which no port shows exactly, so the decoder's testbench accepts
   either outcome for a kill that reaches the decoder within two cycles of a
