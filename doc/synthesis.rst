@@ -593,13 +593,16 @@ Status page, with -136 ps on the release's RTL, -116 ps on commit
 
 ``make synth-units`` synthesizes each unit alone by the same script, as its
 own top with its ports timed against the constraints of the whole block. The
-rows of the seven units whose RAM mapping changed with the shape rule (RAM
-macros, above) are from ``make synth-alone-<unit>`` with
-``SYNTH_THREADS=2``, one unit after another, on commit ``4bc9737``. The rows
-of ``ssn_eq``, ``ssn_demap`` and ``ssn_out`` are from one run of ``make
-synth-units`` with ``SYNTH_UNIT_JOBS=2`` and ``SYNTH_THREADS=2`` on commit
-``1201f42``, whose RTL of those units is the release's, and the ``ssn_ctl``
-row from ``make synth-alone-ssn_ctl`` on commit ``b469a23``. The inner and
+rows of ``ssn_ingress``, ``ssn_sync``, ``ssn_fft``, ``ssn_pilot``,
+``ssn_deint`` and ``ssn_ldpc``, whose RAM mapping changed with the shape rule
+(RAM macros, above), are from ``make synth-alone-<unit>`` with
+``SYNTH_THREADS=2``, one unit after another, on commit ``4bc9737``, whose RTL
+of those units is that of the final tree. The rows of ``ssn_chest``,
+``ssn_ctl``, ``ssn_eq``, ``ssn_demap`` and ``ssn_out`` are from the final tree,
+commit ``7759fa6``: ``make synth-alone-ssn_chest`` and one run of ``make
+synth-units SYNTH_UNITS="ssn_ctl ssn_eq ssn_demap ssn_out"`` with
+``SYNTH_UNIT_JOBS=2`` and ``SYNTH_THREADS=2``. So every unit of the final
+tree has a row. The inner and
 port columns are the unit's own estimate as above, and the last column is the
 timing of the whole unit, with its wires and repair taken as in the
 whole-design row.
@@ -616,13 +619,13 @@ whole-design row.
      - Port slack (ps)
      - Whole unit (ps)
    * - ``ssn_ctl``
-     - 28,245
-     - 4,242
-     - 7,411
+     - 30,086
+     - 4,497
+     - 7,846
      - 0
-     - 3.9
-     - 12.7
-     - 4
+     - 2.5
+     - 12.4
+     - 2
    * - ``ssn_ingress``
      - 18,423
      - 9,800
@@ -656,29 +659,29 @@ whole-design row.
      - 489.4
      - 18
    * - ``ssn_chest``
-     - 275,792
-     - 59,145
-     - 42,119
-     - 72
-     - 24.6
-     - 666.8
-     - -73
+     - 276,592
+     - 55,337
+     - 42,105
+     - 192
+     - 15.3
+     - 662.2
+     - -36
    * - ``ssn_eq``
-     - 80,510
-     - 11,849
-     - 16,152
+     - 82,475
+     - 12,139
+     - 16,786
      - 0
-     - 16.3
-     - 432.0
-     - -85
+     - -1.0
+     - 523.9
+     - -88
    * - ``ssn_demap``
-     - 41,401
-     - 5,739
-     - 7,031
+     - 41,534
+     - 5,759
+     - 7,091
      - 0
-     - 11.8
-     - 168.2
-     - 12
+     - 7.9
+     - 774.9
+     - 8
    * - ``ssn_deint``
      - 75,884
      - 24,941
@@ -696,13 +699,13 @@ whole-design row.
      - 380.0
      - 5
    * - ``ssn_out``
-     - 11,716
-     - 2,551
-     - 3,127
+     - 11,761
+     - 2,566
+     - 3,151
      - 9
-     - 76.9
-     - 525.8
-     - 77
+     - 68.1
+     - 509.4
+     - 68
 
 On commit ``4bc9737`` the decoder alone took 398,568 cells and 396 macros
 (1,384 with the earlier rule) and met its own estimate by 4.7 ps between
@@ -720,11 +723,16 @@ the chunk pick. A timing of the pick by hand on the netlist of ``1201f42``
 (not a make target) gave 266.6 ps or more into the pick's registers and
 322.6 ps or more from the issue stage into the rows' registers.
 
-Every unit meets the clock by its own estimate. The timing of the whole unit
-misses in ``ssn_chest`` (-73 ps on commit ``4bc9737``, a pilot register
+Every unit but ``ssn_eq`` meets the clock by its own estimate. The
+equalizer's misses by 1.0 ps between registers on the final tree, from one
+denominator stage of a lane into the next (``den_s4`` to ``den_s5``), where
+it met it by 16.3 ps on commit ``1201f42`` before the exact noise quotient
+was added. The timing of the whole unit
+misses in ``ssn_chest`` (-36 ps on the final tree, -73 ps on commit ``4bc9737``, a pilot register
 ``pilot_s2`` into the first stage of a time filter product; -101 ps on
-``1201f42``, into a frequency filter product) and ``ssn_eq`` (-85 ps, the
-numerator into the first stage of its product with the reciprocal). We
+``1201f42``, into a frequency filter product) and ``ssn_eq`` (-88 ps on the
+final tree, -85 ps on ``1201f42``, the numerator into the first stage of its
+product with the reciprocal). We
 tried the equalizer with the two operands of that product swapped, so that
 the reciprocal is split instead of the numerator. Alone it then missed by 72 ps and its own estimate
 by 10.7 ps, so the swap was not kept.
