@@ -1254,10 +1254,12 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The rows of the seven units whose RAM mapping changed with the shape rule
-(RAM macros, above) are from one call of ``make pnr PNR_UNITS="ssn_ldpc
+The rows of six of the seven units whose RAM mapping changed with the shape
+rule (RAM macros, above) are from one call of ``make pnr PNR_UNITS="ssn_ldpc
 ssn_chest ssn_sync ssn_fft ssn_deint ssn_pilot ssn_ingress" PNR_JOBS=2
-PNR_CORES=2`` on commit ``4bc9737``, which took 76 min. ``ssn_ldpc`` was
+PNR_CORES=2`` on commit ``4bc9737``, which took 76 min, and whose RTL of
+those six units is that of the final tree. The chest's row is from the final
+tree (below). ``ssn_ldpc`` was
 laid out with its soft buffer: ``PNR_TAKES_ssn_ldpc`` passes only ``LANES``
 and ``LLR_W``, so ``SOFT_ENTRIES`` is the decoder's default, 8, the same as
 ``ssn_top``'s. The rows of ``ssn_out``, ``ssn_demap`` and ``ssn_eq`` are
@@ -1266,26 +1268,25 @@ on commit ``30f3116``, whose RTL of those units is the release's, and the
 ``ssn_ctl`` row from ``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2`` on commit
 ``b469a23`` (on ``30f3116`` it had 33,872 cells and 117.5 ps).
 
-Every unit but the chest met all five criteria in the run of its row. The
-six relaid units that met them also have no negative slack at the other two
-checks: setup at BC is 432.5 ps or more (``ssn_ingress``) and hold at WC
-10.3 ps or more (``ssn_fft``).
+Every unit met all five criteria in the run of its row. The seven relaid
+units also have no negative slack at the other two checks: setup at BC is
+432.5 ps or more (``ssn_ingress``) and hold at WC 10.3 ps or more
+(``ssn_fft``).
 
-The chest did not route. In the run above the router left 5,460 violations,
-and extraction refused the layout for its shorts, so the flow gave no
-sign-off figures and the proof did not run. Nearly all the violations are M4
-spacing at the pin edges of its 72 register files of 128 x 64, which have
-all 210 pins on one side (the earlier mapping, 192 register files of
-32 x 46, routed clean on commit ``30f3116``). Two more attempts, each ``make
-pnr PNR_UNITS=ssn_chest PNR_CORES=2`` of 48 min, gave the chest's macros a
-wider halo, 4 um on commit ``44e65fc`` and 8 um on the same tree otherwise (a
-copy outside the repository), so that no pin side came within 4.9 um and
-8.1 um of another macro. They also failed in routing, with 6,219 and 4,342
-violations, so the halo is not the cure and it was taken back out (commit
-``7126586``, whose tree is that of ``4bc9737``). The chest's row gives the
-best attempt, with 8 um. Its estimate after global routing was 80.9 ps of
-setup slack at WC and 11.4 ps of hold at BC. The chest's layout on this tree
-is open.
+The chest did not route with the register files of 128 x 64 that the shape
+rule first gave it. In the run above the router left 5,460 violations, and
+extraction refused the layout for its shorts, so the flow gave no sign-off
+figures and the proof did not run. Nearly all the violations were M4 spacing
+at the pin edges of its 72 register files of 128 x 64, which have all 210
+pins on one side. Two more attempts, each ``make pnr PNR_UNITS=ssn_chest
+PNR_CORES=2`` of 48 min, gave the chest's macros a wider halo, 4 um on commit
+``44e65fc`` and 8 um on the same tree otherwise (a copy outside the
+repository). They also failed in routing, with 6,219 and 4,342 violations, so
+the halo was taken back out. The two-port wrapper now leaves that shape out
+(RAM macros, above), and the chest keeps its 192 register files of 32 x 46.
+Its row is from ``make pnr PNR_UNITS=ssn_chest PNR_CORES=3`` on commit
+``7759fa6``, the final tree, with every criterion met: setup at BC is
+706.3 ps and hold at WC 45.8 ps.
 
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
@@ -1418,17 +1419,17 @@ gives the wall time of the proof.
      - 9.2
      - 1.73
    * - ``ssn_chest``
-     - 330,648 after clock tree synthesis
-     - -
-     - 72
-     - none, not extracted
-     - -
-     - none
-     - 4,342 (best of three)
-     - -
-     - not run
-     - -
-     - -
+     - 337,984
+     - 63,334
+     - 192
+     - 116.5
+     - 0
+     - 11.5
+     - 0
+     - 0
+     - proved (about 360 s)
+     - 27.4
+     - 4.82
    * - ``ssn_ldpc``
      - 176,594
      - 50,323
@@ -1443,8 +1444,7 @@ gives the wall time of the proof.
      - 2.85
 
 The latest setup path of each unit is listed below, for the margin it leaves.
-The FFT's output slice is now the thinnest of the routed units, and the chest
-has no routed layout on the current tree (above).
+The FFT's output slice is now the thinnest of the routed units.
 
 .. list-table::
    :header-rows: 1
@@ -1453,9 +1453,9 @@ has no routed layout on the current tree (above).
      - Latest setup path at WC
      - Slack (ps)
    * - ``ssn_chest``
-     - no routed layout on commit ``4bc9737`` (on ``30f3116`` 68.3 ps, the
-       input slice)
-     - -
+     - ``g_ant[0].u_ant.carrier0_q`` to the first stage of a frequency
+       filter product, ``g_freq_mul[1].g_part[0].u_mul.lo_q``
+     - 116.5
    * - ``ssn_fft``
      - ``fft_pilot_ready_i`` to ``u_merge.u_out.main_q``, the output slice
      - 110.7
