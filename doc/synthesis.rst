@@ -1262,11 +1262,13 @@ those six units is that of the final tree. The chest's row is from the final
 tree (below). ``ssn_ldpc`` was
 laid out with its soft buffer: ``PNR_TAKES_ssn_ldpc`` passes only ``LANES``
 and ``LLR_W``, so ``SOFT_ENTRIES`` is the decoder's default, 8, the same as
-``ssn_top``'s. The rows of ``ssn_out``, ``ssn_demap`` and ``ssn_eq`` are
-from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over all eleven units
-on commit ``30f3116``, whose RTL of those units is the release's, and the
-``ssn_ctl`` row from ``make pnr PNR_UNITS=ssn_ctl PNR_CORES=2`` on commit
-``b469a23`` (on ``30f3116`` it had 33,872 cells and 117.5 ps).
+``ssn_top``'s. The rows of ``ssn_ctl`` and ``ssn_eq``, whose RTL changed
+with soft combining and the exact noise quotient, are from ``make pnr
+PNR_UNITS="ssn_ctl ssn_eq" PNR_JOBS=2 PNR_CORES=2`` on the final tree, commit
+``7759fa6``, with setup at BC 426.3 and 887.5 ps and hold at WC 47.8 and
+33.9 ps. The rows of ``ssn_out`` and ``ssn_demap``, whose RTL has not changed
+since, are from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over all
+eleven units on commit ``30f3116``.
 
 Every unit met all five criteria in the run of its row. The seven relaid
 units also have no negative slack at the other two checks: setup at BC is
@@ -1347,17 +1349,17 @@ gives the wall time of the proof.
      - 4.8
      - 0.57
    * - ``ssn_ctl``
-     - 33,672
-     - 4,680
+     - 36,058
+     - 4,962
      - 0
-     - 136.4
+     - 163.2
      - 0
-     - 12.7
+     - 11.6
      - 0
      - 0
-     - proved (20 s)
-     - 4.6
-     - 0.62
+     - proved (56 s)
+     - 5.6
+     - 0.64
    * - ``ssn_pilot``
      - 68,785
      - 12,749
@@ -1371,17 +1373,17 @@ gives the wall time of the proof.
      - 10.5
      - 1.03
    * - ``ssn_eq``
-     - 94,607
-     - 12,972
+     - 96,139
+     - 13,266
      - 0
-     - 155.3
+     - 147.6
      - 0
-     - 4.3
+     - 5.3
      - 0
      - 0
-     - proved (61 s)
-     - 2.6
-     - 1.34
+     - proved (152 s)
+     - 6.8
+     - 1.36
    * - ``ssn_fft``
      - 114,980
      - 29,507
@@ -1460,8 +1462,8 @@ The FFT's output slice is now the thinnest of the routed units.
      - ``fft_pilot_ready_i`` to ``u_merge.u_out.main_q``, the output slice
      - 110.7
    * - ``ssn_ctl``
-     - ``out_ctl_burst_i`` to ``u_regs.counter_q``
-     - 117.5
+     - ``out_ctl_valid_i`` to ``u_regs.counter_q``
+     - 163.2
    * - ``ssn_pilot``
      - ``g_out[0].u_correct.x_q`` to ``g_out[0].gain_re_q``, the gain correction
      - 141.1
@@ -1469,9 +1471,9 @@ The FFT's output slice is now the thinnest of the routed units.
      - The feeder's rotation, ``step_q`` to ``prod_x_q``
      - 154.2
    * - ``ssn_eq``
-     - ``g_lane[0].u_lane.sin_s2`` to the rotation's partial product
-       (``u_rot_qs.hi_q``)
-     - 155.3
+     - ``g_lane[0].u_lane.g_front[0].u_y_ii.p_q`` to the squares' sum
+       ``y2_s4``
+     - 147.6
    * - ``ssn_sync``
      - ``sync_ingress_ready_i`` to ``u_out.main_q``, the output slice
      - 157.2
