@@ -1526,3 +1526,9 @@ burst on the netlist from X (described on the Verification page).
      - passed, 1,320 checks, payload and completion exact, every control
        output known from reset on
      - 65 min, beside the layout runs and other jobs
+   * - ``7759fa6``, the final tree of release 1.1
+     - 898,176
+     - 384
+     - passed, 1,320 checks, payload and completion exact, every control
+       output known from reset on
+     - 34 min, beside layout, CI and other runs
