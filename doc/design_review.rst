@@ -683,3 +683,23 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``ldpc_soft_l96`` (both simulators), ``ldpc_soft_l384`` and
        ``ldpc_soft_llr5``.
 
+   * - R52
+     - The RAM wrappers chose the macro shape with the fewest bits, so each
+       soft-buffer bank of the default build was tiled from 357 macros of
+       32 x 46 (714 in the soft buffer, 1,384 in the decoder, 91 per bank at
+       96 lanes). No floorplan takes hundreds of small macros for 0.9 Mbit,
+       and each macro's halo made their footprint over twice their outline.
+     - medium
+     - Both wrappers pick the shape whose tiles, each with its LEF outline
+       and the 2 um placement halo, take the least area, then the fewest
+       wasted bits, then the fewest macros. Each soft bank is nine macros of
+       256 x 256 at the default build and nine of 256 x 64 at 96 lanes, and
+       the default build takes 698 macros instead of 1,954. The 128 x 64
+       register file, with all its pins on one edge, left the channel
+       estimator unroutable in three attempts, so the two-port wrapper
+       leaves it out (Synthesis, section RAM macros).
+     - ``make synth-units`` of every unit, ``make synth``, ``make pnr`` of
+       every unit at 96 lanes (the seven whose mapping changed, the decoder
+       with its soft buffer among them, and the control unit and the
+       equalizer on the final tree), ``make gls``, and the RAM wrapper and
+       unit tests in both simulators.
