@@ -162,30 +162,33 @@ Measured
        QPSK burst
      - payload and completion as the model, every control output known
        after reset
-     - passed on commit ``b469a23``: 882,598 cells, 1,320 checks, payload and
-       completion record exact, ``noise`` and ``sat_count`` in the model's
-       ranges, no assertion fired
+     - passed on the final tree, commit ``7759fa6``: 898,176 cells and 384
+       RAM macros, 1,320 checks, payload and completion record exact,
+       ``noise`` and ``sat_count`` in the model's ranges, no assertion fired
+       (882,598 cells on release 1.0's RTL, commit ``b469a23``)
      - ``make gls``
    * - Worst slack at the ASAP7 slow corner, 575 MHz, default build
      - 0 ps or more (specification)
-     - -136 ps for the whole design at medium effort and -192 ps at high
-       effort, on commit ``b469a23``. The best figure of any run is -100 ps,
-       at high effort on commit ``1201f42``, which differs only in the
-       control unit's sample stamp. Alone, every unit's own estimate meets
-       the clock (0.8 ps to 76.9 ps between registers, on ``1201f42`` and
-       for ``ssn_ctl`` on ``b469a23``), and the timing of the whole unit
-       misses in ``ssn_chest`` (-101 ps) and ``ssn_eq`` (-85 ps)
+     - -128 ps for the whole design at medium effort on the final tree,
+       commit ``7759fa6`` (missed). On release 1.0's RTL, commit
+       ``b469a23``, -136 ps at medium effort and -192 ps at high effort. The
+       best figure of any run is -100 ps, at high effort on commit
+       ``1201f42``. Alone on the final tree, every unit's own estimate meets
+       the clock between registers (0.6 ps to 68.1 ps) but that of
+       ``ssn_eq``, which misses by 1.0 ps, and the timing of the whole unit
+       misses in ``ssn_chest`` (-36 ps) and ``ssn_eq`` (-88 ps)
      - ``make synth``, ``make synth SYNTH_EFFORT=high``,
        ``make synth-units``
    * - Layout of every unit at the 96-lane build: setup at WC, hold at BC,
        router DRC, unrouted nets, routed netlist equal to the RTL
      - 0 ps or more, 0 ps or more, none, none, proved (specification)
-     - met by all eleven units: ten in one run on commit ``30f3116``, whose
-       RTL of those units is the release's, and ``ssn_ctl`` on commit
-       ``b469a23``. Setup slack at WC 68.3 ps (``ssn_chest``) to 383.2 ps,
-       at BC 415.3 ps or more, hold at BC 0.9 ps (``ssn_pilot``) to
-       12.7 ps, at WC 27.6 ps or more, every proof complete (per unit in the
-       README and on the Synthesis page)
+     - met by all eleven units on the RTL of release 1.1: five on commit
+       ``7759fa6``, and the six others whose RAM mapping changed (the
+       decoder with its soft buffer among them) on commit ``4bc9737``, whose
+       RTL of those units is the same. Setup slack at WC 110.7 ps
+       (``ssn_fft``) to 396.2 ps, at BC 426.3 ps or more, hold at BC 0.3 ps
+       (``ssn_fft``) to 11.6 ps, at WC 10.3 ps or more, every proof
+       complete (per unit in the README and on the Synthesis page)
      - ``make pnr``
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on

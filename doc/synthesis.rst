@@ -1266,9 +1266,11 @@ and ``LLR_W``, so ``SOFT_ENTRIES`` is the decoder's default, 8, the same as
 with soft combining and the exact noise quotient, are from ``make pnr
 PNR_UNITS="ssn_ctl ssn_eq" PNR_JOBS=2 PNR_CORES=2`` on the final tree, commit
 ``7759fa6``, with setup at BC 426.3 and 887.5 ps and hold at WC 47.8 and
-33.9 ps. The rows of ``ssn_out`` and ``ssn_demap``, whose RTL has not changed
-since, are from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2`` over all
-eleven units on commit ``30f3116``.
+33.9 ps. The rows of ``ssn_out`` and ``ssn_demap``, whose package changed
+with the descriptor's soft fields, are from ``make pnr PNR_UNITS="ssn_out
+ssn_demap" PNR_JOBS=2 PNR_CORES=2`` on the same commit, with setup at BC
+882.1 and 870.1 ps and hold at WC 25.7 and 37.3 ps. Every unit's row is
+therefore from the RTL of the final tree.
 
 Every unit met all five criteria in the run of its row. The seven relaid
 units also have no negative slack at the other two checks: setup at BC is
@@ -1313,28 +1315,28 @@ gives the wall time of the proof.
      - Layout (min)
      - Memory (GB)
    * - ``ssn_out``
-     - 15,627
-     - 2,840
+     - 15,927
+     - 2,874
      - 9
-     - 189.9
+     - 257.9
      - 0
-     - 11.3
-     - 0
-     - 0
-     - proved (29 s)
-     - 0.6
-     - 0.43
-   * - ``ssn_demap``
-     - 49,104
-     - 6,297
-     - 0
-     - 203.1
-     - 0
-     - 10.3
+     - 10.7
      - 0
      - 0
      - proved (44 s)
-     - 1.4
+     - 0.8
+     - 0.43
+   * - ``ssn_demap``
+     - 48,649
+     - 6,272
+     - 0
+     - 170.1
+     - 0
+     - 10.4
+     - 0
+     - 0
+     - proved (48 s)
+     - 1.7
      - 0.77
    * - ``ssn_ingress``
      - 31,987
@@ -1481,11 +1483,11 @@ The FFT's output slice is now the thinnest of the routed units.
      - ``ncw_q`` to ``u_in.main_q``, into the input slice
      - 172.7
    * - ``ssn_out``
-     - ``share_first_q`` to ``crc_q``
-     - 189.9
+     - ``crc_q`` to ``crc_q``, the CRC register
+     - 257.9
    * - ``ssn_demap``
-     - ``xp_s3`` to the scale's partial product (``u_y.hi_q``)
-     - 203.1
+     - ``delta_s6`` to a partial product (``g_lane_p[0].g_dim[1].u_p.hi_q``)
+     - 170.1
    * - ``ssn_ldpc``
      - ``u_core.edge_q[35]`` to ``u_core.edge_q[38]``
      - 396.2
