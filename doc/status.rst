@@ -284,7 +284,9 @@ Runs with soft combining
 ------------------------
 
 These runs are on the tree with soft combining, the exact noise quotient,
-the fine timing's noise floor and the package's port lag, outside CI.
+the fine timing's noise floor and the package's port lag, outside CI. The
+RTL of release 1.1 is that of commit ``7759fa6``, and commit ``4bc9737``
+differs from it only in the channel estimator's register file shape.
 
 .. list-table::
    :header-rows: 1
@@ -292,6 +294,40 @@ the fine timing's noise floor and the package's port lag, outside CI.
    * - Run
      - Commit
      - Result
+   * - ``make synth``
+     - ``7759fa6``
+     - missed by 128 ps at medium effort, on the input unit's feeder
+       rotator, 1,178,676 cells and 698 RAM macros, 8 min beside other jobs
+       (116 ps on ``4bc9737``)
+   * - ``make synth-units``, as ``synth-alone-<unit>`` runs
+     - ``4bc9737`` (six units whose RTL is the final one), ``7759fa6`` (the
+       other five)
+     - every unit's own estimate met between registers but that of
+       ``ssn_eq`` (-1.0 ps), ``ssn_ldpc`` by 4.7 ps with 398,568 cells and
+       396 macros (Synthesis page)
+   * - ``make pnr`` of every unit at 96 lanes
+     - ``4bc9737`` (six units), ``7759fa6`` (five units)
+     - every unit routed with no DRC, no negative setup or hold slack at WC
+       and BC, and proved equal to its RTL. With the 128 x 64 register
+       files the channel estimator failed to route three times on
+       ``4bc9737`` (best 4,342 violations), and the two-port wrapper now
+       leaves that shape out
+   * - ``make gls``
+     - ``7759fa6``
+     - passed, 898,176 cells, 1,320 checks, 34 min
+   * - ``make fer``
+     - ``84da0f9`` (the decoder's RTL of the final tree)
+     - failed, as listed: with two transmissions combined the 5-bit build
+       misses by 0.14 dB at QPSK rate 1/5, every other gap within 0.2 dB,
+       the RTL equal to the model on all 27,000 decodes it ran, 34 minutes
+   * - ``make formal``
+     - ``430d57c``
+     - 19 of 19 tasks passed, the soft buffer's ordering proof complete in
+       3 minutes 21 seconds
+   * - ``python3 scripts/mutants.py run --only 12 38 39``
+     - ``416c196``
+     - mutants 12, 38 and 39 proved equivalent (from reset, 38 under the
+       decoder's kill input rule)
    * - ``make synth-units``, its ``synth-alone-ssn_ldpc`` and
        ``synth-alone-ssn_sync`` parts
      - ``cb00afe``
