@@ -316,7 +316,8 @@ differs from it only in the channel estimator's register file shape.
      - ``7759fa6``
      - passed, 898,176 cells, 1,320 checks, 34 min
    * - ``make fer``
-     - ``84da0f9`` (the decoder's RTL of the final tree)
+     - ``84da0f9`` (since then the decoder changed only in a proof
+       parameter and its RAM tiling)
      - failed, as listed: with two transmissions combined the 5-bit build
        misses by 0.14 dB at QPSK rate 1/5, every other gap within 0.2 dB,
        the RTL equal to the model on all 27,000 decodes it ran, 34 minutes
