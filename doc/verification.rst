@@ -2755,12 +2755,12 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 151
-     - 42
-     - 98
+     - 161
+     - 44
+     - 106
      - 0
      - 11
-     - 202 in the simulator, 91 in Verilator, 12 of scripts, 305 in all
+     - 213 in the simulator, 93 in Verilator, 12 of scripts, 318 in all
    * - Long
      - 166
      - 92
@@ -2775,7 +2775,9 @@ there:
 * Lint and elaboration run every shipped build as a job of its own.
 * ``dv/run.py`` puts every Verilator build, vector generator and run in one
   task graph and starts the longest first, as ``dv/durations.txt`` gives
-  their CPU time from the last full pass. A Verilator build takes two slots
+  their CPU time from the latest pass that ran them. A run with no measured
+  time starts ahead of the measured ones, and ``--save-durations`` writes
+  each time as its task finishes, so a pass stopped part way keeps them. A Verilator build takes two slots
   and serves every test with the same top, file list, options and
   parameters. A generator runs once per test and seed, and both simulators
   read copies of its files.
