@@ -401,14 +401,17 @@ Each line is one open item and its reason. Tests that fail today are listed in
   had to wait for a decode, 150 would be needed at 96 lanes, and the
   demapper then waits for free columns. That happens only in the
   four-symbol releases of the item above.
-* Synthesized alone by the same script (``make synth-units``), every unit's
-  own estimate meets the clock between its registers and at its ports, by
-  0.8 ps (``ssn_deint``, its symbol walk) to 76.9 ps (``ssn_out``), but the
-  timing of the whole unit misses in two of them: ``ssn_chest`` by 101 ps
-  and ``ssn_eq`` by 85 ps, each on the first stage of an ``ssn_mul``. We aim for about 100 ps
-  between registers as our own margin, beyond the requirement of 0 ps. No
-  unit reaches it, because at medium effort synthesis spends the spare time
-  of every path on area.
+* Synthesized alone by the same script (``make synth-units``, every unit on
+  the RTL of release 1.1), every unit's own estimate meets the clock between
+  its registers, by 0.6 ps (``ssn_deint``, its symbol walk) to 68.1 ps
+  (``ssn_out``), except that of ``ssn_eq``, which misses by 1.0 ps from one
+  denominator stage of a lane into the next. It met it by 16.3 ps before
+  the exact noise quotient was added. The timing of the whole unit misses in
+  two of them: ``ssn_chest`` by 36 ps and ``ssn_eq`` by 88 ps, each on the
+  first stage of an ``ssn_mul``. Every unit meets the clock in its layout.
+  We aim for about 100 ps between registers as our own margin, beyond the
+  requirement of 0 ps. No unit reaches it, because at medium effort
+  synthesis spends the spare time of every path on area.
 * The equivalence check after layout lets each constant x of the RTL take any
   value in the netlist, because every unit's RTL holds at least one.
 * The noise report is taken on the preamble's empty odd bins, which also
@@ -619,6 +622,16 @@ Each line is one open item and its reason. Tests that fail today are listed in
   bit. The third transmission at 12 dB decodes from the stored entries, and
   the generator checks that all 22 codewords of groups 5 to 15 would fail if
   those groups were written back.
+* At the top level the soft-combining tests also cover stores that complete
+  ``LATE``, ``COEF_MISSING`` or aborted in the queue (each clears its
+  range), combines without data (they touch no entry), stores ended by
+  ``TIMEOUT`` before and after their load, random soft bursts ended by
+  ``TIMEOUT`` (``rand_soft_timeout``, with timeouts of 5,000 to 8,000 cycles
+  so that the model can place them after the loads), and a store and combine
+  on the 5-bit and 7-bit builds. The saturating add is checked there through
+  the decoded payload only, and the width lines run in the simulator alone.
+  Their top-level plan lines beyond ``gen_plan.py``'s are written by the
+  burst generator and appended by each test line.
 * ``soft_kill_in_load`` kills a store and a combine while group 1 loads into
   the soft buffer, in both simulators in CI. The kill reaches the soft buffer
   five cycles into a 45-cycle load, and the testbench fails the run if it
