@@ -578,20 +578,17 @@ Each line is one open item and its reason. Tests that fail today are listed in
   1.5 dB smaller and larger LLRs, so the testbench expected it exactly. Data
   and CRC are exact. The model's count cannot follow the block's LLRs
   exactly, and the test is listed as a known failure.
-* The long tier as a whole (``python3 dv/run.py --tier long``) has not run
-  on the release's RTL. It holds further seeds, the other shipped builds
-  and the Verilator runs of the CI tests that run in the simulator alone in
-  CI (Verification, section Verilator runs in CI). Most of its lines last
-  ran on earlier RTL: the 37 ``_verilator`` lines moved for coverage in the
-  CI pass on commit ``6fd6781``, the ten older ones on commit ``3820ad5``,
-  and the rest in the runs listed on earlier trees. The lines added for the
-  release ran on trees with the RTL of ``1201f42`` (Long runs on the
-  release's RTL). ``python3 dv/run.py --tier long --estimate`` puts a whole
-  pass at about 6.2 hours on 8 idle cores on this tree, counting every one of its tasks
-  at a tenth of its time limit, since none has a measured time. On the tree
-  with soft combining a pass of both tiers was started and stopped after 93 of its
-  733 runs (Runs with soft combining), so ``dv/durations.txt`` still has no
-  times for the newer tests.
+* The long tier as a whole (``python3 dv/run.py --tier long``) has not
+  finished on the RTL of release 1.1. A pass on commit ``635bf5a`` (the RTL of
+  ``cb00afe``, before the RAM shapes by footprint), run at the lowest
+  priority with three jobs on a loaded machine, was stopped after 166
+  minutes. By then 282 of its 430 runs had finished, all of them passed, and
+  the first seed of every long-tier test had run in each of its simulators.
+  The 148 runs that did not start are later seeds of 50 tests, among them
+  seed 603 of ``rand_long_llr5`` and seed 1202 of ``rand_long_soft_lanes96``,
+  which are listed failures. ``dv/durations.txt`` now holds times for 500 of
+  the tier's 705 tasks, and ``python3 dv/run.py --tier long --estimate`` puts
+  a whole pass at about 66 minutes on 8 idle cores.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.

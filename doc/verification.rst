@@ -2807,15 +2807,15 @@ there:
   the cores that the tests leave idle.
 
 ``python3 dv/run.py --estimate -j 8`` prints the wall time of the CI tier on
-8 idle cores from ``dv/durations.txt``, and ``--save-durations`` rewrites
-that file after a full pass (``make test TEST_OPTIONS="--coverage
---save-durations"``). A task without a measured time counts a tenth of its
-test's time limit. The committed file holds the CPU times of the full pass
-of the ``.ci/run`` on commit ``6fd6781``, so the runs and generators added to
-the CI tier after it (113 of its 506 tasks) have no measured time yet. The
-estimate on this tree, 48.8 minutes, counts each of them at a tenth of its
-limit, which makes up 248 of its 389 CPU minutes, so it will not be a fair
-figure until ``dv/durations.txt`` is written again from a full pass.
+8 idle cores from ``dv/durations.txt``. ``--save-durations`` merges each
+task's CPU time into that file as the task ends, so a stopped pass keeps its
+times. A run without a measured time counts as a measured seed of the same
+test in the same simulator, or else as a tenth of its test's time limit. The
+committed file holds the CPU times of the full pass of the ``.ci/run`` on
+commit ``6fd6781`` and of a long-tier pass stopped after 282 of its 430 runs
+(Status page), so 137 of the CI tier's 530 tasks have no measured time. The
+estimate on this tree is 54.0 minutes, which overstates the real run
+(``.ci/run``, Status page) because of those tasks.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
