@@ -277,8 +277,8 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
      - a tree with the RTL of ``1201f42``
      - 24 runs passed, both simulators
 
-The long tier as a whole (``python3 dv/run.py --tier long``) has not run on
-the release's RTL (known issues).
+The long tier as a whole (``python3 dv/run.py --tier long``) did not run on
+release 1.0's RTL (known issues).
 
 Runs with soft combining
 ------------------------
@@ -325,6 +325,11 @@ differs from it only in the channel estimator's register file shape.
      - ``430d57c``
      - 19 of 19 tasks passed, the soft buffer's ordering proof complete in
        3 minutes 21 seconds
+   * - ``nice -n 19 python3 dv/run.py --tier long --save-durations -j 3``,
+       stopped after 166 minutes
+     - ``635bf5a`` (the RTL of ``cb00afe``)
+     - 282 of the tier's 430 runs finished and passed, the first seed of
+       every long-tier test among them in each of its simulators
    * - ``python3 scripts/mutants.py run --only 12 38 39``
      - ``416c196``
      - mutants 12, 38 and 39 proved equivalent (from reset, 38 under the
