@@ -1,7 +1,7 @@
 # Formal proofs: every task listed here must end PASS
 FORMAL_DIR := formal
 FORMAL_OUT ?= $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1200
 
 # folder/script:task
 FORMAL_TASKS := \

@@ -9,8 +9,11 @@ lives in its own folder under ``formal/`` with a harness that instantiates
 the unit or the submodule holding the state, a ``.sby`` script and a README
 with the property table. ``make formal`` runs every task in ``FORMAL_TASKS``
 and fails unless each one ends PASS within ``FORMAL_TIMEOUT`` seconds of wall
-time (900 by default, because the depth-20 check of the queues took over five
-minutes on a loaded machine). Yosys reads the RTL through
+time (1,200 by default, because the depth-20 check of the queues took over
+five minutes on a loaded machine, and the soft buffer's proof, about four
+minutes of CPU time alone, ran past 900 s of wall time beside the tests).
+``.ci/run`` runs the proofs at a higher priority than the tests for the same
+reason. Yosys reads the RTL through
 ``read_slang``, so the RTL and checker files are read as they are.
 
 A harness keeps its own reference of the state under proof, written from the
