@@ -152,12 +152,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.7 % and 97.4 %, from 85 Verilator runs, unit
+       to 100 %, whole RTL 98.4 % and 97.4 %, from 93 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
-       statement or branch. Every cover point of the test plan hit in 74
-       top-level runs.
+       statement or branch. Every one of the 66 cover points of the test plan
+       hit in 108 top-level runs, 12 of them soft combining.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``0662502``
+       ``aa1f2cc``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -193,12 +193,11 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 23.6 minutes on commit ``0662502``, the release's RTL (lint 2.9,
-       elaboration 0.1, ``make test`` 19.4 with 264 runs passed and the 8
-       listed failures, coverage 0.1, the proofs and the mutants beside the
-       tests, the mutants last), with ``make regress`` beside it at a lower
-       priority. 13.1 minutes in the CI run of commit ``30f3116``. Not
-       measured on an idle machine
+     - 21.7 minutes on commit ``aa1f2cc``, release 1.1, on an idle machine:
+       lint 1.6, elaboration 0.1, ``make test`` 14.9 with 316 runs passed and
+       the 2 listed failures (99.6 CPU minutes), coverage 0.2, the proofs (19
+       tasks) and the mutants beside the tests, the mutants last. 23.6 minutes
+       on release 1.0's commit ``0662502`` with ``make regress`` beside it
      - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -353,6 +352,13 @@ differs from it only in the channel estimator's register file shape.
        but the three listed failures (seed 603 of ``rand_long_llr5`` in both
        simulators and seed 1202 of ``rand_long_soft_lanes96``). The pass was
        stopped to free the machine, so ``dv/durations.txt`` was not written
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``aa1f2cc``, release 1.1
+     - passed in 21.7 minutes on an idle machine: lint and elaboration of all
+       11 builds, 316 runs and the 2 listed failures of ``make test``,
+       coverage 98.4 % of lines and 97.4 % of branches with all 66 bins hit,
+       19 proof tasks, and of the 32 mutants 31 killed or proved equivalent
+       and 1 waived
    * - ``.ci/run`` on a clean clone with an empty ``HOME``
      - ``4b9fc1b``
      - passed in 15.2 minutes on an idle machine: lint of all 11 builds,
@@ -564,8 +570,8 @@ Each line is one open item and its reason. Tests that fail today are listed in
   waived before, is now proved from reset by eqy in the same way, so mutant
   10 is the only waiver. Rows 12, 38 and 39 were run by ``python3
   scripts/mutants.py run --only 12 38 39`` on commit ``416c196``, and the
-  whole table by ``make mutants`` in the last CI run (Runs with soft
-  combining).
+  whole table by ``make mutants`` in the ``.ci/run`` on commit ``aa1f2cc``:
+  of its 32 rows 31 are killed or proved equivalent and 1 is waived.
 * Mutant 17's line moved when the rows changed, and the runner applies it to
   the nearest copy of its text, which its equivalence proof still covers. The
   proofs of mutants 27 (an extra loop pass that writes past the end of a
