@@ -21,14 +21,18 @@ Z_CODE = {48: 0, 96: 1, 192: 2, 384: 3}
 KILL_NONE, KILL_HEADER, KILL_DECODE, KILL_OUTPUT, RESET_DECODE, TIMED = range(6)
 # Soft-buffer events around group kill_arg of a burst: a kill long after the
 # previous load's columns were freed, a kill while its load waits on the pool
-# port, a drop bit and a kill right after the previous load's columns were
-# freed, a reset with the decoder idle before the burst, and a drop bit
-# right after the previous load's columns were freed with a kill during the
-# next load
+# port, a drop bit right after the previous load's columns were freed, a
+# reset with the decoder idle before the burst, a kill kill_wait cycles after
+# the previous load's last column is freed (before it when negative), and a
+# drop bit right after the previous load's columns were freed with a kill
+# during the next load
 KILL_LOAD_BEFORE, KILL_LOAD_DURING, DROP_LOAD_BEFORE, RESET_IDLE, KILL_LOAD_END, \
     DROP_KILL_DURING = range(6, 12)
 KILLS = (KILL_LOAD_BEFORE, KILL_LOAD_DURING, KILL_LOAD_END, DROP_KILL_DURING)
 DROP_FLAG = 1 << 5
+# Kill times around the free of a load's last column, which the testbench
+# keeps in the cycle the load ends
+KILL_WAITS = range(-3, 5)
 
 
 def e_for_layers(z, kb, layers, rng, wrapped=False):
@@ -143,14 +147,14 @@ class Writer:
         self.saturated = [0, 0]
 
     def header(self, z, kb, e, iters, ncw, kill, kill_arg, mode=soft.OFF, sbuf=None, flags_in=0,
-               fullrate=0):
+               fullrate=0, kill_wait=0):
         seq = self.seq
         self.seq = (self.seq + 7) % 256
         if sbuf is None:
             # an entry number that a burst with soft off must ignore
             sbuf = 5 * len(self.summary) % 16
         self.stim.append(f"B {seq} {Z_CODE[z]} {kb} {e} {iters} {ncw} {kill} {kill_arg} "
-                         f"{mode} {sbuf} {flags_in} {fullrate}")
+                         f"{mode} {sbuf} {flags_in} {fullrate} {kill_wait}")
         return seq
 
     def group(self, size, base, stored, wrapped, layers, last, apps, z):
@@ -216,7 +220,7 @@ class Writer:
                              [int(w.conv) for w in words], kill))
 
     def soft_burst(self, block, e, iters, mode, sbuf, kill=KILL_NONE, kill_arg=0, modes=None,
-                   snr=None, fullrate=0, data=True):
+                   snr=None, fullrate=0, data=True, kill_wait=0):
         """One transmission of a block with soft on (or off, naming sbuf all the same).
 
         Without data only the header and the trailer pass, as for a burst
@@ -236,7 +240,8 @@ class Writer:
         if mode != soft.OFF:
             assert sbuf + len(sizes) <= self.entries, "burst beyond the soft buffer"
         flags_in = DROP_FLAG if kill in (DROP_LOAD_BEFORE, DROP_KILL_DURING) else 0
-        seq = self.header(z, kb, e, iters, ncw, kill, kill_arg, mode, sbuf, flags_in, fullrate)
+        seq = self.header(z, kb, e, iters, ncw, kill, kill_arg, mode, sbuf, flags_in, fullrate,
+                          kill_wait)
         modes = modes or ["noise"] * ncw
         snrs = [snr if snr is not None else float(self.rng.uniform(1.5, 3.0)) for _ in range(ncw)]
         apps = block.receive(e, self.llr_w, self.rng, modes, snrs)
@@ -247,7 +252,9 @@ class Writer:
 
         # A kill right after a load's last column leaves the entry either not
         # valid or as the load wrote it. A burst that loads it then has two
-        # outcomes, and only a store header over it settles the model again.
+        # outcomes, of which the testbench picks one by the cycles it sees the
+        # load end and the kill arrive, and only a store header over the entry
+        # settles the model again.
         other = None
         if self.doubt is not None and mode != soft.OFF and self.doubt in entries:
             assert data
@@ -459,17 +466,21 @@ def soft_bursts(w, rng):
     w.soft_burst(blk, e_for_cols(96, 10, 20, rng), 8, combine, 0, data=False)
     w.soft_burst(blk, e_for_cols(96, 10, 16, rng), 8, combine, 0, modes=mixed(blk.ncw), snr=2.5)
 
-    # A kill two cycles after a load's columns are freed, behind a short
-    # store on the same entry at full rate: the next combine finds the entry
-    # either as the load wrote it or not valid, and a store settles it
+    # Kills from three cycles before a load's end to four cycles after, so
+    # that some cut the load short and some find it ended. Each kill burst is
+    # followed by a combine, checked against the outcome the testbench sees,
+    # and a store that settles the entry.
     short = Block(48, 6, g48, rng)
     w.soft_burst(short, e_for_cols(48, 6, 17, rng), 1, store, 0, modes=["random"] * short.ncw,
                  fullrate=1)
     blk = Block(48, 9, 2 * g48, rng)
-    w.soft_burst(blk, e_for_cols(48, 9, 40, rng), 6, combine, 0, KILL_LOAD_END, 1, snr=2.5)
-    w.soft_burst(blk, e_for_cols(48, 9, 23, rng), 6, combine, 0, modes=mixed(blk.ncw), snr=2.5,
-                 fullrate=1)
-    w.soft_burst(blk, e_for_cols(48, 9, 20, rng), 6, store, 0, snr=2.5)
+    for wait in KILL_WAITS:
+        mode = combine if wait % 2 == 0 else store
+        w.soft_burst(blk, e_for_cols(48, 9, 40, rng), 6, mode, 0, KILL_LOAD_END, 1, snr=2.5,
+                     kill_wait=wait)
+        w.soft_burst(blk, e_for_cols(48, 9, 23, rng), 6, combine, 0, modes=mixed(blk.ncw),
+                     snr=2.5, fullrate=1)
+        w.soft_burst(blk, e_for_cols(48, 9, 20, rng), 6, store, 0, snr=2.5)
     w.soft_burst(blk, e_for_cols(48, 9, 25, rng), 6, combine, 0, snr=2.5)
 
 

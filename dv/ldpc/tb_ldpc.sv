@@ -14,8 +14,9 @@ module tb_ldpc #(
   localparam int TIMED = 5;
   // Soft-buffer events at group kill_arg: a kill long after the previous
   // group's columns were freed, a kill while the load waits on the pool port,
-  // a drop bit and a kill right after the previous group's columns were
-  // freed, a reset with the decoder idle before the burst
+  // a drop bit right after the previous group's columns were freed, a reset
+  // with the decoder idle before the burst, a kill kill_wait cycles after the
+  // previous group's last column is freed (before it when negative)
   localparam int KILL_LOAD_BEFORE = 6;
   localparam int KILL_LOAD_DURING = 7;
   localparam int DROP_LOAD_BEFORE = 8;
@@ -25,6 +26,11 @@ module tb_ldpc #(
   localparam int LOAD_SETTLE = 400;
   localparam int LOAD_END = 2;
   localparam int LOAD_HOLD = 24;
+  // Longer than the loader takes to fill every column it does not read
+  localparam int FILL_HOLD = 64;
+  // Cycles from the end of that stop to the kill that reaches the soft
+  // buffer in the load's last cycle
+  localparam int FILL_LEAD = 3;
   localparam int KILL_SLACK = 3;
   localparam int CYCLE_BUDGET = 400;
 
@@ -41,6 +47,7 @@ module tb_ldpc #(
     int sbuf;
     int flags_in;
     int fullrate;
+    int kill_wait;
     int first_group;
     int groups;
   } burst_s;
@@ -166,13 +173,27 @@ module tb_ldpc #(
   int hold_burst;
   int hold_left = 0;
   int holds_done = 0;
-  // Second outcome of a burst, by burst, codeword and column, and the
-  // outcome each burst has shown (1 the first, 2 the second)
+  int fill_hold_armed = 0;
+  bit fill_hold_live = 0;
+  int fill_hold_col;
+  int fill_holds_done = 0;
+  // Second outcome of a burst, by burst, codeword and column, and the kill
+  // burst whose timing picks between the two
   item_s other_items[string];
   int other_iters[int];
   int other_combined[int];
   int other_mismatch[int];
-  int outcome[int];
+  int other_cause[int];
+  int outcome_shown[int];
+  // Kills at a load's end: the watched load's start, end and kill cycles,
+  // and by kill burst 1 when the load ended first, 2 when the kill cut it short
+  int watch_burst = -1;
+  int watch_loads;
+  longint watch_start;
+  longint watch_done;
+  longint watch_kill;
+  int load_end_outcome[int];
+  int load_end_counts[3];
 
   task automatic fail(string msg);
     errors++;
@@ -200,7 +221,7 @@ module tb_ldpc #(
         burst_s b;
         code = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d",
             b.seq,
             b.z_code,
             b.kb,
@@ -212,9 +233,10 @@ module tb_ldpc #(
             b.soft_mode,
             b.sbuf,
             b.flags_in,
-            b.fullrate
+            b.fullrate,
+            b.kill_wait
         );
-        if (code != 12) $fatal(1, "short burst line in stim.txt");
+        if (code != 13) $fatal(1, "short burst line in stim.txt");
         if (b.soft_mode != 0) begin
           int per_group;
           per_group = LANES / lift_size(lift_e'(b.z_code));
@@ -323,6 +345,12 @@ module tb_ldpc #(
         other_iters[index] = it_max;
         other_combined[index] = combined;
         other_mismatch[index] = mismatch;
+        other_cause[index] = -1;
+        for (int i = index - 1; i >= 0 && other_cause[index] < 0; i--) begin
+          if (bursts[i].kill == KILL_LOAD_END && bursts[i].soft_mode != 0) other_cause[index] = i;
+        end
+        if (other_cause[index] < 0)
+          $fatal(1, "burst %0d has a second outcome but no kill at a load's end before it", index);
         continue;
       end
       if (tag == "V") begin
@@ -419,6 +447,14 @@ module tb_ldpc #(
         rd_ready_pct = 100;
         out_ready_pct = 100;
       end
+      if (b.kill == KILL_LOAD_END && b.soft_mode != 0) begin
+        wait (watch_burst < 0);
+        watch_burst = bi;
+        watch_loads = 0;
+        watch_start = -1;
+        watch_done  = -1;
+        watch_kill  = -1;
+      end
       beat = '0;
       beat.kind = BEAT_HDR;
       beat.burst = burst_ctx[bi];
@@ -437,8 +473,21 @@ module tb_ldpc #(
           // The earlier load has read its columns. A kill long after that
           // finds its load ended; a kill or drop bit right after may meet
           // its write-back.
-          wait (freed_total >= previous_claim);
-          repeat (b.kill == KILL_LOAD_BEFORE ? LOAD_SETTLE : LOAD_END) @(negedge clk);
+          if (b.kill == KILL_LOAD_END && b.kill_wait < 0) begin
+            if (b.kill_wait < -FILL_LEAD)
+              $fatal(1, "burst %0d: kill_wait below %0d", bi, -FILL_LEAD);
+            wait (fill_hold_live && hold_left == 0);
+            repeat (FILL_LEAD + b.kill_wait) @(negedge clk);
+          end else begin
+            wait (freed_total >= previous_claim);
+          end
+          if (b.kill == KILL_LOAD_BEFORE) begin
+            repeat (LOAD_SETTLE) @(negedge clk);
+          end else if (b.kill == KILL_LOAD_END) begin
+            repeat (b.kill_wait > 0 ? b.kill_wait : 0) @(negedge clk);
+          end else begin
+            repeat (LOAD_END) @(negedge clk);
+          end
           load_event(bi);
         end
         wait (POOL_COLS - pool_used >= g.stored);
@@ -464,6 +513,14 @@ module tb_ldpc #(
           hold_seq   = b.seq;
           hold_burst = bi;
           hold_armed = 1;
+        end
+        // The pool port stops before the last column of the load that the
+        // kill follows. The loader fills its other columns meanwhile, so the
+        // load ends a fixed few cycles after that column arrives, and the
+        // sweep of kill_wait crosses the end cycle by cycle.
+        if (b.kill == KILL_LOAD_END && gi == b.kill_arg - 1 && g.stored >= 2) begin
+          fill_hold_col   = (pool_head + g.stored - 2) % POOL_COLS;
+          fill_hold_armed = 1;
         end
         pool_head = (pool_head + g.stored) % POOL_COLS;
         pool_used += g.stored;
@@ -515,7 +572,7 @@ module tb_ldpc #(
     end
     rd_stage2_valid = rd_stage1_valid;
     rd_stage2_col = rd_stage1_col;
-    rd_ready = rst_n && (($urandom % 100) < rd_ready_pct) && hold_left == 0;
+    rd_ready = rst_n && (($urandom % 100) < rd_ready_pct || fill_hold_live) && hold_left == 0;
     if (hold_left > 0) hold_left--;
     rd_stage1_valid = rd_valid && rd_ready && rst_n;
     rd_stage1_col   = int'(rd_col);
@@ -528,6 +585,13 @@ module tb_ldpc #(
       holds_done++;
       kill[hold_seq] = 1'b1;
       kill_set[hold_burst] = 1;
+    end
+    if (fill_hold_live && rd_stage1_valid) fill_hold_live = 0;
+    if (fill_hold_armed && rd_stage1_valid && rd_stage1_col == fill_hold_col) begin
+      fill_hold_armed = 0;
+      fill_hold_live = 1;
+      hold_left = FILL_HOLD;
+      fill_holds_done++;
     end
     if (!rst_n) begin
       rd_stage1_valid = 1'b0;
@@ -566,30 +630,36 @@ module tb_ldpc #(
           it = expected[0];
         end
         void'(expected.pop_front());
-        if (it.kind == BEAT_DATA && other_iters.exists(it.burst)) begin
-          item_s other;
-          other = other_items[$sformatf("%0d %0d %0d", it.burst, it.cw, it.col)];
-          // The first beat that tells the outcomes apart decides
-          if (!outcome.exists(
-                  it.burst
-              ) &&
-                  (other.bits != it.bits || other.iters != it.iters || other.conv != it.conv)) begin
-            outcome[it.burst] = (out_bits != it.bits || out_beat.iters != ITER_W'(it.iters) ||
-                                 out_beat.converged != it.conv[0]) && out_bits == other.bits &&
-                out_beat.iters == ITER_W'(other.iters) && out_beat.converged == other.conv[0] ?
-                2 : 1;
-            $display("burst %0d shows outcome %0d of 2", it.burst, outcome[it.burst]);
+        // A burst with two predicted outcomes is checked against the one that
+        // the timing of the earlier kill picked, and only that one
+        if (other_iters.exists(it.burst) && it.kind != BEAT_HDR) begin
+          int cause;
+          int pick;
+          cause = other_cause[it.burst];
+          pick  = load_end_outcome.exists(cause) ? load_end_outcome[cause] : 0;
+          if (pick == 0) begin
+            fail($sformatf(
+                 "burst %0d leaves before the load end and kill of burst %0d were seen",
+                 it.burst,
+                 cause
+                 ));
+          end else if (!outcome_shown.exists(it.burst)) begin
+            outcome_shown[it.burst] = 1;
+            $display("burst %0d checked against outcome %0d of 2 (%s) from burst %0d", it.burst,
+                     pick, pick == 2 ? "entry not valid" : "entry as written", cause);
           end
-          if (outcome.exists(it.burst) && outcome[it.burst] == 2) begin
-            it.bits  = other.bits;
+          if (pick == 2 && it.kind == BEAT_DATA) begin
+            item_s other;
+            other = other_items[$sformatf("%0d %0d %0d", it.burst, it.cw, it.col)];
+            it.bits = other.bits;
             it.iters = other.iters;
-            it.conv  = other.conv;
+            it.conv = other.conv;
           end
-        end
-        if (it.kind == BEAT_TRL && outcome.exists(it.burst) && outcome[it.burst] == 2) begin
-          it.iters = other_iters[it.burst];
-          it.combined = other_combined[it.burst];
-          it.mismatch = other_mismatch[it.burst];
+          if (pick == 2 && it.kind == BEAT_TRL) begin
+            it.iters = other_iters[it.burst];
+            it.combined = other_combined[it.burst];
+            it.mismatch = other_mismatch[it.burst];
+          end
         end
         check(out_beat.kind == it.kind, $sformatf(
               "beat kind %0d, expected %0d (burst %0d cw %0d col %0d)",
@@ -657,6 +727,40 @@ module tb_ldpc #(
             drop[bursts[it.burst].seq] = 1'b0;
             trl_seen++;
           end
+        end
+      end
+    end
+  end
+
+  // Load end and kill of a burst killed at a load's last column, taken from
+  // the soft buffer's start, done and kill inputs. The kill cuts the load
+  // short when it arrives in any cycle of the load up to and including the
+  // one in which the load ends; after that the load has ended. The first
+  // cycle after the start is left out because there the kill input still
+  // belongs to the previous group.
+  always @(negedge clk) begin
+    if (rst_n && watch_burst >= 0) begin
+      int seq;
+      seq = bursts[watch_burst].seq;
+      if (watch_start < 0 && dut.load_start && !dut.load_drop &&
+          dut.in_beat.burst.seq == SEQ_W'(seq)) begin
+        watch_loads++;
+        if (watch_loads == bursts[watch_burst].kill_arg) watch_start = cycle;
+      end else if (watch_start >= 0 && cycle > watch_start + 1) begin
+        if (watch_done < 0 && dut.core_start) watch_done = cycle;
+        if (watch_kill < 0 && dut.group_killed) watch_kill = cycle;
+        if (watch_done >= 0 && watch_kill >= 0) begin
+          int pick;
+          string why;
+          pick = watch_kill <= watch_done ? 2 : 1;
+          if (pick == 2) why = "load cut short, entry not valid";
+          else why = "load ended first, entry as written";
+          load_end_outcome[watch_burst] = pick;
+          load_end_counts[pick]++;
+          $display("burst %0d: kill_wait %0d, group %0d load end at cycle %0d,", watch_burst,
+                   bursts[watch_burst].kill_wait, watch_loads - 1, watch_done,
+                   " kill taken at cycle %0d: %s (outcome %0d)", watch_kill, why, pick);
+          watch_burst = -1;
         end
       end
     end
@@ -777,6 +881,28 @@ module tb_ldpc #(
       foreach (bursts[i]) if (bursts[i].kill == TIMED) timed_bursts++;
       check(timed_done == timed_bursts, $sformatf(
             "%0d of %0d timed bursts measured", timed_done, timed_bursts));
+    end
+    begin
+      int kills_at_end;
+      int fill_holds;
+      kills_at_end = 0;
+      fill_holds   = 0;
+      foreach (bursts[i]) begin
+        if (bursts[i].kill == KILL_LOAD_END && bursts[i].soft_mode != 0) begin
+          kills_at_end++;
+          if (groups[bursts[i].first_group+bursts[i].kill_arg-1].stored >= 2) fill_holds++;
+          check(load_end_outcome.exists(i), $sformatf("burst %0d: load end or kill not seen", i));
+        end
+      end
+      check(fill_holds_done == fill_holds, $sformatf(
+            "%0d of %0d loads stopped before their last column", fill_holds_done, fill_holds));
+      $display("kills at a load's end: %0d after the load ended, %0d cutting it short",
+               load_end_counts[1], load_end_counts[2]);
+      // A run with two or more such kills sweeps their timing across the boundary
+      if (kills_at_end >= 2) begin
+        check(load_end_counts[1] > 0 && load_end_counts[2] > 0, $sformatf(
+              "%0d kills at a load's end hit only one side of it", kills_at_end));
+      end
     end
     $display("%0d iterations timed, %0d trailers", iterations_seen, trl_seen);
     if (errors == 0) begin
