@@ -61,8 +61,9 @@ class Load:
     y: np.ndarray
     combined: bool
     mismatch: bool
-    # Positions whose sum saturated
+    # Positions whose sum saturated, in all and per codeword
     clipped: int = 0
+    clipped_each: tuple = ()
 
 
 class SoftBuffer:
@@ -106,6 +107,10 @@ class SoftBuffer:
         e[:, held:, :] = 0
         return e
 
+    def add(self, stored, x):
+        """Decoder input of a combine from the entry's and the new LLRs."""
+        return np.clip(stored + x, -self.top, self.top)
+
     def load(self, soft, entry, z, kb, x, drop=False):
         """One group's load, x of shape (count, S, z) holding its codewords' own LLRs.
 
@@ -120,11 +125,11 @@ class SoftBuffer:
         if soft == OFF:
             return Load(x.copy(), False, False)
         match = soft == COMBINE and self.matches(entry, z, kb, count)
-        clipped = 0
+        clipped = (0,) * count
         if match:
-            total = self.read(entry, count, z, stored) + x
-            clipped = int(np.count_nonzero(np.abs(total) > self.top))
-            y = np.clip(total, -self.top, self.top)
+            before = self.read(entry, count, z, stored)
+            clipped = tuple(int(n) for n in np.count_nonzero(np.abs(before + x) > self.top, axis=(1, 2)))
+            y = self.add(before, x)
             held = max(self.records[entry].held, stored)
         else:
             y = x.copy()
@@ -132,7 +137,7 @@ class SoftBuffer:
         if not drop:
             self.llr[entry, :stored, :count * z] = y.transpose(1, 0, 2).reshape(stored, count * z)
             self.records[entry] = Record(True, z, kb, count, held)
-        return Load(y, match, soft == COMBINE and not match, clipped)
+        return Load(y, match, soft == COMBINE and not match, sum(clipped), clipped)
 
     def cut(self, entry, drop=False):
         """A load under way when its burst is killed leaves its entry not valid,
