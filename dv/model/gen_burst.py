@@ -280,6 +280,48 @@ def groups_before(desc, lanes, lookahead, symbol):
 SOFT_SPREAD_DB = 1.5
 
 
+class WrappingBuffer(soft.SoftBuffer):
+    """Entries whose combine keeps the low LLR_W bits of the sum instead of saturating.
+    Not the specification's rule: it only shows that a stimulus tells the two apart."""
+
+    def add(self, stored, x):
+        span = 1 << self.llr_w
+        return (stored + x + span // 2) % span - span // 2
+
+
+def inverted(b, d, step):
+    """The burst with every step-th QAM symbol of each codeword sent with its bits complemented."""
+    data = b.data_symbols.copy()
+    per = d.e // d.qm
+    for c, codeword in enumerate(b.codewords):
+        bits = tx.interleave(ldpc.rate_match(codeword, d.z, d.kb, d.e), d.qm)[::step]
+        data[c * per:(c + 1) * per:step] = tx.qam_map(1 - bits.reshape(-1), d.qm)
+    grid = b.grid.copy()
+    pos = 0
+    for n in range(d.nsym):
+        mask = tx.pilot_mask(d.nfft, n)
+        grid[n, ~mask] = data[pos:pos + (~mask).sum()]
+        pos += (~mask).sum()
+    parts = [tx.ofdm_symbol(tx.preamble_carriers(d.nfft), d.nfft, d.cp_len)]
+    parts += [tx.ofdm_symbol(grid[n], d.nfft, d.cp_len) for n in range(d.nsym)]
+    return replace(b, samples=np.concatenate(parts), grid=grid, data_symbols=data)
+
+
+def wrap_outcome(wrapped, codes, infos):
+    """Per LLR scale, the codewords whose payload or converged bit the testbench checks
+    and a wrapping add would change, and the burst's iters_max under the wrapping add."""
+    outcome = []
+    for k in range(len(wrapped[0])):
+        changed = []
+        for c, runs in enumerate(wrapped):
+            hard, _, conv = runs[k]
+            right = np.array_equal(hard[:infos[c].size], infos[c])
+            if (codes[c][0] in (1, 2) and not right) or (codes[c][0] == 1 and not conv):
+                changed.append(c)
+        outcome.append((changed, max(runs[k][1] for runs in wrapped)))
+    return outcome
+
+
 class SoftChain:
     """The build's soft-buffer entries along the bursts in sequence order.
 
@@ -291,15 +333,21 @@ class SoftChain:
     further copy per scale, the fault, writes them back anyway.
     """
 
-    def __init__(self, entries, lanes, llr_w, overruns=False, fault=False):
+    def __init__(self, entries, lanes, llr_w, overruns=False, fault=False, wrap=False):
         self.lanes = lanes
         self.llr_w = llr_w
         self.faults = []
+        self.wrapped = []
         self.clipped = 0
+        self.clipped_each = []
         modes = ("write", "keep") if overruns else ("write",)
         self.runs = {(db, mode): soft.SoftBuffer(max(entries, 1), lanes, llr_w)
                      for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB)
                      for mode in modes + (("fault",) if fault else ())}
+        # A copy per scale that wraps where the sum leaves the LLR range
+        if wrap:
+            for db in (-SOFT_SPREAD_DB, 0.0, SOFT_SPREAD_DB):
+                self.runs[(db, "wrap")] = WrappingBuffer(max(entries, 1), lanes, llr_w)
 
     def header(self, d):
         for buf in self.runs.values():
@@ -316,8 +364,9 @@ class SoftChain:
         the next one is under way at the kill. A held burst (drop) writes back
         none of its groups from drop_from on, and any earlier group in the
         write copies only. Returns the decodes of each codeword over the runs
-        other than the fault and the completion's soft flags, which must be the
-        same in every run. The fault's decodes are kept in faults.
+        other than the fault and the wrap and the completion's soft flags, which
+        must be the same in every such run. The fault's decodes are kept in
+        faults and the wrap's in wrapped, both in the order of the scales.
         """
         self.header(d)
         sizes = soft.group_sizes(d.ncw, d.z, self.lanes)
@@ -328,7 +377,9 @@ class SoftChain:
         order = ldpc.arrival_order(d.e, d.qm)
         decodes = [[] for _ in range(d.ncw)]
         self.faults = faults = [[] for _ in range(d.ncw)]
+        self.wrapped = wrapped = [[] for _ in range(d.ncw)]
         self.clipped = 0
+        self.clipped_each = [0] * d.ncw
         flags = set()
         own = {}
         for (db, mode), buf in self.runs.items():
@@ -347,11 +398,12 @@ class SoftChain:
                 gathered.add(result)
                 if (db, mode) == (0.0, "write"):
                     self.clipped += result.clipped
+                    self.clipped_each[first:first + size] = result.clipped_each or (0,) * size
                 app = np.stack([soft.decoder_input(y, d.z, d.kb, self.llr_w) for y in result.y])
                 hard, iters, conv = ldpc.decode_fixed(app, d.z, d.kb, layers, d.iters, self.llr_w)
+                kept = {"fault": faults, "wrap": wrapped}.get(mode, decodes)
                 for k in range(size):
-                    (faults if mode == "fault" else decodes)[first + k].append(
-                        (hard[k], int(iters[k]), bool(conv[k])))
+                    kept[first + k].append((hard[k], int(iters[k]), bool(conv[k])))
                 first += size
             outcomes = [(gathered.combined, gathered.mismatch)]
             if cut and count < len(sizes):
@@ -362,7 +414,8 @@ class SoftChain:
                 outcomes = [(gathered.combined or match,
                              gathered.mismatch or (d.soft == soft.COMBINE and not match))]
                 buf.cut(entry, drop=drop and mode != "fault" and (count >= drop_from or mode == "keep"))
-            flags.update(outcomes)
+            if mode != "wrap":
+                flags.update(outcomes)
         if len(flags) != 1:
             raise SystemExit(f"the soft flags of a {regs.SOFT_NAMES[d.soft]} burst depend on the LLRs, the "
                              f"overrun or the cut load: {sorted(flags)}")
@@ -470,6 +523,14 @@ def main():
                         help="the testbench resets the block inside a data symbol of this burst")
     parser.add_argument("--alone-fails", action="append", type=int, default=[], metavar="SEQ",
                         help="a burst whose own LLRs must fail to decode every codeword, over the LLR spread")
+    parser.add_argument("--invert", action="append", default=[], metavar="SEQ:STEP",
+                        help="send every STEP-th QAM symbol of each codeword of a burst with its bits complemented")
+    parser.add_argument("--wrap-differs", action="append", type=int, default=[], metavar="SEQ",
+                        help="a soft burst whose checked payload, converged bits or iters_max would differ, at every "
+                             "LLR scale, if the combine wrapped its sums instead of saturating them")
+    parser.add_argument("--exact-iters", action="append", type=int, default=[], metavar="SEQ",
+                        help="a soft burst whose iteration counts agree over the LLR spread, so that iters_max "
+                             "is checked")
     parser.add_argument("--dc-residual", type=float, default=None, metavar="DB",
                         help="DC offset on the ports that drifts so that the block's DC average trails it by a "
                              "constant residual DB below the signal RMS, another phase per antenna")
@@ -516,6 +577,10 @@ def main():
         timeouts[seq] = cycles
         if groups:
             timeout_groups[seq] = groups[0]
+    inverts = {int(seq): int(step) for seq, step in (item.split(":") for item in opts.invert)}
+    for seq in opts.wrap_differs + opts.exact_iters:
+        if not bursts[seq][0].soft:
+            raise SystemExit(f"burst {seq}: --wrap-differs and --exact-iters need a soft burst")
     without_data = set(opts.late) | set(opts.coef_missing) | set(opts.abort_queue)
     aborts = {int(seq): int(symbol) for seq, symbol in (item.split(":") for item in opts.abort)}
     load_aborts = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.abort_load)}
@@ -586,6 +651,8 @@ def main():
         blocks.append(tx.burst(d, payload=payload, seed=opts.seed * 1000 + index))
         if start is not None:
             b = blocks[-1]
+            if index in inverts:
+                b = inverted(b, d, inverts[index])
             if index in opts.corrupt or index in drop_from:
                 # Random bits at full power are no codeword, so the decoder runs to its cap
                 # while sync, pilots and the noise estimate see an ordinary burst. A held
@@ -677,7 +744,8 @@ def main():
         if opts.no_check:
             raise SystemExit("soft combining needs the model's receiver")
         chain = SoftChain(opts.soft_entries, opts.lanes, opts.llr_w,
-                          overruns=any(ch.extra.get("hold") for _, _, ch in bursts), fault=bool(drop_from))
+                          overruns=any(ch.extra.get("hold") for _, _, ch in bursts), fault=bool(drop_from),
+                          wrap=bool(opts.wrap_differs))
     # Entries that the random groups of a held burst would spoil, and the codewords checked
     # through them since
     spoiled = set()
@@ -793,7 +861,7 @@ def main():
                 model = {"start": None}
             decoded = all(model.get("fixed_ok", [False]))
             if model.get("start") not in timing_points(ch, info["gains"], start, d) or \
-                    decoded == bool(ch.extra.get("undecodable")):
+                    decoded == bool(ch.extra.get("undecodable") or seq in inverts):
                 print(f"warning: model receiver did not behave as planned on burst {seq}: {model}")
             if "evm_db" in model and not hold and seq not in aborts and seq not in load_aborts and \
                     seq not in timeouts:
@@ -817,7 +885,7 @@ def main():
             print(f"burst {seq}: no codeword decodes from its own LLRs")
 
         # Soft bursts are decoded from the entries as the specification combines them
-        soft_flags, soft_codes, abort_at = 0, None, None
+        soft_flags, soft_codes, abort_at, soft_iters = 0, None, None, -1
         if seq in aborts:
             abort_at = start + (aborts[seq] + 1) * (d.nfft + d.cp_len) + (d.nfft + d.cp_len) // 2
             entry["abort_at"] = abort_at
@@ -861,7 +929,29 @@ def main():
                 raise SystemExit(f"burst {seq}: a corrupted codeword converged in the model after combining")
             model["soft"] = {"mode": regs.SOFT_NAMES[d.soft], "sbuf": d.sbuf, "flags": soft_flags,
                              "groups_loaded": loaded, "checks": [code for code, _, _ in soft_codes],
-                             "iters": [[count for _, count, _ in runs] for runs in decodes]}
+                             "iters": [[count for _, count, _ in runs] for runs in decodes],
+                             "saturated": list(chain.clipped_each)}
+            if seq in opts.exact_iters:
+                counts = {count for runs in decodes for _, count, _ in runs}
+                if any(len({count for _, count, _ in runs}) != 1 for runs in decodes) or not all(decodes):
+                    raise SystemExit(f"burst {seq}: iteration counts depend on the LLR scale: "
+                                     f"{model['soft']['iters']}")
+                soft_iters = max(counts)
+                model["soft"]["iters_max"] = soft_iters
+            if seq in opts.wrap_differs:
+                outcome = wrap_outcome(chain.wrapped, soft_codes, b.info)
+                expected_max = model["soft"].get("iters_max")
+                for k, (changed, wrap_max) in enumerate(outcome):
+                    print(f"burst {seq}: with a wrapping add and LLRs {(k - 1) * SOFT_SPREAD_DB:+.1f} dB, "
+                          f"codewords {changed or 'none'} would fail their payload or converged check, "
+                          f"iters_max {wrap_max} against {'unchecked' if expected_max is None else expected_max}")
+                if not all(changed or (expected_max is not None and wrap_max != expected_max)
+                           for changed, wrap_max in outcome):
+                    raise SystemExit(f"burst {seq}: a wrapping add would pass the checks at some LLR scale")
+                model["soft"]["wrap"] = [{"changed": changed, "iters_max": wrap_max}
+                                         for changed, wrap_max in outcome]
+            if d.soft == regs.SOFT_COMBINE:
+                print(f"burst {seq}: sums saturated per codeword: " + " ".join(str(n) for n in chain.clipped_each))
             print(f"burst {seq}: {regs.SOFT_NAMES[d.soft]} into entries {d.sbuf} to "
                   f"{d.sbuf + d.groups(opts.lanes) - 1}, flags 0x{soft_flags:02x}, "
                   f"{chain.clipped} sums saturated at {opts.llr_w} bits, check codes "
@@ -889,7 +979,7 @@ def main():
                 check_code = 3
             for tuser_value, keep, last, data in beats(payload, user):
                 payload_lines.append(f"{seq} {c} {check_code} {tuser_value:010x} {keep:04x} {last} {data:032x}")
-        iters_lines.append(f"{seq} {d.iters if seq in opts.corrupt else -1}")
+        iters_lines.append(f"{seq} {d.iters if seq in opts.corrupt else soft_iters}")
         # A tolerance of -1 leaves the field unchecked. The CFO bound holds from 10 dB and
         # the SNR bound from 0 to 30 dB where the preamble's leakage stays 12 dB below the
         # noise, and there the true SNR is expected. Beyond the leakage limit the block
