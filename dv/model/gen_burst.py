@@ -470,6 +470,10 @@ def main():
                         help="the testbench resets the block inside a data symbol of this burst")
     parser.add_argument("--alone-fails", action="append", type=int, default=[], metavar="SEQ",
                         help="a burst whose own LLRs must fail to decode every codeword, over the LLR spread")
+    parser.add_argument("--carry", action="append", default=[], metavar="SEQ:FROM:FIRST",
+                        help="codeword c of a burst carries the payload of codeword FIRST + c of an earlier "
+                             "burst of the same z and kb, for a combine whose groups line up with another "
+                             "codeword count")
     parser.add_argument("--dc-residual", type=float, default=None, metavar="DB",
                         help="DC offset on the ports that drifts so that the block's DC average trails it by a "
                              "constant residual DB below the signal RMS, another phase per antenna")
@@ -557,6 +561,14 @@ def main():
             if e.soft and (e.sbuf, e.z, e.kb, e.ncw) == (d.sbuf, d.z, d.kb, d.ncw):
                 source[index] = source.get(k, k)
                 break
+    carry = {}
+    for item in opts.carry:
+        seq, origin, shift = (int(v) for v in item.split(":"))
+        d, e = bursts[seq][0], bursts[origin][0] if 0 <= origin < seq else None
+        if e is None or seq in source or (d.z, d.kb) != (e.z, e.kb) or shift < 0 or shift + d.ncw > e.ncw:
+            raise SystemExit(f"burst {seq}: a carry needs an earlier burst of its z and kb with codewords "
+                             f"{shift} to {shift + d.ncw - 1}, and no retransmission of its own")
+        carry[seq] = (origin, shift)
     nant = opts.nant
     every = (1 << nant) - 1
     bursts = [(d if d.ant != 0b11 or nant == 2 else replace(d, ant=every), off, ch) for d, off, ch in bursts]
@@ -583,6 +595,9 @@ def main():
         b = None
         first = source.get(index)
         payload = None if first is None else [info[:-16] for info in blocks[first].info]
+        if index in carry:
+            origin, shift = carry[index]
+            payload = [info[:-16] for info in blocks[origin].info[shift:shift + d.ncw]]
         blocks.append(tx.burst(d, payload=payload, seed=opts.seed * 1000 + index))
         if start is not None:
             b = blocks[-1]
@@ -689,6 +704,8 @@ def main():
                              else "cfo" if ch.cfo else "awgn")}
         if source.get(seq) is not None:
             entry["retransmits"] = source[seq]
+        if seq in carry:
+            entry["carries"] = {"burst": carry[seq][0], "first_codeword": carry[seq][1]}
         # A store header clears its entries whatever becomes of the burst
         if chain is not None and (b is None or seq in opts.expect_missed or seq in without_data):
             chain.header(d)
