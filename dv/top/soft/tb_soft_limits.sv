@@ -191,6 +191,9 @@ module tb_soft_limits
     fd = $fopen({data_dir, "/posts.txt"}, "r");
     if (fd == 0) $fatal(1, "no posts.txt in %s", data_dir);
 
+    // A falling edge before the first clock edge resets every flop at once
+    rst_n = 1'b1;
+    #0.1;
     reset_block();
     $display("FIRST RESET RELEASED");
     after_reset("after the first reset");
