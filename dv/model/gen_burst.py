@@ -670,8 +670,6 @@ def main():
                         "clipped": wiener.saturated(t_taps, f_taps), "words": coef_words}
 
     payload_lines, cpl_lines, iters_lines, summary_bursts, evm_lines = [], [], [], [], []
-    # Plan lines that gen_plan.py does not write, for the test to append
-    extra_plan = []
     chain = None
     if any(d.soft for d, _, _ in bursts):
         if opts.no_check:
@@ -727,7 +725,7 @@ def main():
                 status, flag = regs.COEF_MISSING, regs.FLAG_COEF
             else:
                 status, flag = regs.ABORTED, regs.FLAG_ABORTED
-                extra_plan.append(f"abort {seq} queue 0")
+                entry["abort_queue"] = True
             cpl_lines.append(f"{seq} {status} {flag} 0 0 0 -1 0 -1 0 0 0 0")
             iters_lines.append(f"{seq} 0")
             entry.update({"status": regs.STATUS_NAMES[status], "preamble_start": None, "sent_start": start})
@@ -945,9 +943,9 @@ def main():
             status, flags, crc_pass, cw_done, snr_tol, cfo_check = (regs.TIMEOUT_STATUS, regs.FLAG_TIMEOUT,
                                                                     -1, -1, -1, -1)
             iters_lines[-1] = f"{seq} -1"
-            extra_plan.append(f"timeout {seq} {timeouts[seq]}")
+            entry["timeout_cycles"] = timeouts[seq]
             if seq in timeout_groups:
-                extra_plan.append(f"timeout_groups {seq} {timeout_groups[seq]}")
+                entry["timeout_groups"] = timeout_groups[seq]
         flags |= soft_flags
         cpl_lines.append(f"{seq} {status} {flags} {crc_pass} {cw_done} {int(round(snr_expected * 16))} "
                          f"{snr_tol} {cfo_field} {cfo_check} " + " ".join(str(v) for v in ranges))
@@ -972,8 +970,6 @@ def main():
         f.write("\n".join(payload_lines) + ("\n" if payload_lines else ""))
     with open(os.path.join(opts.out, "cpl.txt"), "w") as f:
         f.write("\n".join(cpl_lines) + "\n")
-    with open(os.path.join(opts.out, "plan_extra.txt"), "w") as f:
-        f.write("".join(line + "\n" for line in extra_plan))
     with open(os.path.join(opts.out, "evm.txt"), "w") as f:
         f.write("\n".join(evm_lines) + ("\n" if evm_lines else ""))
     # iters_max of each burst where the model knows it, -1 elsewhere

@@ -51,6 +51,15 @@ def main():
         # bounds of the sample standard deviation of snr_db, in 1/1000 dB
         spread = summary["snr_spread"]
         lines.append(f"spread_bounds {math.floor(spread['low_db'] * 1000)} {math.ceil(spread['high_db'] * 1000)}")
+
+    # queue aborts and timeouts
+    for burst in summary["bursts"]:
+        if burst.get("abort_queue"):
+            lines.append(f"abort {burst['seq']} queue 0")
+        if burst.get("timeout_cycles") is not None:
+            lines.append(f"timeout {burst['seq']} {burst['timeout_cycles']}")
+        if burst.get("timeout_groups") is not None:
+            lines.append(f"timeout_groups {burst['seq']} {burst['timeout_groups']}")
     with open(os.path.join(opts.dir, "plan.txt"), "w") as f:
         f.write("\n".join(lines) + "\n")
 
