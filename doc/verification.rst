@@ -1418,8 +1418,8 @@ payload held, as the random bursts are (see `Top-level testbench`_). The model
 loads the first ``GROUPS`` groups of a soft burst, all by default, and the
 testbench checks that each of them finishes its load before the burst's kill
 bit rises at the decoder's port and that no other group starts one before it.
-The generator writes the plan lines of the queue aborts and timeouts into
-``plan_extra.txt``, which the test appends to ``plan.txt``.
+The generator records the queue aborts and timeouts in ``summary.json``, and
+``gen_plan.py`` writes their plan lines.
 
 .. list-table::
    :header-rows: 1
