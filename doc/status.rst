@@ -611,11 +611,13 @@ Each line is one open item and its reason. Tests that fail today are listed in
   the channel estimator did not route with it in two attempts. The register
   files of 32 x 46 that the estimator keeps have all their pins on one edge
   too, but route, as in every layout of that unit so far.
-* The specification decides a kill's effect on a group by whether its load
-  had ended, which no port shows exactly, so the decoder's testbench accepts
-  either outcome for a kill that reaches the decoder within two cycles of a
-  load's last column. ``soft_kill_in_load`` places its kill well inside a
-  load.
+* The decoder's testbench kills soft bursts from three cycles before a
+  group's load ends to four cycles after it, sees in which cycle the kill and
+  the load's end reach the soft buffer, and checks the next burst against the
+  one outcome the specification gives for that timing. The kill's path from
+  the control unit's port to the soft buffer (two registers) is not timed
+  there, because the specification gives no cycle for it at the port.
+  ``soft_kill_in_load`` places its kill well inside a load at the top level.
 * The soft buffer's ordering proof (``soft_order``, abc pdr) is complete,
   but at 96 lanes, two entries of six columns and bursts of fewer than 16
   codewords. The decoder and loader around the soft buffer are replaced by

@@ -617,9 +617,9 @@ burst order:
 * a store without data (header and trailer only) over valid entries, then a
   combine that finds them not valid, and a combine without data that
   changes nothing
-* a kill two cycles after the columns of a load are freed, behind a short
-  store on the same entry at full rate, then a combine that may find the
-  entry either as the load wrote it or not valid, and a store
+* eight kills from three cycles before a load's end to four cycles after
+  it, on combines and stores in turn, each followed by a combine that shows
+  the entry and a store that settles it
 * 30 random transmissions of a few blocks over overlapping entry ranges, at
   every lifting size the build has, with random column counts, wrapped
   streams, caps, random LLRs, full-rate ports and the events above
@@ -628,19 +628,28 @@ burst order:
   before that group's load and while it waits, and a combine that finds
   that entry not valid
 
-The next group is sent only after a kill or drop bit, so no group of the
-burst starts its load before it. A kill between two groups comes 400 cycles
-after the earlier group's columns are freed, which we take as long enough
-for that load to end, so its entry must keep what it wrote. (Behind a
-full-rate store on the same entry, one such load of the decoder ended 32 to
-36 cycles after the free.) A kill that comes two cycles after the free may
-meet the write-back, and the ports do not show whether the load has ended by
-then, so the entry may be either as the load wrote it or not valid. The
-testbench then checks the next burst on that entry against whichever of the two expected outcomes its first differing
-beat matches, and logs the choice. A drop bit comes two cycles after the
-free, and the load before it must write back in full all the same. For a
-kill during a load the testbench stops the pool read port for 24 cycles
-after the group's first column read and sets the kill bit.
+The next group is sent only after a kill or drop bit, so no group of the burst
+starts its load before it. A kill between two groups comes 400 cycles after the
+earlier group's columns are freed, which we take as long enough for that load
+to end, so its entry must keep what it wrote. (Behind a full-rate store on the
+same entry, one such load of the decoder ended 32 to 36 cycles after the free.)
+Near a load's end the outcome turns on a single cycle, which no port shows. The
+testbench therefore stops the pool read port for 64 cycles before the load's
+last column, so that the load ends in a known cycle, and sends the kill from
+three cycles before that end to four after it. It watches the soft buffer's
+inputs (the load's start and end and the kill it sees) and takes, of the
+model's two predictions, the one the specification gives for that timing. A
+kill seen in the load's last cycle or earlier cuts the load short and leaves
+the entry not valid, and a later one finds the load ended. The next burst on
+that entry is checked against that prediction alone. The testbench prints each
+choice and a count of both kinds, and fails a run whose kills at a load's end
+all fall on one side. On copies of the RTL with a deliberate test bug (the
+entry kept valid after a cut load, a kill in the load's last cycle ignored, a
+kill after the end clearing the entry) ``ldpc_soft_l96`` failed on both of its
+seeds. A drop bit comes two cycles after the free, and the load before it must
+write back in full all the same. For a kill during a load the testbench stops
+the pool read port for 24 cycles after the group's first column read and sets
+the kill bit.
 
 Every trailer must carry the model's ``combined`` and ``soft_mismatch``
 ORed into the flags it came in with (a drop burst's trailer comes in with
