@@ -638,8 +638,22 @@ Each line is one open item and its reason. Tests that fail today are listed in
   ``TIMEOUT`` before and after their load, random soft bursts ended by
   ``TIMEOUT`` (``rand_soft_timeout``, with timeouts of 5,000 to 8,000 cycles
   so that the model can place them after the loads), and a store and combine
-  on the 5-bit and 7-bit builds. The saturating add is checked there through
-  the decoded payload only, and the width lines run in the simulator alone.
+  on the 5-bit and 7-bit builds (in Verilator in the long tier).
+  ``soft_saturation`` (CI, both simulators, and on the 96-lane and 5-bit
+  builds) combines so that every sum saturates and then so that sums cancel,
+  and checks payload and ``iters_max``. On a copy of the RTL that wraps its
+  sums (a deliberate test bug) it failed on every build. A negative limit of
+  -2^(``LLR_W``-1) in place of -(2^(``LLR_W``-1)-1) would not fail it.
+* Further top-level soft tests cover a store whose range partly overlaps an
+  earlier one (``soft_overlap``), groups of one combine matched and
+  mismatched by codeword count and by Z (``soft_group_fields``), bursts with
+  soft off between a store and its combine (``soft_plain_between``),
+  combines that complete ``MISSED`` or ``COEF_MISSING``
+  (``soft_nodata_combine_missed``), and posts at and one past the last entry
+  at every lifting size on five builds with ``BUILD`` read after every reset
+  (``soft_limits``). Whether the loads of a held burst that began before its
+  overrun write back is not checked, because the model accepts either. No
+  test kills a burst with soft off inside a group's load.
   Their top-level plan lines beyond ``gen_plan.py``'s are written by the
   burst generator and appended by each test line.
 * ``soft_kill_in_load`` kills a store and a combine while group 1 loads into

@@ -1353,8 +1353,8 @@ converge: their packets are checked for framing and flags, not data, and their
 
 Soft combining (``dv/top/soft/tests.txt``), in the simulator.
 ``soft_one_combine``, ``soft_killed_store``, ``soft_kill_in_load``,
-``soft_reset_refused``, ``soft_late_store`` and ``soft_timeout_store`` run in
-Verilator in CI too, the other default-build lines in the long tier (with
+``soft_reset_refused``, ``soft_late_store``, ``soft_timeout_store`` and
+``soft_saturation`` run in Verilator in CI too, the other default-build lines in the long tier (with
 ``_verilator`` added to their names). A test
 names the first transmission of a block ``soft=store`` and each retransmission
 ``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
@@ -1491,6 +1491,41 @@ The generator records the queue aborts and timeouts in ``summary.json``, and
    * - ``soft_one_combine_llr7``, ``soft_one_combine_llr5``
      - ``soft_one_combine`` on the 7-bit and the 5-bit LLR build. In the
        model 259 and 930 of the combine's 1,152 sums saturate.
+   * - ``soft_saturation``, ``soft_saturation_lanes96``,
+       ``soft_saturation_llr5``
+     - QPSK at 30 dB stored, combined with the same bits so that every sum
+       saturates (2,400 per codeword), then combined with every fourth QAM
+       symbol's bits complemented (``--invert``), where the sums cancel to
+       about 0. The last combine fails alone. Payload, flags and ``iters_max``
+       (``--exact-iters``) are checked, and the generator stops unless a
+       wrapping add would change a checked payload, converged bit or
+       ``iters_max`` of both combines at every LLR scale (``--wrap-differs``)
+   * - ``soft_overlap``
+     - Block A stored in entries 0 and 1 (four codewords each), block B stored
+       in entries 1 and 2 (two, then four), then the combines of A and B,
+       which fail alone. A finds two codewords in entry 1 (``soft_mismatch``)
+       and holds four there as a store, so B combines in entry 2 only
+   * - ``soft_group_fields``
+     - Groups of one combine matched and mismatched by codeword count (11
+       codewords at Z=48 stored, a combine of the last ten of them,
+       ``--carry``) and by Z (two codewords at Z=96 combined at Z=192), then
+       a combine that reads what the mismatched group stored
+   * - ``soft_plain_between``
+     - A store in entries 6 and 7 (``sbuf`` + groups = ``SOFT_ENTRIES``), then
+       bursts with soft off naming the same entries, naming ``sbuf`` 15 with
+       two groups, and one aborted after its loads, then a combine that fails
+       alone and must find both entries as the store left them
+   * - ``soft_nodata_combine_missed``
+     - The burst of ``soft_one_combine`` stored, a combine of it that is
+       ``MISSED`` and one that is ``COEF_MISSING``, then a combine that fails
+       alone and must report ``combined``
+   * - ``soft_limits`` (default, ``_soft16``, ``_soft0``, ``_lanes96``,
+       ``_lanes192``)
+     - Its own testbench (``tb_soft_limits``): posts whose soft fields reach
+       exactly the last entry and one past it at every lifting size, from
+       ``sbuf`` 0, the middle entry and the last, with the reserved mode and
+       with soft off and ``sbuf`` 15. Each must be accepted or refused as
+       ``regs.py`` predicts, and ``BUILD`` is read after every reset
    * - ``rand_soft_timeout``
      - ``rand_soft`` with ``--timeouts 0.5 --soft-timeouts``, which lets
        ``TIMEOUT`` end soft bursts too, drawn from 5,000 to 8,000 cycles so
@@ -1548,6 +1583,14 @@ bound module forces ``hdr_valid_i`` of the soft buffer low, so that no header
 clears its range. Each failed with 47 errors: the combine of X found the
 entries of W, reported ``combined`` (flags 0x40 against 0x80) and decoded none
 of its five codewords (``crc_pass`` 0 against 5).
+
+The saturation tests were run on a copy of the RTL whose combine wraps its
+sums instead of saturating them (a deliberate test bug, not committed).
+``soft_saturation`` failed in both simulators and ``soft_saturation_lanes96``
+and ``soft_saturation_llr5`` in the simulator, each first on the payload of
+the first combine's codeword 0. A negative limit of -2^(``LLR_W``-1) in place
+of -(2^(``LLR_W``-1)-1) would not fail them, because the model decodes both
+combines the same way with it.
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
