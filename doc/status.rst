@@ -654,8 +654,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   (``soft_limits``). Whether the loads of a held burst that began before its
   overrun write back is not checked, because the model accepts either. No
   test kills a burst with soft off inside a group's load.
-  Their top-level plan lines beyond ``gen_plan.py``'s are written by the
-  burst generator and appended by each test line.
 * ``soft_kill_in_load`` kills a store and a combine while group 1 loads into
   the soft buffer, in both simulators in CI. The kill reaches the soft buffer
   five cycles into a 45-cycle load, and the testbench fails the run if it
