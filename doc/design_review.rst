@@ -10,7 +10,8 @@ design itself are entered from R17 on. The redesign of the noise report
 the deinterleaver's output queue (R44), and its finding is R45. The plan for
 soft combining of retransmissions was reviewed before its RTL, and its
 findings are R46 to R48. A code review of the soft-combining RTL and its tests
-found R49 to R52. Each row
+found R49 to R52, and a later look at those tests against the specification
+found R53 to R55. Each row
 gives the failing case, its severity, what was changed, and the test or run
 that covers it. A row that no test covers says so and gives the reason.
 
@@ -703,3 +704,46 @@ that covers it. A row that no test covers says so and gives the reason.
        with its soft buffer among them, and the control unit and the
        equalizer on the final tree), ``make gls``, and the RAM wrapper and
        unit tests in both simulators.
+   * - R53
+     - The decoder's testbench accepted either outcome for a kill within two
+       cycles of a load's end, so a soft buffer that kept a cut load's entry
+       valid, or cleared an ended one, passed there.
+     - low
+     - The testbench stops the pool port before the load's last column so
+       that the load ends in a known cycle, kills from three cycles before
+       that end to four after it, watches the soft buffer's inputs, and
+       checks the next burst against the one outcome the specification gives
+       for that timing. A run whose kills fall on one side only fails. No RTL
+       change.
+     - ``ldpc_soft_l96`` (both simulators). On copies of the RTL with a
+       deliberate test bug (a cut load's entry kept valid, a kill in the
+       load's last cycle ignored, a kill after the end clearing the entry)
+       it failed on both seeds.
+   * - R54
+     - No top-level test told the combine's saturating add from a wrapping
+       one, so a decoder whose sums wrapped could have passed every
+       top-level test whose sums stay in range.
+     - medium
+     - ``soft_saturation`` stores and combines at 30 dB so that every sum
+       saturates, then combines with a quarter of the symbols complemented.
+       The generator shows that a wrapping add changes a checked payload or
+       iteration count of both combines, and the iteration counts of soft
+       bursts are now checked where the model's are exact. No RTL change.
+     - ``soft_saturation`` (CI, both simulators) and its 96-lane and 5-bit
+       lines. On a copy of the RTL that wraps its sums (a deliberate test
+       bug) each failed on the first combine's payload. An asymmetric
+       negative limit is not caught (Status page).
+   * - R55
+     - Several rules of the Interface specification's soft-combining section
+       had no exact top-level test: a store that takes over part of an
+       earlier store's range, a group mismatched by Z or by codeword count
+       alone, bursts with soft off between a store and its combine, combines
+       that complete ``MISSED`` or ``COEF_MISSING``, and posts exactly at and
+       one past the last entry.
+     - low
+     - New top-level tests with model-predicted payload, flags and
+       completions, and a testbench of posts at the entry limits on five
+       builds. No RTL change, and none of them failed.
+     - ``soft_overlap``, ``soft_group_fields``, ``soft_plain_between``,
+       ``soft_nodata_combine_missed`` and the ``soft_limits`` lines (CI, in
+       the simulator), their Verilator lines in the long tier.
