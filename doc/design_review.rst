@@ -727,8 +727,9 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``soft_saturation`` stores and combines at 30 dB so that every sum
        saturates, then combines with a quarter of the symbols complemented.
        The generator shows that a wrapping add changes a checked payload or
-       iteration count of both combines, and the iteration counts of soft
-       bursts are now checked where the model's are exact. No RTL change.
+       iteration count of both combines. A soft burst's ``iters_max`` can now
+       be checked (``--exact-iters``), where the model gives the same count
+       at every LLR scale. No RTL change.
      - ``soft_saturation`` (CI, both simulators) and its 96-lane and 5-bit
        lines. On a copy of the RTL that wraps its sums (a deliberate test
        bug) each failed on the first combine's payload. An asymmetric
