@@ -325,6 +325,19 @@ class Suite:
                 if task.kind != "run":
                     task.priority = task.cost + max((user.priority for user in task.users), default=0)
 
+    def keep_unmeasured(self):
+        """Drops every task with a measured time that no unmeasured task needs."""
+        kept = set()
+        stack = [task for task in self.tasks if task.name not in self.costs]
+        while stack:
+            task = stack.pop()
+            if task not in kept:
+                kept.add(task)
+                stack.extend(task.deps)
+        self.tasks = [task for task in self.tasks if task in kept]
+        for task in self.tasks:
+            task.users = [user for user in task.users if user in kept]
+
     def say(self, text):
         with self.print_lock:
             print(text, flush=True)
@@ -627,6 +640,9 @@ def main():
                         help="stop at the first failure that is not a known issue")
     parser.add_argument("--estimate", action="store_true",
                         help="print the wall time the selection takes on --jobs idle cores, and run nothing")
+    parser.add_argument("--unmeasured", action="store_true",
+                        help="only the tasks without a time in dv/durations.txt, and the builds and "
+                             "generators they need")
     parser.add_argument("--save-durations", action="store_true",
                         help="write each task's CPU time to dv/durations.txt as it finishes")
     opts = parser.parse_args()
@@ -647,6 +663,11 @@ def main():
 
     suite = Suite(tests, sims, build, opts)
     suite.plan()
+    if opts.unmeasured:
+        suite.keep_unmeasured()
+        if not suite.tasks:
+            print("every task of the selection has a measured time")
+            return 0
     if opts.estimate:
         suite.estimate_wall(max(1, opts.jobs))
         return 0
