@@ -37,6 +37,8 @@ COVERAGE_OPTIONS = ("--coverage-line", "--coverage-user", str(ROOT / "dv" / "cov
 # Modules built once per decoder lane, whose points the top-level builds leave to the unit builds
 COVERAGE_TOP_OPTIONS = (str(ROOT / "dv" / "coverage_top.vlt"),)
 COVERAGE_FILE = "coverage.dat"
+# What a passed run leaves for make coverage and the summary
+KEPT_RUN_FILES = ("run.log", COVERAGE_FILE)
 
 # A Verilator build compiles with four jobs, so it takes two run slots. Its
 # time limit is generous because a coverage build of the top level can take
@@ -252,6 +254,7 @@ class Suite:
         self.build = build
         self.coverage = opts.coverage
         self.stop_on_fail = opts.stop_on_fail
+        self.keep_all = opts.keep_all
         self.known = load_known()
         self.violations = load_violations()
         self.costs = load_durations()
@@ -337,6 +340,42 @@ class Suite:
         self.tasks = [task for task in self.tasks if task in kept]
         for task in self.tasks:
             task.users = [user for user in task.users if user in kept]
+
+    def tidy(self, task):
+        """Removes the files of a passed task that no later task, summary or make coverage reads.
+
+        A model loses its objects once linked, and the model itself goes, as do a generator's
+        vectors, when every run that used it has passed. A passed run keeps its log and its
+        coverage data. Everything of a failed task and of the inputs of a failed run stays."""
+        if self.keep_all:
+            return
+        if task.kind == "build" and task.result:
+            self.prune(task.obj, (f"V{task.test['top']}",))
+        elif task.kind == "run" and task.result and getattr(task, "run_dir", None):
+            self.prune(task.run_dir, KEPT_RUN_FILES)
+        for dep in task.deps:
+            dep.open_users -= 1
+            if dep.open_users == 0 and dep.result and all(user.result for user in dep.users):
+                if dep.kind == "build":
+                    self.prune(dep.obj, ())
+                else:
+                    self.prune(dep.dir, ("gen.log",))
+
+    def prune(self, folder, kept):
+        """Deletes folder, or every entry of it but those named in kept."""
+        try:
+            if not kept:
+                shutil.rmtree(folder)
+                return
+            for entry in folder.iterdir():
+                if entry.name in kept:
+                    continue
+                if entry.is_dir() and not entry.is_symlink():
+                    shutil.rmtree(entry)
+                else:
+                    entry.unlink()
+        except OSError as error:
+            self.say(f"cannot remove {folder}: {error}")
 
     def say(self, text):
         with self.print_lock:
@@ -463,7 +502,8 @@ class Suite:
                 self.report(task)
         except Exception as error:  # noqa: BLE001, a crash is a failure of that task
             task.result = False
-            task.why = f"runner error: {error!r}"
+            task.why = f"runner error: {error}" if isinstance(error, OSError) else \
+                f"runner error: {error!r}"
             task.log = None
             if task.kind == "run":
                 self.report(task)
@@ -502,6 +542,8 @@ class Suite:
     def schedule(self, jobs):
         """Runs every task on at most jobs slots, longest first once its inputs exist."""
         waiting = {task: len(task.deps) for task in self.tasks}
+        for task in self.tasks:
+            task.open_users = len(task.users)
         ready = []
         order = 0
         for task in self.tasks:
@@ -545,6 +587,7 @@ class Suite:
                     remaining -= 1
                     if self.on_finish:
                         self.on_finish(task)
+                    self.tidy(task)
                     busy -= getattr(task, "slots_taken", 0)
                     held -= task.slots_taken if getattr(task, "slots_taken", 0) > 1 else 0
                     for user in task.users:
@@ -640,6 +683,8 @@ def main():
                         help="stop at the first failure that is not a known issue")
     parser.add_argument("--estimate", action="store_true",
                         help="print the wall time the selection takes on --jobs idle cores, and run nothing")
+    parser.add_argument("--keep-all", action="store_true",
+                        help="keep the models, vectors and run folders of passed tasks too")
     parser.add_argument("--unmeasured", action="store_true",
                         help="only the tasks without a time in dv/durations.txt, and the builds and "
                              "generators they need")
@@ -679,37 +724,44 @@ def main():
 
     signal.signal(signal.SIGTERM, interrupted)
     signal.signal(signal.SIGINT, interrupted)
-    build.mkdir(parents=True, exist_ok=True)
-    results = build / "results.json"
-    if results.exists():
-        results.unlink()
-    start = time.monotonic()
+    # A full disk or a lost folder ends the pass as failed, with one line that says why
+    try:
+        build.mkdir(parents=True, exist_ok=True)
+        results = build / "results.json"
+        if results.exists():
+            results.unlink()
+        start = time.monotonic()
 
-    # The record is rewritten as tasks finish, so an interrupted pass leaves its times
-    def save(complete):
-        record = {"complete": complete, "coverage": opts.coverage, "filter": opts.filter,
-                  "tier": opts.tier, "sims": list(sims), "wall": round(time.monotonic() - start, 1),
-                  "tasks": suite.records()}
-        partial = results.with_suffix(".tmp")
-        partial.write_text(json.dumps(record, indent=1) + "\n")
-        partial.replace(results)
+        # The record is rewritten as tasks finish, so an interrupted pass leaves its times
+        def save(complete):
+            record = {"complete": complete, "coverage": opts.coverage, "filter": opts.filter,
+                      "tier": opts.tier, "sims": list(sims),
+                      "wall": round(time.monotonic() - start, 1), "tasks": suite.records()}
+            partial = results.with_suffix(".tmp")
+            partial.write_text(json.dumps(record, indent=1) + "\n")
+            partial.replace(results)
 
-    suite.on_progress = lambda: save(False)
+        suite.on_progress = lambda: save(False)
 
-    # Each finished task's time goes into the file at once, so a stopped pass keeps what ended.
-    # A task taken down by a stop has no whole time and is left out.
-    measured = dict(suite.costs)
+        # Each finished task's time goes into the file at once, so a stopped pass keeps what
+        # ended. A task taken down by a stop has no whole time and is left out.
+        measured = dict(suite.costs)
 
-    def record(task):
-        if task.cpu > 0 and not suite.runner.stopping:
-            measured[task.name] = task.cpu
-            save_durations(DURATIONS, measured)
+        def record(task):
+            if task.cpu > 0 and not suite.runner.stopping:
+                measured[task.name] = task.cpu
+                save_durations(DURATIONS, measured)
 
-    if opts.save_durations:
-        suite.on_finish = record
-    suite.schedule(max(1, opts.jobs))
-    wall = time.monotonic() - start
-    save(True)
+        if opts.save_durations:
+            suite.on_finish = record
+        suite.schedule(max(1, opts.jobs))
+        wall = time.monotonic() - start
+        save(True)
+    except OSError as error:
+        suite.runner.stop()
+        print(f"ERROR: {error}, so the pass was stopped")
+        return 1
+
     rows = suite.records()
 
     runs = [row for row in rows if row["kind"] == "run"]
