@@ -18,6 +18,9 @@ ACTIVE = ROOT / "dv" / "mutants" / "active.txt"
 EQUIVALENCE = ROOT / "formal" / "mutants"
 EQY_TIMEOUT = 3600
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+HANDLED = ("killed", "equivalent")
+# Files of a handled mutant's build folder that are kept: logs, the test record and proof status
+KEPT_FILES = re.compile(r"(\.log|^logfile\.txt|^results\.json|^status|^PASS|^FAIL)$")
 
 # Fault operators, tried in a random order per line; each acts on the first match
 OPERATORS = [
@@ -171,22 +174,28 @@ def run(rows, build, jobs, only=None):
                            pool.map(lambda row: run_one(row, build, min(3, jobs)), order)))
     outcomes = [outcome[row["id"]] for row in chosen]
     results = list(zip(chosen, outcomes))
-    handled = sum(1 for _, r in results if r in ("killed", "equivalent"))
+    handled = sum(1 for _, r in results if r in HANDLED)
     for row, result in results:
         print(f"mutant {row['id']:>3} {row['unit']:<8} {result:<10} {row['file']}:{row['line']}")
     waived = waivers()
     known = listed("open.txt")
+
+    # A mutant that could not be written or run fails the pass even when it is waived or open
+    errors = [row for row, r in results if r == "error"]
     blocking = [row for row, r in results
-                if r not in ("killed", "equivalent") and row["id"] not in waived | known]
+                if r not in HANDLED and (r == "error" or row["id"] not in waived | known)]
     for row, result in results:
-        if result not in ("killed", "equivalent") and row["id"] in waived:
+        if result in HANDLED or result == "error":
+            continue
+        if row["id"] in waived:
             print(f"  waived: mutant {row['id']}")
-        elif result not in ("killed", "equivalent") and row["id"] in known:
+        elif row["id"] in known:
             print(f"  known issue: mutant {row['id']} {result}")
-    waived_count = sum(1 for row, r in results if r not in ("killed", "equivalent") and row["id"] in waived)
+    waived_count = sum(1 for row, r in results
+                       if r not in HANDLED and r != "error" and row["id"] in waived)
     print(f"mutants: {handled} killed or equivalent, {waived_count} waived, "
           f"{len(results) - handled - waived_count - len(blocking)} listed open, "
-          f"{len(blocking)} unexpected survivors")
+          f"{len(blocking) - len(errors)} unexpected survivors, {len(errors)} not run")
     if len(waived) > 2:
         print("more than two mutants are waived")
         return 1
@@ -270,6 +279,34 @@ def prove_equivalent(row, copy, jobs):
 
 
 def run_one(row, build, jobs):
+    try:
+        result = try_one(row, build, jobs)
+    except OSError as error:
+        print(f"ERROR: mutant {row['id']}: {error}", flush=True)
+        return "error"
+    if result in HANDLED:
+        prune(build / f"m{row['id']}" / "build")
+    return result
+
+
+def prune(folder):
+    """Keeps the logs, test record and proof status of a handled mutant's build folder.
+
+    Its models, vectors and proof work folders are deleted, because only a survivor is
+    looked into. A failed deletion leaves the files and is not an error of the mutant."""
+    # os.walk, unlike a glob, never follows the links gold and gate of a proof folder
+    for parent, folders, files in os.walk(folder, topdown=False):
+        try:
+            for name in files + [name for name in folders if os.path.islink(os.path.join(parent, name))]:
+                if not KEPT_FILES.search(name):
+                    os.unlink(os.path.join(parent, name))
+            if parent != str(folder) and not os.listdir(parent):
+                os.rmdir(parent)
+        except OSError:
+            pass
+
+
+def try_one(row, build, jobs):
     copy = make_copy(row, build)
     if copy is None:
         return "line-gone"
@@ -279,6 +316,8 @@ def run_one(row, build, jobs):
                            "--build", str(copy / "build")],
                           cwd=copy, capture_output=True, text=True, check=False)
     out = proc.stdout
+    (copy / "build").mkdir(exist_ok=True)
+    (copy / "build" / "mutant.log").write_text(out + proc.stderr)
     if "BUILD FAILED" in out:
         return "no-build"
     if "no test matched" in out:
@@ -311,8 +350,12 @@ def main():
             draw(opts.count, opts.seed)
         return 0
     build = pathlib.Path(opts.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    return run(read_table(), build, opts.jobs, opts.only)
+    try:
+        build.mkdir(parents=True, exist_ok=True)
+        return run(read_table(), build, opts.jobs, opts.only)
+    except OSError as error:
+        print(f"ERROR: {error}")
+        return 1
 
 
 if __name__ == "__main__":
