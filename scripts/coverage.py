@@ -278,7 +278,7 @@ def main():
         if opts.files:
             file_figures(rows, build, opts.files, opts.changed)
         return status
-    except Failure as failure:
+    except (Failure, OSError) as failure:
         print(f"coverage FAILED: {failure}")
         return 1
 
