@@ -48,6 +48,15 @@ BUILD_TIMEOUT = 10800
 GEN_TIMEOUT = 900
 
 
+def describe(error):
+    """One line for an OSError. A failed tree copy (shutil.Error) holds one error per file."""
+    if isinstance(error, shutil.Error) and error.args and isinstance(error.args[0], list):
+        failures = error.args[0]
+        more = f" and {len(failures) - 1} more files" if len(failures) > 1 else ""
+        return f"{failures[0][2]}{more}"
+    return str(error)
+
+
 def load_tests():
     tests = []
     for listing in sorted(ROOT.glob("dv/**/tests.txt")):
@@ -502,7 +511,7 @@ class Suite:
                 self.report(task)
         except Exception as error:  # noqa: BLE001, a crash is a failure of that task
             task.result = False
-            task.why = f"runner error: {error}" if isinstance(error, OSError) else \
+            task.why = f"runner error: {describe(error)}" if isinstance(error, OSError) else \
                 f"runner error: {error!r}"
             task.log = None
             if task.kind == "run":
@@ -759,7 +768,7 @@ def main():
         save(True)
     except OSError as error:
         suite.runner.stop()
-        print(f"ERROR: {error}, so the pass was stopped")
+        print(f"ERROR: {describe(error)}, so the pass was stopped")
         return 1
 
     rows = suite.records()

@@ -49,6 +49,15 @@ SKIP_LINE = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic
 SKIP_FILE = re.compile(r"(_pkg|_chk|_bind|_table|_rom|_twiddle|macros/)")
 
 
+def describe(error):
+    """One line for an OSError. A failed tree copy (shutil.Error) holds one error per file."""
+    if isinstance(error, shutil.Error) and error.args and isinstance(error.args[0], list):
+        failures = error.args[0]
+        more = f" and {len(failures) - 1} more files" if len(failures) > 1 else ""
+        return f"{failures[0][2]}{more}"
+    return str(error)
+
+
 def rtl_units():
     units = []
     for folder in sorted((ROOT / "rtl").iterdir()):
@@ -282,7 +291,7 @@ def run_one(row, build, jobs):
     try:
         result = try_one(row, build, jobs)
     except OSError as error:
-        print(f"ERROR: mutant {row['id']}: {error}", flush=True)
+        print(f"ERROR: mutant {row['id']}: {describe(error)}", flush=True)
         return "error"
     if result in HANDLED:
         prune(build / f"m{row['id']}" / "build")
@@ -354,7 +363,7 @@ def main():
         build.mkdir(parents=True, exist_ok=True)
         return run(read_table(), build, opts.jobs, opts.only)
     except OSError as error:
-        print(f"ERROR: {error}")
+        print(f"ERROR: {describe(error)}")
         return 1
 
 
