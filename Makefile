@@ -70,8 +70,13 @@ export SSN_CCACHE_DIR := $(abspath $(BUILD))/ccache
 COVERAGE ?= 1
 TEST_OPTIONS := $(if $(filter 1,$(COVERAGE)),--coverage)
 
+# A passed test, mutant or proof keeps its logs, coverage data and status. KEEP=1 keeps its
+# models, vectors and work folders too.
+KEEP ?= 0
+KEEP_OPTIONS := $(if $(filter 1,$(KEEP)),--keep-all)
+
 test:
-	$(PYTHON) dv/run.py -j $(JOBS) $(TEST_OPTIONS) --build $(abspath $(BUILD))/test
+	$(PYTHON) dv/run.py -j $(JOBS) $(TEST_OPTIONS) $(KEEP_OPTIONS) --build $(abspath $(BUILD))/test
 
 # Line, branch and cover-point coverage of the last make test
 coverage:
@@ -82,7 +87,7 @@ regress:
 	$(PYTHON) dv/run.py --tier long --filter '^rand_long_' -j $(JOBS) --build $(abspath $(BUILD))/regress
 
 mutants:
-	$(PYTHON) scripts/mutants.py run -j $(JOBS) --build $(abspath $(BUILD))/mutants
+	$(PYTHON) scripts/mutants.py run -j $(JOBS) $(KEEP_OPTIONS) --build $(abspath $(BUILD))/mutants
 
 # Frame error rate sweeps of the decoder, outside CI: one transmission and two combined in the
 # soft buffer (FER_SWEEP=single or combined runs one of them)

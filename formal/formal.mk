@@ -3,9 +3,6 @@ FORMAL_DIR := formal
 FORMAL_OUT ?= $(abspath $(BUILD))/formal
 FORMAL_TIMEOUT ?= 1200
 
-# A passed task keeps its log and status, and its model and traces go unless FORMAL_KEEP=1
-FORMAL_KEEP ?= 0
-
 # folder/script:task
 FORMAL_TASKS := \
   ctl_queues/ctl_queues.sby:bmc \
@@ -40,7 +37,7 @@ formal:
 	    timeout $(FORMAL_TIMEOUT) sby -f -d $$out $$(basename $$script) $$task > /dev/null 2>&1 ); \
 	  if grep -q 'DONE (PASS' $$out/logfile.txt 2> /dev/null; then \
 	    echo "PASS  $$name"; \
-	    $(if $(filter 1,$(FORMAL_KEEP)),:,find $$out -mindepth 1 -maxdepth 1 ! -name logfile.txt ! -name status ! -name PASS \
+	    $(if $(filter 1,$(KEEP)),:,find $$out -mindepth 1 -maxdepth 1 ! -name logfile.txt ! -name status ! -name PASS \
 	      -exec rm -rf {} +); \
 	  else \
 	    echo "FAIL  $$name  ($$out/logfile.txt)"; failed=1; \

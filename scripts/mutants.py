@@ -163,7 +163,7 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def run(rows, build, jobs, only=None):
+def run(rows, build, jobs, only=None, keep_all=False):
     active = set()
     if ACTIVE.exists():
         active = {line.split("#", 1)[0].strip() for line in ACTIVE.read_text().splitlines()}
@@ -180,7 +180,7 @@ def run(rows, build, jobs, only=None):
     workers = max(1, jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=workers) as pool:
         outcome = dict(zip((row["id"] for row in order),
-                           pool.map(lambda row: run_one(row, build, min(3, jobs)), order)))
+                           pool.map(lambda row: run_one(row, build, min(3, jobs), keep_all), order)))
     outcomes = [outcome[row["id"]] for row in chosen]
     results = list(zip(chosen, outcomes))
     handled = sum(1 for _, r in results if r in HANDLED)
@@ -287,13 +287,13 @@ def prove_equivalent(row, copy, jobs):
     return proc.returncode == 0 and (folder / "work" / "PASS").exists()
 
 
-def run_one(row, build, jobs):
+def run_one(row, build, jobs, keep_all=False):
     try:
-        result = try_one(row, build, jobs)
+        result = try_one(row, build, jobs, keep_all)
     except OSError as error:
         print(f"ERROR: mutant {row['id']}: {describe(error)}", flush=True)
         return "error"
-    if result in HANDLED:
+    if result in HANDLED and not keep_all:
         prune(build / f"m{row['id']}" / "build")
     return result
 
@@ -315,14 +315,14 @@ def prune(folder):
             pass
 
 
-def try_one(row, build, jobs):
+def try_one(row, build, jobs, keep_all):
     copy = make_copy(row, build)
     if copy is None:
         return "line-gone"
     # The first failing run kills the mutant, so the rest are stopped
     proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "both", "--stop-on-fail", "--filter",
                            f"^{re.escape(row['test'])}$", "-j", str(jobs),
-                           "--build", str(copy / "build")],
+                           "--build", str(copy / "build")] + (["--keep-all"] if keep_all else []),
                           cwd=copy, capture_output=True, text=True, check=False)
     out = proc.stdout
     (copy / "build").mkdir(exist_ok=True)
@@ -351,6 +351,8 @@ def main():
     run_cmd.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_cmd.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     run_cmd.add_argument("--only", nargs="*", help="mutant ids to run, active or not")
+    run_cmd.add_argument("--keep-all", action="store_true",
+                         help="keep the models, vectors and proof folders of handled mutants too")
     opts = parser.parse_args()
     if opts.cmd == "draw":
         if opts.add:
@@ -361,7 +363,7 @@ def main():
     build = pathlib.Path(opts.build).resolve()
     try:
         build.mkdir(parents=True, exist_ok=True)
-        return run(read_table(), build, opts.jobs, opts.only)
+        return run(read_table(), build, opts.jobs, opts.only, opts.keep_all)
     except OSError as error:
         print(f"ERROR: {describe(error)}")
         return 1
