@@ -2809,13 +2809,43 @@ there:
 ``python3 dv/run.py --estimate -j 8`` prints the wall time of the CI tier on
 8 idle cores from ``dv/durations.txt``. ``--save-durations`` merges each
 task's CPU time into that file as the task ends, so a stopped pass keeps its
-times. A run without a measured time counts as a measured seed of the same
-test in the same simulator, or else as a tenth of its test's time limit. The
-committed file holds the CPU times of the full pass of the ``.ci/run`` on
-commit ``6fd6781`` and of a long-tier pass stopped after 282 of its 430 runs
-(Status page), so 137 of the CI tier's 530 tasks have no measured time. The
-estimate on this tree is 54.0 minutes, which overstates the real run
-(``.ci/run``, Status page) because of those tasks.
+times, and ``--unmeasured`` runs only the tasks of a selection that have no
+time yet, with the builds and generators they need. A run without a measured
+time counts as a measured seed of the same test in the same simulator, or else
+as a tenth of its test's time limit. The committed file holds the CPU times of
+the full ``.ci/run`` pass on commit ``6fd6781``, of a long-tier pass stopped
+after 282 of its 430 runs (Status page), and of the 137 CI tasks that neither
+pass ran. Those ran with ``python3 dv/run.py --unmeasured --coverage
+--save-durations -j 2`` in a fresh build folder on commit ``2c8cb51``, in 57
+CPU minutes. A Verilator pass of the unit tests (``--sim verilator
+--coverage --save-durations -j 2``, fresh build folder, commit ``aef86ee``)
+then measured again the unit models' builds and runs, whose times dated from
+before their ``-O1`` compile. Every task of the CI tier now has a measured time,
+and the estimate on this tree is 19.5 minutes (153 CPU minutes), against
+54.0 minutes (429 CPU minutes) before, when most of those tasks counted at a
+tenth of their time limit. The times are CPU seconds, so the load of other
+jobs adds little to them. Both passes ran at a load average of 8 to 24 on the
+8 cores, and of the 101 tasks they measured again only three builds came out
+slower (``eq_ant2``, ``eq_ant4`` and ``ctl_default``, by 8 to 18 CPU seconds).
+A build's time also depends on whether an earlier build has already compiled
+the shared runtime into the cache.
+
+A passed task keeps only what is read after it ends. A Verilator model loses
+its objects once it is linked, which take 170 to 210 MB for most unit models
+and 400 MB for the top level (mostly the precompiled header), and the model
+itself goes, with a generator's vectors, once every run that used it has
+passed. A passed run keeps its log and its coverage data, a killed or
+equivalent mutant its logs and its copy of the tree, and a passed proof its
+``logfile.txt`` and status. A failed task and a listed known failure keep
+everything, and ``KEEP=1`` (``--keep-all`` of ``dv/run.py`` and
+``scripts/mutants.py``) keeps everything of every task. ``.ci/run`` prints
+the free space of the build folder's file system at its start. At its end it
+removes the compiler cache (about 0.5 GB, mostly the models' precompiled
+headers) unless ``KEEP=1``, and prints the size of the build folder. Measured
+in pieces on commits ``2c8cb51`` and ``aef86ee`` and added up for a whole CI
+pass, the models took 3.3 GB, the vectors and their copies in the run folders
+0.5 GB and each mutant up to 0.2 GB before, and the build folder now ends at
+about 0.2 GB, most of it the 32 mutants' copies of the tree.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
