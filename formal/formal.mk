@@ -37,6 +37,8 @@ formal:
 	    timeout $(FORMAL_TIMEOUT) sby -f -d $$out $$(basename $$script) $$task > /dev/null 2>&1 ); \
 	  if grep -q 'DONE (PASS' $$out/logfile.txt 2> /dev/null; then \
 	    echo "PASS  $$name"; \
+	    $(if $(filter 1,$(KEEP)),:,find $$out -mindepth 1 -maxdepth 1 ! -name logfile.txt ! -name status ! -name PASS \
+	      -exec rm -rf {} +); \
 	  else \
 	    echo "FAIL  $$name  ($$out/logfile.txt)"; failed=1; \
 	  fi; \

@@ -18,6 +18,9 @@ ACTIVE = ROOT / "dv" / "mutants" / "active.txt"
 EQUIVALENCE = ROOT / "formal" / "mutants"
 EQY_TIMEOUT = 3600
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+HANDLED = ("killed", "equivalent")
+# Files of a handled mutant's build folder that are kept: logs, the test record and proof status
+KEPT_FILES = re.compile(r"(\.log|^logfile\.txt|^results\.json|^status|^PASS|^FAIL)$")
 
 # Fault operators, tried in a random order per line; each acts on the first match
 OPERATORS = [
@@ -44,6 +47,15 @@ CONTROL_WORDS = re.compile(
 SKIP_LINE = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic|import|module|"
                        r"endmodule|function|endfunction|package|`|\*|/\*)")
 SKIP_FILE = re.compile(r"(_pkg|_chk|_bind|_table|_rom|_twiddle|macros/)")
+
+
+def describe(error):
+    """One line for an OSError. A failed tree copy (shutil.Error) holds one error per file."""
+    if isinstance(error, shutil.Error) and error.args and isinstance(error.args[0], list):
+        failures = error.args[0]
+        more = f" and {len(failures) - 1} more files" if len(failures) > 1 else ""
+        return f"{failures[0][2]}{more}"
+    return str(error)
 
 
 def rtl_units():
@@ -151,7 +163,7 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def run(rows, build, jobs, only=None):
+def run(rows, build, jobs, only=None, keep_all=False):
     active = set()
     if ACTIVE.exists():
         active = {line.split("#", 1)[0].strip() for line in ACTIVE.read_text().splitlines()}
@@ -168,25 +180,31 @@ def run(rows, build, jobs, only=None):
     workers = max(1, jobs // 2)
     with futures.ThreadPoolExecutor(max_workers=workers) as pool:
         outcome = dict(zip((row["id"] for row in order),
-                           pool.map(lambda row: run_one(row, build, min(3, jobs)), order)))
+                           pool.map(lambda row: run_one(row, build, min(3, jobs), keep_all), order)))
     outcomes = [outcome[row["id"]] for row in chosen]
     results = list(zip(chosen, outcomes))
-    handled = sum(1 for _, r in results if r in ("killed", "equivalent"))
+    handled = sum(1 for _, r in results if r in HANDLED)
     for row, result in results:
         print(f"mutant {row['id']:>3} {row['unit']:<8} {result:<10} {row['file']}:{row['line']}")
     waived = waivers()
     known = listed("open.txt")
+
+    # A mutant that could not be written or run fails the pass even when it is waived or open
+    errors = [row for row, r in results if r == "error"]
     blocking = [row for row, r in results
-                if r not in ("killed", "equivalent") and row["id"] not in waived | known]
+                if r not in HANDLED and (r == "error" or row["id"] not in waived | known)]
     for row, result in results:
-        if result not in ("killed", "equivalent") and row["id"] in waived:
+        if result in HANDLED or result == "error":
+            continue
+        if row["id"] in waived:
             print(f"  waived: mutant {row['id']}")
-        elif result not in ("killed", "equivalent") and row["id"] in known:
+        elif row["id"] in known:
             print(f"  known issue: mutant {row['id']} {result}")
-    waived_count = sum(1 for row, r in results if r not in ("killed", "equivalent") and row["id"] in waived)
+    waived_count = sum(1 for row, r in results
+                       if r not in HANDLED and r != "error" and row["id"] in waived)
     print(f"mutants: {handled} killed or equivalent, {waived_count} waived, "
           f"{len(results) - handled - waived_count - len(blocking)} listed open, "
-          f"{len(blocking)} unexpected survivors")
+          f"{len(blocking) - len(errors)} unexpected survivors, {len(errors)} not run")
     if len(waived) > 2:
         print("more than two mutants are waived")
         return 1
@@ -269,16 +287,46 @@ def prove_equivalent(row, copy, jobs):
     return proc.returncode == 0 and (folder / "work" / "PASS").exists()
 
 
-def run_one(row, build, jobs):
+def run_one(row, build, jobs, keep_all=False):
+    try:
+        result = try_one(row, build, jobs, keep_all)
+    except OSError as error:
+        print(f"ERROR: mutant {row['id']}: {describe(error)}", flush=True)
+        return "error"
+    if result in HANDLED and not keep_all:
+        prune(build / f"m{row['id']}" / "build")
+    return result
+
+
+def prune(folder):
+    """Keeps the logs, test record and proof status of a handled mutant's build folder.
+
+    Its models, vectors and proof work folders are deleted, because only a survivor is
+    looked into. A failed deletion leaves the files and is not an error of the mutant."""
+    # os.walk, unlike a glob, never follows the links gold and gate of a proof folder
+    for parent, folders, files in os.walk(folder, topdown=False):
+        try:
+            for name in files + [name for name in folders if os.path.islink(os.path.join(parent, name))]:
+                if not KEPT_FILES.search(name):
+                    os.unlink(os.path.join(parent, name))
+            if parent != str(folder) and not os.listdir(parent):
+                os.rmdir(parent)
+        except OSError:
+            pass
+
+
+def try_one(row, build, jobs, keep_all):
     copy = make_copy(row, build)
     if copy is None:
         return "line-gone"
     # The first failing run kills the mutant, so the rest are stopped
     proc = subprocess.run([sys.executable, "dv/run.py", "--sim", "both", "--stop-on-fail", "--filter",
                            f"^{re.escape(row['test'])}$", "-j", str(jobs),
-                           "--build", str(copy / "build")],
+                           "--build", str(copy / "build")] + (["--keep-all"] if keep_all else []),
                           cwd=copy, capture_output=True, text=True, check=False)
     out = proc.stdout
+    (copy / "build").mkdir(exist_ok=True)
+    (copy / "build" / "mutant.log").write_text(out + proc.stderr)
     if "BUILD FAILED" in out:
         return "no-build"
     if "no test matched" in out:
@@ -303,6 +351,8 @@ def main():
     run_cmd.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     run_cmd.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
     run_cmd.add_argument("--only", nargs="*", help="mutant ids to run, active or not")
+    run_cmd.add_argument("--keep-all", action="store_true",
+                         help="keep the models, vectors and proof folders of handled mutants too")
     opts = parser.parse_args()
     if opts.cmd == "draw":
         if opts.add:
@@ -311,8 +361,12 @@ def main():
             draw(opts.count, opts.seed)
         return 0
     build = pathlib.Path(opts.build).resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    return run(read_table(), build, opts.jobs, opts.only)
+    try:
+        build.mkdir(parents=True, exist_ok=True)
+        return run(read_table(), build, opts.jobs, opts.only, opts.keep_all)
+    except OSError as error:
+        print(f"ERROR: {describe(error)}")
+        return 1
 
 
 if __name__ == "__main__":
