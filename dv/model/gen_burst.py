@@ -357,6 +357,11 @@ class SoftChain:
         for buf in self.runs.values():
             buf.reset()
 
+    def snapshot(self):
+        """Records and LLRs of every entry in every run."""
+        return [(key, tuple((r.valid, r.z, r.kb, r.count, r.held) for r in buf.records), buf.llr.tobytes())
+                for key, buf in self.runs.items()]
+
     def burst(self, d, llr, loaded=None, drop=False, cut=False, drop_from=None):
         """Header and group loads of one burst that reached the decoder.
 
@@ -413,7 +418,9 @@ class SoftChain:
                 match = d.soft == soft.COMBINE and buf.matches(entry, d.z, d.kb, sizes[count])
                 outcomes = [(gathered.combined or match,
                              gathered.mismatch or (d.soft == soft.COMBINE and not match))]
-                buf.cut(entry, drop=drop and mode != "fault" and (count >= drop_from or mode == "keep"))
+                # With soft off the cut load passes its LLRs through and leaves the entry alone
+                if d.soft != soft.OFF:
+                    buf.cut(entry, drop=drop and mode != "fault" and (count >= drop_from or mode == "keep"))
             if mode != "wrap":
                 flags.update(outcomes)
         if len(flags) != 1:
@@ -591,8 +598,8 @@ def main():
     drop_from = {int(seq): int(group) for seq, group in (item.split(":") for item in opts.drop_from)}
     for seq, group in load_aborts.items():
         d = bursts[seq][0]
-        if not d.soft or not 1 <= group < d.groups(opts.lanes) or seq in aborts:
-            raise SystemExit(f"burst {seq}: a kill in the load of group {group} needs a soft burst with an "
+        if not 1 <= group < d.groups(opts.lanes) or seq in aborts:
+            raise SystemExit(f"burst {seq}: a kill in the load of group {group} needs a burst with an "
                              f"earlier group and no other abort")
     for seq, cycles in timeouts.items():
         d = bursts[seq][0]
@@ -753,7 +760,7 @@ def main():
 
     payload_lines, cpl_lines, iters_lines, summary_bursts, evm_lines = [], [], [], [], []
     chain = None
-    if any(d.soft for d, _, _ in bursts):
+    if any(d.soft for d, _, _ in bursts) or load_aborts:
         if opts.no_check:
             raise SystemExit("soft combining needs the model's receiver")
         chain = SoftChain(opts.soft_entries, opts.lanes, opts.llr_w,
@@ -971,6 +978,21 @@ def main():
                   f"{d.sbuf + d.groups(opts.lanes) - 1}, flags 0x{soft_flags:02x}, "
                   f"{chain.clipped} sums saturated at {opts.llr_w} bits, check codes "
                   + " ".join(str(code) for code, _, _ in soft_codes))
+        elif seq in load_aborts:
+            # With soft off the groups still load through the soft buffer, so the model
+            # runs the loads before the kill and the cut one, which must leave every
+            # entry as it was and set neither soft flag
+            if not model.get("start"):
+                raise SystemExit(f"burst {seq}: burst killed in its load not found by the model's receiver")
+            before = chain.snapshot()
+            _, soft_flags = chain.burst(d, out["llr"], load_aborts[seq], cut=True)
+            if soft_flags or chain.snapshot() != before:
+                raise SystemExit(f"burst {seq}: a kill in the load of a burst with soft off changed the entries "
+                                 f"or set soft flags 0x{soft_flags:02x}")
+            model["soft"] = {"mode": regs.SOFT_NAMES[d.soft], "sbuf": d.sbuf, "flags": soft_flags,
+                             "groups_loaded": load_aborts[seq], "entries_unchanged": True}
+            print(f"burst {seq}: soft off, killed in the load of group {load_aborts[seq]}, entries unchanged, "
+                  f"flags 0x{soft_flags:02x}")
         if chain is not None and seq == opts.reset:
             chain.reset()
             spoiled.clear()
