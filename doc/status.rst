@@ -652,8 +652,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   (``soft_nodata_combine_missed``), and posts at and one past the last entry
   at every lifting size on five builds with ``BUILD`` read after every reset
   (``soft_limits``). Whether the loads of a held burst that began before its
-  overrun write back is not checked, because the model accepts either. No
-  test kills a burst with soft off inside a group's load.
+  overrun write back is not checked, because the model accepts either.
+  ``soft_off_kill_in_load`` (CI, both simulators) aborts a burst with soft off
+  that names a stored block's entries while its group 1 loads, and the
+  combine after it reports ``combined`` alone and decodes every codeword from
+  the entries as the store left them.
 * ``soft_kill_in_load`` kills a store and a combine while group 1 loads into
   the soft buffer, in both simulators in CI. The kill reaches the soft buffer
   five cycles into a 45-cycle load, and the testbench fails the run if it

@@ -1353,8 +1353,8 @@ converge: their packets are checked for framing and flags, not data, and their
 
 Soft combining (``dv/top/soft/tests.txt``), in the simulator.
 ``soft_one_combine``, ``soft_killed_store``, ``soft_kill_in_load``,
-``soft_reset_refused``, ``soft_late_store``, ``soft_timeout_store`` and
-``soft_saturation`` run in Verilator in CI too, the other default-build lines in the long tier (with
+``soft_reset_refused``, ``soft_late_store``, ``soft_timeout_store``,
+``soft_saturation`` and ``soft_off_kill_in_load`` run in Verilator in CI too, the other default-build lines in the long tier (with
 ``_verilator`` added to their names). A test
 names the first transmission of a block ``soft=store`` and each retransmission
 ``soft=combine`` on the same ``sbuf``, and ``gen_burst.py`` sends the
@@ -1396,7 +1396,9 @@ other, so the test names group 5.
 A kill inside a load is asked for with ``--abort-load SEQ:GROUP``. The model
 loads the groups before it in full, leaves the cut group's entry not valid,
 and takes the flags both with and without the cut group's record compare,
-which must agree. The testbench times the abort from the group's load. It
+which must agree. A burst with soft off runs the same loads, which
+pass its LLRs through, and the generator stops unless every entry and record
+is unchanged and neither soft flag is set. The testbench times the abort from the group's load. It
 holds the AXI4-Lite port from the take of the group before and offers the
 write of ``ABORT`` with no valid delay at the edge after the soft buffer's
 ``start_i`` of the group, so the kill reaches ``kill_i`` of the soft buffer a
@@ -1453,6 +1455,12 @@ The generator records the queue aborts and timeouts in ``summary.json``, and
        fails alone. Both combines report ``combined`` and ``soft_mismatch``,
        group 0 decodes, group 1 fails its CRC (code 3), and group 2 fails
        after the killed store and decodes after the killed combine.
+   * - ``soft_off_kill_in_load``
+     - Block A of ``soft_kill_in_load`` stored in entries 0 to 2, a burst
+       with soft off in A's format naming ``sbuf`` 0 that is aborted while
+       group 1 loads (``ABORTED``, flags 0x08), then the combine of A at
+       16-QAM, E=1,152 and 9 dB that fails alone: ``combined`` without
+       ``soft_mismatch``, and all twelve codewords decode
    * - ``soft_overrun``
      - 32 codewords in 16 groups on a build with 96 lanes and 16 entries,
        stored at 30 dB, a combine whose payload is held until its last
