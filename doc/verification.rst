@@ -2642,8 +2642,8 @@ runs miss. Such a test runs in the simulator alone in CI (``sims=sim``), and a
 copy of its line named ``<test>_verilator`` runs it in Verilator in the long
 tier. We picked them from one whole ``make test`` with coverage on commit
 ``6fd6781``. The deinterleaver and the decoder have changed since. That
-pass ran the 101 tests of the CI tier of its day, and none of the 50 CI
-tests added since took part in the choice. The 21 top-level tests among them
+pass ran the 101 tests of the CI tier of its day, and none of the CI tests
+added since took part in the choice. The 21 top-level tests among them
 that predate soft combining (``top_dc_offset`` and its ``_nant1`` and
 ``_nant4`` lines, ``top_dc_residual_cfo`` and ``top_dc_residual_cfo_neg``,
 ``top_level_low``, ``top_level_high``, ``top_sat_step``,
@@ -2655,9 +2655,10 @@ that predate soft combining (``top_dc_offset`` and its ``_nant1`` and
 ``deint_pool_budget``, ``eq_quotient`` and ``model_snr_spread`` are
 scripts. ``ctl_saturate`` runs in both simulators, because its Verilator run
 takes under a second on the model that ``ctl_default`` builds, and so does
-``eq_nsym255``. Of the 24 soft-combining tests, ``ldpc_soft_l96`` and the
-four ``soft_`` tests named under `Top-level tests`_ run in both simulators,
-``ldpc_soft_model`` is a script, and the rest run in the simulator alone.
+``eq_nsym255``. Of the soft-combining tests, ``ldpc_soft_l96`` and the
+``soft_`` tests named under `Top-level tests`_ as running in Verilator in CI
+run in both simulators, ``ldpc_soft_model`` is a script, and the rest run in
+the simulator alone.
 Each covered run's points were read as ``make coverage`` reads them, and tests
 were moved one at a time, the one that saves the most CPU first, as long as
 the Verilator runs left in CI still reach every point that the whole set
