@@ -1599,6 +1599,10 @@ and ``soft_saturation_llr5`` in the simulator, each first on the payload of
 the first combine's codeword 0. A negative limit of -2^(``LLR_W``-1) in place
 of -(2^(``LLR_W``-1)-1) would not fail them, because the model decodes both
 combines the same way with it.
+``soft_off_kill_in_load`` was run in the simulator on a copy of the RTL whose
+soft buffer takes the loads of a burst with soft off as those of a store (a
+deliberate test bug, not committed), and failed on the payload of the last
+combine's first codeword.
 
 Decoder builds (``dv/top/builds/tests.txt``), with bursts at formats each
 build accepts and, for the lane builds, three posts with Z above ``LANES``
