@@ -33,6 +33,60 @@ DROP_FLAG = 1 << 5
 # Kill times around the free of a load's last column, which the testbench
 # keeps in the cycle the load ends
 KILL_WAITS = range(-3, 5)
+# What a soft load leaves in its entry: every column it reads, nothing (drop
+# bit), an entry not valid with free LLRs (kill during the load), or one of
+# the last two by the timing of a kill at the load's end
+WRITE_NONE, WRITE_ALL, WRITE_CUT, WRITE_END = range(4)
+
+
+class SoftLoad:
+    """The model's view of one group's pass through the soft buffer.
+
+    y holds the decoder input of buffer columns 0 to S - 1, which a load that
+    writes also leaves in its entry, and high and low the positions whose sum
+    saturated. checked is false for a load that a kill cuts short, whose
+    decoder input the specification leaves free.
+    """
+
+    def __init__(self, buffer, mode, entry, z, kb, x):
+        self.combine = mode == soft.COMBINE and buffer.matches(entry, z, kb, len(x))
+        self.checked = True
+        self.write = WRITE_ALL
+        self.entry = entry
+        self.high = self.low = ()
+        if self.combine:
+            before = buffer.read(entry, len(x), z, x.shape[1])
+            self.y = buffer.add(before, x)
+            self.high = np.nonzero(before + x > buffer.top)
+            self.low = np.nonzero(before + x < -buffer.top)
+        else:
+            self.y = np.asarray(x, dtype=np.int64).copy()
+        self.records = None
+
+    def settle(self, buffer, cut=None):
+        """Entry record after the load, and after it once a kill cuts it."""
+        after = copy.copy(buffer.records[self.entry])
+        self.records = (after, copy.copy(cut.records[self.entry]) if cut else after)
+
+    def lines(self, tag, lanes):
+        count, stored, z = self.y.shape
+
+        def positions(hits):
+            if not len(hits):
+                return []
+            cw, col, lane = hits
+            return [int(c) * lanes + int(w) * z + int(r) for w, c, r in zip(cw, col, lane)]
+
+        high, low = positions(self.high), positions(self.low)
+        fields = [int(self.combine), int(self.checked), self.write]
+        for record in self.records:
+            fields += [int(record.valid), Z_CODE.get(record.z, 0), record.kb, record.count,
+                       record.held]
+        out = [f"{tag} " + " ".join(str(f) for f in fields) + f" {len(high)} {len(low)}"]
+        for t in range(stored):
+            out.append(" ".join(str(int(v)) for v in self.y[:, t, :].reshape(-1)))
+        out.append(" ".join(str(p) for p in high + low))
+        return out
 
 
 def e_for_layers(z, kb, layers, rng, wrapped=False):
@@ -256,6 +310,7 @@ class Writer:
         # load end and the kill arrive, and only a store header over the entry
         # settles the model again.
         other = None
+        other_loads = [None] * len(own)
         if self.doubt is not None and mode != soft.OFF and self.doubt in entries:
             assert data
             if mode == soft.STORE:
@@ -263,15 +318,16 @@ class Writer:
             else:
                 alternative = copy.deepcopy(self.soft)
                 alternative.cut(self.doubt)
-                other = self.transmit(alternative, own, mode, sbuf, z, kb, ncw, layers, iters,
-                                      kill, kill_arg)[:3]
+                *other, other_loads = self.transmit(alternative, own, mode, sbuf, z, kb, ncw,
+                                                    layers, iters, kill, kill_arg)
+                other = tuple(other)
                 self.settle = self.doubt
                 self.doubt = None
         elif self.settle is not None and mode != soft.OFF and self.settle in entries:
             assert mode == soft.STORE, "only a store settles an entry with two outcomes"
             self.settle = None
-        words, combined, mismatch = self.transmit(self.soft, own, mode, sbuf, z, kb, ncw, layers,
-                                                  iters, kill, kill_arg)
+        words, combined, mismatch, loads = self.transmit(self.soft, own, mode, sbuf, z, kb, ncw,
+                                                         layers, iters, kill, kill_arg)
         if kill == KILL_LOAD_END and mode != soft.OFF:
             assert self.doubt is None and self.settle is None and kill_arg > 0
             self.doubt = sbuf + kill_arg - 1
@@ -279,6 +335,9 @@ class Writer:
         for gi, size in enumerate(loaded):
             self.group(size, sum(sizes[:gi]), stored, wrapped, layers, int(gi == len(sizes) - 1),
                        own[gi], z)
+            for tag, load in (("S", loads[gi]), ("A", other_loads[gi])):
+                if load is not None:
+                    self.stim += load.lines(tag, self.lanes)
         self.stim.append("T")
         self.results(seq, kb, words, combined, mismatch, other)
         if kill not in KILLS and data:
@@ -290,18 +349,26 @@ class Writer:
               + (" or other outcome" if other else ""))
 
     def transmit(self, buffer, own, mode, sbuf, z, kb, ncw, layers, iters, kill, kill_arg):
-        """Loads and decodes of one burst on a soft buffer: words and trailer flags."""
+        """Loads and decodes of one burst on a soft buffer: words, trailer flags and
+        the soft loads of its groups (None for a group that no soft load takes)."""
         buffer.header(mode, sbuf, z, ncw)
         flags = soft.BurstFlags()
         words = []
+        loads = []
         killed = kill in KILLS
         for gi, x in enumerate(own):
             entry = sbuf + gi
-            if kill in (KILL_LOAD_DURING, DROP_KILL_DURING) and gi == kill_arg and mode != soft.OFF:
+            during = kill in (KILL_LOAD_DURING, DROP_KILL_DURING) and gi == kill_arg
+            loaded = mode != soft.OFF and (during or not (killed and gi >= kill_arg))
+            loads.append(SoftLoad(buffer, mode, entry, z, kb, x) if loaded else None)
+            if during and mode != soft.OFF:
                 # The load began before the kill, so it found its entry matching or not
                 match = mode == soft.COMBINE and buffer.matches(entry, z, kb, len(x))
                 flags.add(soft.Load(x, match, mode == soft.COMBINE and not match))
                 buffer.cut(entry, kill == DROP_KILL_DURING)
+                loads[-1].checked = False
+                loads[-1].write = WRITE_NONE if kill == DROP_KILL_DURING else WRITE_CUT
+                loads[-1].settle(buffer)
             if killed and gi >= kill_arg:
                 # never decoded in full: any beat that leaves is checked against x
                 y = x
@@ -315,11 +382,21 @@ class Writer:
                 load = buffer.load(mode, entry, z, kb, x, drop)
                 flags.add(load)
                 y = load.y
+                if loads[-1] is not None:
+                    assert np.array_equal(loads[-1].y, y)
+                    cut = None
+                    if drop:
+                        loads[-1].write = WRITE_NONE
+                    elif kill == KILL_LOAD_END and gi == kill_arg - 1:
+                        loads[-1].write = WRITE_END
+                        cut = copy.deepcopy(buffer)
+                        cut.cut(entry)
+                    loads[-1].settle(buffer, cut)
             app = np.stack([soft.decoder_input(v, z, kb, self.llr_w) for v in y])
             hard, count, conv = ldpc.decode_fixed(app, z, kb, layers, iters, self.llr_w)
             for i in range(len(x)):
                 words.append((hard[i, :kb * z].reshape(kb, z), int(count[i]), bool(conv[i])))
-        return words, int(flags.combined), int(flags.mismatch)
+        return words, int(flags.combined), int(flags.mismatch), loads
 
     def write(self, folder):
         # layer counts that the run must decode, and whether 42 is among them

@@ -61,7 +61,40 @@ module tb_ldpc #(
     int layers;
     int last;
     int data_offset;
+    int soft_index;
+    int other_index;
   } group_s;
+
+  // What a soft load leaves in its entry, as the generator's model gives it
+  localparam int WRITE_NONE = 0;
+  localparam int WRITE_ALL = 1;
+  localparam int WRITE_CUT = 2;
+  localparam int WRITE_END = 3;
+
+  typedef struct packed {
+    logic valid;
+    int z_code;
+    int kb;
+    int count;
+    int held;
+  } soft_record_s;
+
+  // One group's pass through the soft buffer: whether it combines, whether
+  // its decoder input is compared, what it writes, the entry record after
+  // the load (and after a kill cut it), and where its values and saturated
+  // positions sit
+  typedef struct {
+    int group;
+    int combine;
+    int checked;
+    int write;
+    soft_record_s records[2];
+    int width;
+    int value_offset;
+    int high;
+    int low;
+    int sat_offset;
+  } soft_load_s;
 
   typedef struct {
     beat_e kind;
@@ -133,6 +166,10 @@ module tb_ldpc #(
   burst_s bursts[$];
   group_s groups[$];
   int pool_data[$];
+  soft_load_s soft_loads[$];
+  int soft_values[$];
+  int soft_sat[$];
+  int soft_expected = 0;
   item_s expected[$];
   ssn_burst_t burst_ctx[$];
   int cycle_ends[43][$];
@@ -258,12 +295,57 @@ module tb_ldpc #(
             $fscanf(fd, "%d %d %d %d %d %d", g.size, g.base, g.stored, g.wrapped, g.layers, g.last);
         g.burst = bursts.size() - 1;
         g.data_offset = pool_data.size();
+        g.soft_index = -1;
+        g.other_index = -1;
         for (int i = 0; i < g.stored * LANES; i++) begin
           code = $fscanf(fd, "%d", value);
           pool_data.push_back(value);
         end
         groups.push_back(g);
         bursts[bursts.size()-1].groups++;
+      end else if (tag == "S" || tag == "A") begin
+        soft_load_s s;
+        int value;
+        code = $fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+            s.combine,
+            s.checked,
+            s.write,
+            s.records[0].valid,
+            s.records[0].z_code,
+            s.records[0].kb,
+            s.records[0].count,
+            s.records[0].held,
+            s.records[1].valid,
+            s.records[1].z_code,
+            s.records[1].kb,
+            s.records[1].count,
+            s.records[1].held,
+            s.high,
+            s.low
+        );
+        if (code != 15 || groups.size() == 0) $fatal(1, "bad soft load line in stim.txt");
+        s.group = groups.size() - 1;
+        s.width = groups[s.group].size * lift_size(lift_e'(bursts[groups[s.group].burst].z_code));
+        s.value_offset = soft_values.size();
+        for (int i = 0; i < groups[s.group].stored * s.width; i++) begin
+          code = $fscanf(fd, "%d", value);
+          soft_values.push_back(value);
+        end
+        s.sat_offset = soft_sat.size();
+        for (int i = 0; i < s.high + s.low; i++) begin
+          code = $fscanf(fd, "%d", value);
+          soft_sat.push_back(value);
+        end
+        if (code != 1) $fatal(1, "short soft load in stim.txt");
+        if (tag == "S") begin
+          groups[s.group].soft_index = soft_loads.size();
+          soft_expected++;
+        end else begin
+          groups[s.group].other_index = soft_loads.size();
+        end
+        soft_loads.push_back(s);
       end
     end
     $fclose(fd);
@@ -766,6 +848,241 @@ module tb_ldpc #(
     end
   end
 
+  // Soft buffer against the model, value by value: the LLRs it hands to the
+  // loader for every column read, and the LLRs it writes back into its entry.
+  // Only the lanes of the group's codewords are compared, because the other
+  // lanes carry pool data that no codeword owns.
+  int soft_seen = 0;
+  int soft_next_group = 0;
+  int soft_live = -1;
+  int soft_burst_index;
+  int soft_group_index;
+  int soft_entry;
+  int soft_cols_in;
+  int soft_cols_out;
+  bit soft_busy_seen;
+  bit soft_record_due = 0;
+  int soft_sat_sign[int];
+  // Columns compared at the decoder input (store, combine), as written, and
+  // saturated values compared (high, low) at the input and as written
+  int soft_input_cols[2];
+  int soft_written_cols = 0;
+  int soft_input_sat[2];
+  int soft_written_sat[2];
+  int soft_drop_loads = 0;
+  int soft_cut_loads = 0;
+  // A kill at a load's end decides after the load whether its values and
+  // record had to be as written, so those checks wait for the outcome
+  string soft_end_errors[int][$];
+  // By burst: columns compared at the input and as written, saturated values
+  // at the input and as written (high, low), and whether the load combined
+  int soft_end_counts[int][7];
+  int soft_end_record_ok[int][2];
+
+  function automatic string soft_where(int column, int lane);
+    return $sformatf("burst %0d group %0d entry %0d column %0d lane %0d", soft_burst_index,
+                     soft_group_index, soft_entry, column, lane);
+  endfunction
+
+  task automatic soft_fail(string msg);
+    if (soft_loads[soft_live].write == WRITE_END) begin
+      soft_end_errors[soft_burst_index].push_back(msg);
+    end else begin
+      fail(msg);
+    end
+  endtask
+
+  if (SOFT_ENTRIES > 0) begin : g_soft_watch
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        soft_live = -1;
+        soft_record_due = 0;
+      end else begin
+        // Entry record one cycle after the load's end
+        if (soft_record_due) begin
+          soft_load_s s;
+          bit ok[2];
+          soft_record_due = 0;
+          s = soft_loads[soft_live];
+          for (int k = 0; k < 2; k++) begin
+            ok[k] = dut.g_soft.u_soft.valid_q[soft_entry] == s.records[k].valid;
+            if (ok[k] && s.records[k].valid) begin
+              ok[k] = int'(dut.g_soft.u_soft.rec_q[soft_entry].z) == s.records[k].z_code &&
+                  int'(dut.g_soft.u_soft.rec_q[soft_entry].kb) == s.records[k].kb &&
+                  int'(dut.g_soft.u_soft.rec_q[soft_entry].cw) == s.records[k].count &&
+                  int'(dut.g_soft.u_soft.rec_q[soft_entry].held) == s.records[k].held;
+            end
+          end
+          if (s.write == WRITE_END) begin
+            for (int k = 0; k < 2; k++) soft_end_record_ok[soft_burst_index][k] = int'(ok[k]);
+          end else begin
+            check(ok[0], $sformatf(
+                  "burst %0d group %0d entry %0d: record valid %0d held %0d, model valid %0d held %0d",
+                  soft_burst_index,
+                  soft_group_index,
+                  soft_entry,
+                  dut.g_soft.u_soft.valid_q[soft_entry],
+                  dut.g_soft.u_soft.rec_q[soft_entry].held,
+                  s.records[0].valid,
+                  s.records[0].held
+                  ));
+          end
+        end
+
+        // End of the load and its write-backs
+        if (soft_live >= 0 && soft_busy_seen && !dut.g_soft.u_soft.busy_q && !soft_record_due) begin
+          soft_load_s s;
+          s = soft_loads[soft_live];
+          check(soft_cols_in == groups[s.group].stored, $sformatf(
+                "burst %0d group %0d: %0d columns through the soft buffer, %0d stored",
+                soft_burst_index,
+                soft_group_index,
+                soft_cols_in,
+                groups[s.group].stored
+                ));
+          if (s.write != WRITE_CUT) begin
+            int want;
+            want = s.write == WRITE_NONE ? 0 : groups[s.group].stored;
+            if (soft_cols_out != want) begin
+              soft_fail($sformatf("burst %0d group %0d entry %0d: %0d columns written, model %0d",
+                                  soft_burst_index, soft_group_index, soft_entry, soft_cols_out,
+                                  want));
+            end
+            checks++;
+          end
+          if (s.write == WRITE_NONE) soft_drop_loads++;
+          if (s.write == WRITE_CUT) soft_cut_loads++;
+          soft_live = -1;
+        end
+
+        // Start of a soft load: the next group of the model's list with this
+        // burst and first codeword
+        if (dut.g_soft.u_soft.start) begin
+          int found;
+          found = -1;
+          for (int k = soft_next_group; k < groups.size() && found < 0; k++) begin
+            if (groups[k].soft_index >= 0 &&
+                bursts[groups[k].burst].seq == int'(dut.in_beat.burst.seq) &&
+                groups[k].base == int'(dut.in_beat.cw_base)) begin
+              found = k;
+            end
+          end
+          if (soft_live >= 0) fail("soft load starts before the last one ended");
+          if (found < 0) begin
+            fail($sformatf("soft load of burst seq %0d codeword %0d that the model does not expect",
+                           dut.in_beat.burst.seq, dut.in_beat.cw_base));
+            soft_live = -1;
+          end else begin
+            int pick;
+            soft_load_s s;
+            soft_next_group = found + 1;
+            soft_burst_index = groups[found].burst;
+            soft_group_index = found - bursts[soft_burst_index].first_group;
+            soft_entry = bursts[soft_burst_index].sbuf + soft_group_index;
+            soft_live = groups[found].soft_index;
+            // After a kill at a load's end, the outcome the testbench saw
+            if (groups[found].other_index >= 0) begin
+              int cause;
+              cause = other_cause[soft_burst_index];
+              pick  = load_end_outcome.exists(cause) ? load_end_outcome[cause] : 0;
+              if (pick == 0) begin
+                fail($sformatf("burst %0d loads before the outcome of burst %0d is known",
+                               soft_burst_index, cause));
+              end
+              if (pick == 2) soft_live = groups[found].other_index;
+            end
+            s = soft_loads[soft_live];
+            if (s.write == WRITE_END) begin
+              for (int k = 0; k < 7; k++) soft_end_counts[soft_burst_index][k] = 0;
+            end
+            soft_seen++;
+            soft_cols_in = 0;
+            soft_cols_out = 0;
+            soft_busy_seen = 0;
+            soft_sat_sign.delete();
+            for (int i = 0; i < s.high + s.low; i++) begin
+              soft_sat_sign[soft_sat[s.sat_offset+i]] = i < s.high ? 0 : 1;
+            end
+          end
+        end else if (soft_live >= 0) begin
+          soft_load_s s;
+          s = soft_loads[soft_live];
+          if (dut.g_soft.u_soft.busy_q) soft_busy_seen = 1;
+
+          // Decoder input, in the cycle the loader writes it
+          if (dut.g_soft.u_soft.p3_valid_q) begin
+            int col;
+            col = soft_cols_in++;
+            if (col >= groups[s.group].stored) begin
+              fail($sformatf("burst %0d group %0d: column %0d past the stored %0d",
+                             soft_burst_index, soft_group_index, col, groups[s.group].stored));
+            end else if (s.checked) begin
+              for (int r = 0; r < s.width; r++) begin
+                int want;
+                int position;
+                want = soft_values[s.value_offset+col*s.width+r];
+                if (dut.app_llr[r] !== LLR_W'(want)) begin
+                  soft_fail($sformatf("%s: decoder input %0d, model %0d", soft_where(col, r),
+                                      $signed(dut.app_llr[r]), want));
+                end
+                position = col * LANES + r;
+                if (soft_sat_sign.exists(position)) begin
+                  if (s.write == WRITE_END)
+                    soft_end_counts[soft_burst_index][2+soft_sat_sign[position]]++;
+                  else soft_input_sat[soft_sat_sign[position]]++;
+                end
+              end
+              checks++;
+              if (s.write == WRITE_END) begin
+                soft_end_counts[soft_burst_index][0]++;
+                soft_end_counts[soft_burst_index][6] = s.combine;
+              end else begin
+                soft_input_cols[s.combine]++;
+              end
+            end
+          end
+
+          // Write-back into the entry: bank, address and LLRs
+          if (dut.g_soft.u_soft.write_go) begin
+            int col;
+            col = soft_cols_out++;
+            if (s.write == WRITE_NONE) begin
+              fail($sformatf("burst %0d group %0d entry %0d: column %0d written under the drop bit",
+                             soft_burst_index, soft_group_index, soft_entry, col));
+            end else if (s.write != WRITE_CUT && col < groups[s.group].stored) begin
+              if (dut.g_soft.u_soft.bank_write != 2'(1 << (col % 2)) ||
+                  int'(dut.g_soft.u_soft.write_addr) != soft_entry * (SOFT_COLS / 2) + col / 2) begin
+                soft_fail($sformatf("burst %0d group %0d entry %0d column %0d: bank %b address %0d",
+                                    soft_burst_index, soft_group_index, soft_entry, col,
+                                    dut.g_soft.u_soft.bank_write, dut.g_soft.u_soft.write_addr));
+              end
+              for (int r = 0; r < s.width; r++) begin
+                int want;
+                int position;
+                want = soft_values[s.value_offset+col*s.width+r];
+                if (dut.g_soft.u_soft.write_data[r*LLR_W+:LLR_W] !== LLR_W'(want)) begin
+                  soft_fail($sformatf("%s: written %0d, model %0d", soft_where(col, r),
+                                      $signed(dut.g_soft.u_soft.write_data[r*LLR_W+:LLR_W]), want));
+                end
+                position = col * LANES + r;
+                if (soft_sat_sign.exists(position)) begin
+                  if (s.write == WRITE_END)
+                    soft_end_counts[soft_burst_index][4+soft_sat_sign[position]]++;
+                  else soft_written_sat[soft_sat_sign[position]]++;
+                end
+              end
+              checks++;
+              if (s.write == WRITE_END) soft_end_counts[soft_burst_index][1]++;
+              else soft_written_cols++;
+            end
+          end
+
+          if (dut.g_soft.u_soft.load_end) soft_record_due = 1;
+        end
+      end
+    end
+  end
+
   // Timed burst: first pool column of its first group arriving to its last
   // hard decision leaving
   always @(negedge clk) begin
@@ -902,6 +1219,50 @@ module tb_ldpc #(
       if (kills_at_end >= 2) begin
         check(load_end_counts[1] > 0 && load_end_counts[2] > 0, $sformatf(
               "%0d kills at a load's end hit only one side of it", kills_at_end));
+      end
+    end
+    // Soft loads: every one the model expects, and the loads cut at their end
+    // settled by the outcome the testbench saw
+    begin
+      int end_outcomes[3];
+      end_outcomes = '{0, 0, 0};
+      check(soft_seen == soft_expected, $sformatf(
+            "%0d soft loads seen, the model expects %0d", soft_seen, soft_expected));
+      foreach (soft_end_record_ok[b]) begin
+        int pick;
+        pick = load_end_outcome.exists(b) ? load_end_outcome[b] : 0;
+        end_outcomes[pick]++;
+        if (pick == 1) begin
+          check(soft_end_record_ok[b][0] != 0, $sformatf(
+                "burst %0d: entry record after the load that ended before the kill", b));
+          if (soft_end_errors.exists(b)) begin
+            for (int i = 0; i < soft_end_errors[b].size(); i++) fail(soft_end_errors[b][i]);
+          end
+          soft_input_cols[soft_end_counts[b][6]] += soft_end_counts[b][0];
+          soft_written_cols += soft_end_counts[b][1];
+          for (int k = 0; k < 2; k++) begin
+            soft_input_sat[k] += soft_end_counts[b][2+k];
+            soft_written_sat[k] += soft_end_counts[b][4+k];
+          end
+        end else if (pick == 2) begin
+          check(soft_end_record_ok[b][1] != 0, $sformatf(
+                "burst %0d: entry record after the load that the kill cut", b));
+        end else begin
+          fail($sformatf("burst %0d: kill at a soft load's end without an outcome", b));
+        end
+      end
+      $display("soft buffer: %0d loads, %0d combined and %0d store columns compared at the decoder",
+               soft_seen, soft_input_cols[1], soft_input_cols[0],
+               " input, %0d columns compared as written", soft_written_cols);
+      $display("soft buffer: saturated values compared %0d high and %0d low at the decoder input,",
+               soft_input_sat[0], soft_input_sat[1], " %0d high and %0d low as written",
+               soft_written_sat[0], soft_written_sat[1]);
+      $display("soft buffer: %0d loads under the drop bit, %0d cut by a kill, %0d kills at a load's",
+               soft_drop_loads, soft_cut_loads, end_outcomes[1] + end_outcomes[2],
+               " end (%0d compared as written, %0d as cut)", end_outcomes[1], end_outcomes[2]);
+      if (soft_expected > 0) begin
+        check(soft_input_sat[0] > 0 && soft_input_sat[1] > 0, $sformatf(
+              "saturated sums compared: %0d high, %0d low", soft_input_sat[0], soft_input_sat[1]));
       end
     end
     $display("%0d iterations timed, %0d trailers", iterations_seen, trl_seen);
