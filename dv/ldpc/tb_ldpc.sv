@@ -73,10 +73,10 @@ module tb_ldpc #(
 
   typedef struct packed {
     logic valid;
-    int z_code;
-    int kb;
-    int count;
-    int held;
+    int   z_code;
+    int   kb;
+    int   count;
+    int   held;
   } soft_record_s;
 
   // One group's pass through the soft buffer: whether it combines, whether
@@ -880,8 +880,14 @@ module tb_ldpc #(
   int soft_end_record_ok[int][2];
 
   function automatic string soft_where(int column, int lane);
-    return $sformatf("burst %0d group %0d entry %0d column %0d lane %0d", soft_burst_index,
-                     soft_group_index, soft_entry, column, lane);
+    return $sformatf(
+        "burst %0d group %0d entry %0d column %0d lane %0d",
+        soft_burst_index,
+        soft_group_index,
+        soft_entry,
+        column,
+        lane
+    );
   endfunction
 
   task automatic soft_fail(string msg);
@@ -944,9 +950,14 @@ module tb_ldpc #(
             int want;
             want = s.write == WRITE_NONE ? 0 : groups[s.group].stored;
             if (soft_cols_out != want) begin
-              soft_fail($sformatf("burst %0d group %0d entry %0d: %0d columns written, model %0d",
-                                  soft_burst_index, soft_group_index, soft_entry, soft_cols_out,
-                                  want));
+              soft_fail($sformatf(
+                        "burst %0d group %0d entry %0d: %0d columns written, model %0d",
+                        soft_burst_index,
+                        soft_group_index,
+                        soft_entry,
+                        soft_cols_out,
+                        want
+                        ));
             end
             checks++;
           end
@@ -969,8 +980,11 @@ module tb_ldpc #(
           end
           if (soft_live >= 0) fail("soft load starts before the last one ended");
           if (found < 0) begin
-            fail($sformatf("soft load of burst seq %0d codeword %0d that the model does not expect",
-                           dut.in_beat.burst.seq, dut.in_beat.cw_base));
+            fail($sformatf(
+                 "soft load of burst seq %0d codeword %0d that the model does not expect",
+                 dut.in_beat.burst.seq,
+                 dut.in_beat.cw_base
+                 ));
             soft_live = -1;
           end else begin
             int pick;
@@ -986,8 +1000,11 @@ module tb_ldpc #(
               cause = other_cause[soft_burst_index];
               pick  = load_end_outcome.exists(cause) ? load_end_outcome[cause] : 0;
               if (pick == 0) begin
-                fail($sformatf("burst %0d loads before the outcome of burst %0d is known",
-                               soft_burst_index, cause));
+                fail($sformatf(
+                     "burst %0d loads before the outcome of burst %0d is known",
+                     soft_burst_index,
+                     cause
+                     ));
               end
               if (pick == 2) soft_live = groups[found].other_index;
             end
@@ -996,8 +1013,8 @@ module tb_ldpc #(
               for (int k = 0; k < 7; k++) soft_end_counts[soft_burst_index][k] = 0;
             end
             soft_seen++;
-            soft_cols_in = 0;
-            soft_cols_out = 0;
+            soft_cols_in   = 0;
+            soft_cols_out  = 0;
             soft_busy_seen = 0;
             soft_sat_sign.delete();
             for (int i = 0; i < s.high + s.low; i++) begin
@@ -1014,16 +1031,29 @@ module tb_ldpc #(
             int col;
             col = soft_cols_in++;
             if (col >= groups[s.group].stored) begin
-              fail($sformatf("burst %0d group %0d: column %0d past the stored %0d",
-                             soft_burst_index, soft_group_index, col, groups[s.group].stored));
+              fail($sformatf(
+                   "burst %0d group %0d: column %0d past the stored %0d",
+                   soft_burst_index,
+                   soft_group_index,
+                   col,
+                   groups[s.group].stored
+                   ));
             end else if (s.checked) begin
               for (int r = 0; r < s.width; r++) begin
                 int want;
                 int position;
                 want = soft_values[s.value_offset+col*s.width+r];
                 if (dut.app_llr[r] !== LLR_W'(want)) begin
-                  soft_fail($sformatf("%s: decoder input %0d, model %0d", soft_where(col, r),
-                                      $signed(dut.app_llr[r]), want));
+                  soft_fail($sformatf(
+                            "%s: decoder input %0d, model %0d",
+                            soft_where(
+                                col, r
+                            ),
+                            $signed(
+                                dut.app_llr[r]
+                            ),
+                            want
+                            ));
                 end
                 position = col * LANES + r;
                 if (soft_sat_sign.exists(position)) begin
@@ -1047,22 +1077,41 @@ module tb_ldpc #(
             int col;
             col = soft_cols_out++;
             if (s.write == WRITE_NONE) begin
-              fail($sformatf("burst %0d group %0d entry %0d: column %0d written under the drop bit",
-                             soft_burst_index, soft_group_index, soft_entry, col));
+              fail($sformatf(
+                   "burst %0d group %0d entry %0d: column %0d written under the drop bit",
+                   soft_burst_index,
+                   soft_group_index,
+                   soft_entry,
+                   col
+                   ));
             end else if (s.write != WRITE_CUT && col < groups[s.group].stored) begin
               if (dut.g_soft.u_soft.bank_write != 2'(1 << (col % 2)) ||
                   int'(dut.g_soft.u_soft.write_addr) != soft_entry * (SOFT_COLS / 2) + col / 2) begin
-                soft_fail($sformatf("burst %0d group %0d entry %0d column %0d: bank %b address %0d",
-                                    soft_burst_index, soft_group_index, soft_entry, col,
-                                    dut.g_soft.u_soft.bank_write, dut.g_soft.u_soft.write_addr));
+                soft_fail($sformatf(
+                          "burst %0d group %0d entry %0d column %0d: bank %b address %0d",
+                          soft_burst_index,
+                          soft_group_index,
+                          soft_entry,
+                          col,
+                          dut.g_soft.u_soft.bank_write,
+                          dut.g_soft.u_soft.write_addr
+                          ));
               end
               for (int r = 0; r < s.width; r++) begin
                 int want;
                 int position;
                 want = soft_values[s.value_offset+col*s.width+r];
                 if (dut.g_soft.u_soft.write_data[r*LLR_W+:LLR_W] !== LLR_W'(want)) begin
-                  soft_fail($sformatf("%s: written %0d, model %0d", soft_where(col, r),
-                                      $signed(dut.g_soft.u_soft.write_data[r*LLR_W+:LLR_W]), want));
+                  soft_fail($sformatf(
+                            "%s: written %0d, model %0d",
+                            soft_where(
+                                col, r
+                            ),
+                            $signed(
+                                dut.g_soft.u_soft.write_data[r*LLR_W+:LLR_W]
+                            ),
+                            want
+                            ));
                 end
                 position = col * LANES + r;
                 if (soft_sat_sign.exists(position)) begin
@@ -1257,9 +1306,10 @@ module tb_ldpc #(
       $display("soft buffer: saturated values compared %0d high and %0d low at the decoder input,",
                soft_input_sat[0], soft_input_sat[1], " %0d high and %0d low as written",
                soft_written_sat[0], soft_written_sat[1]);
-      $display("soft buffer: %0d loads under the drop bit, %0d cut by a kill, %0d kills at a load's",
-               soft_drop_loads, soft_cut_loads, end_outcomes[1] + end_outcomes[2],
-               " end (%0d compared as written, %0d as cut)", end_outcomes[1], end_outcomes[2]);
+      $display(
+          "soft buffer: %0d loads under the drop bit, %0d cut by a kill, %0d kills at a load's",
+          soft_drop_loads, soft_cut_loads, end_outcomes[1] + end_outcomes[2],
+          " end (%0d compared as written, %0d as cut)", end_outcomes[1], end_outcomes[2]);
       if (soft_expected > 0) begin
         check(soft_input_sat[0] > 0 && soft_input_sat[1] > 0, $sformatf(
               "saturated sums compared: %0d high, %0d low", soft_input_sat[0], soft_input_sat[1]));
