@@ -11,7 +11,7 @@ the deinterleaver's output queue (R44), and its finding is R45. The plan for
 soft combining of retransmissions was reviewed before its RTL, and its
 findings are R46 to R48. A code review of the soft-combining RTL and its tests
 found R49 to R52, and a later look at those tests against the specification
-found R53 to R55. Each row
+found R53 to R56. Each row
 gives the failing case, its severity, what was changed, and the test or run
 that covers it. A row that no test covers says so and gives the reason.
 
@@ -733,7 +733,7 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``soft_saturation`` (CI, both simulators) and its 96-lane and 5-bit
        lines. On a copy of the RTL that wraps its sums (a deliberate test
        bug) each failed on the first combine's payload. An asymmetric
-       negative limit is not caught (Status page).
+       negative limit is not caught at the top level, and R56 catches it.
    * - R55
      - Several rules of the Interface specification's soft-combining section
        had no exact top-level test: a store that takes over part of an
@@ -748,3 +748,17 @@ that covers it. A row that no test covers says so and gives the reason.
      - ``soft_overlap``, ``soft_group_fields``, ``soft_plain_between``,
        ``soft_nodata_combine_missed`` and the ``soft_limits`` lines (CI, in
        the simulator), their Verilator lines in the long tier.
+   * - R56
+     - The decoder's testbench checked the soft buffer only through hard
+       decisions, iteration counts and flags, so wrong sums, write-backs or
+       records that left every decode of a run unchanged would pass.
+     - low
+     - The generator writes the model's decoder input, saturated positions
+       and entry record for every soft load. The testbench compares every
+       LLR at the loader's input and as written (with bank and address), the
+       column counts and the record after the load, and follows the drop,
+       cut and load-end rules. No RTL change.
+     - ``ldpc_soft_l96`` (both simulators), ``ldpc_soft_l384`` and
+       ``ldpc_soft_llr5``. On copies of the RTL with a deliberate test bug (a
+       negative limit of -2^(``LLR_W``-1), a wrapping add) each failed at
+       burst 3, column 0, on every seed.

@@ -643,7 +643,11 @@ Each line is one open item and its reason. Tests that fail today are listed in
   builds) combines so that every sum saturates and then so that sums cancel,
   and checks payload and ``iters_max``. On a copy of the RTL that wraps its
   sums (a deliberate test bug) it failed on every build. A negative limit of
-  -2^(``LLR_W``-1) in place of -(2^(``LLR_W``-1)-1) would not fail it.
+  -2^(``LLR_W``-1) in place of -(2^(``LLR_W``-1)-1) would not fail it, but
+  fails the decoder's soft tests (``ldpc_soft_l96``, ``ldpc_soft_l384``,
+  ``ldpc_soft_llr5``), which compare every LLR that the soft buffer hands to
+  the decoder or writes back, and every entry record, with the model's (5,000
+  to 10,700 saturated sums of each sign per run).
 * Further top-level soft tests cover a store whose range partly overlaps an
   earlier one (``soft_overlap``), groups of one combine matched and
   mismatched by codeword count and by Z (``soft_group_fields``), bursts with

@@ -1598,7 +1598,8 @@ sums instead of saturating them (a deliberate test bug, not committed).
 and ``soft_saturation_llr5`` in the simulator, each first on the payload of
 the first combine's codeword 0. A negative limit of -2^(``LLR_W``-1) in place
 of -(2^(``LLR_W``-1)-1) would not fail them, because the model decodes both
-combines the same way with it.
+combines the same way with it. The decoder's own soft tests catch that fault
+value by value (Decoder, section Verification).
 ``soft_off_kill_in_load`` was run in the simulator on a copy of the RTL whose
 soft buffer takes the loads of a burst with soft off as those of a store (a
 deliberate test bug, not committed), and failed on the payload of the last

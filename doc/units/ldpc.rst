@@ -664,7 +664,20 @@ bursts show every pair of flags, and the last sequence of the list tells a group
 
 Coverage cannot count the saturating arms of the soft buffer's add, so the
 generator stops unless some combined sums exceed the largest LLR in each
-direction. Seed 1 at 96 lanes has about 4,000 of each.
+direction. Seed 1 at 96 lanes has about 5,000 of each.
+
+The testbench also checks the soft buffer value by value. For every soft
+load the generator writes the model's decoder input per column (the
+saturated sum of a combine, the new LLRs of a store), the positions whose sum
+saturated and the record the load leaves. The testbench compares every LLR
+that the soft buffer hands to the loader, on the lanes of the group's
+codewords, and every bank write with its bank and address, counts the columns
+read and written, and reads the record one cycle after the load ends. A load
+under the drop bit must write nothing and leave its record, and a load cut by
+a kill must leave its entry not valid, while its values are not compared,
+because the specification leaves them free. On copies of the RTL with a
+deliberate test bug (a negative limit of -2^(``LLR_W``-1), a wrapping add)
+``ldpc_soft_l96`` and ``ldpc_soft_llr5`` failed at the first saturated sum.
 
 ``ssn_ldpc_chk`` checks the stream handshakes, the ports in reset, pool reads
 in ring order within the group, one free per column read (or one free of the
