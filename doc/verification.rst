@@ -2812,19 +2812,19 @@ each simulator it names, and a script test once per seed.
      - Scripts
      - Runs
    * - CI
-     - 161
-     - 44
-     - 106
+     - 174
+     - 46
+     - 117
      - 0
      - 11
-     - 213 in the simulator, 93 in Verilator, 12 of scripts, 318 in all
+     - 226 in the simulator, 95 in Verilator, 12 of scripts, 333 in all
    * - Long
-     - 166
+     - 177
      - 92
      - 1
-     - 73 (the ``_verilator`` lines)
+     - 84 (the ``_verilator`` lines)
      - 0
-     - 174 in the simulator, 256 in Verilator, 430 in all
+     - 174 in the simulator, 267 in Verilator, 441 in all
 
 The aim is half an hour on an idle 8-core machine. These points keep it
 there:
