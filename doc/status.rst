@@ -277,7 +277,7 @@ unit's sample stamp, and commit ``1201f42`` has the RTL of ``30f3116``.
      - 24 runs passed, both simulators
 
 The long tier as a whole (``python3 dv/run.py --tier long``) did not run on
-release 1.0's RTL (known issues).
+release 1.0's RTL. It ran in full on that of release 1.1 (below).
 
 Runs with soft combining
 ------------------------
@@ -324,6 +324,14 @@ differs from it only in the channel estimator's register file shape.
      - ``430d57c``
      - 19 of 19 tasks passed, the soft buffer's ordering proof complete in
        3 minutes 21 seconds
+   * - ``nice -n 5 python3 dv/run.py --tier long --save-durations -j 6``
+     - ``b724570`` (the RTL of release 1.1)
+     - 427 of the tier's 430 runs passed in 112 minutes (511 CPU minutes)
+       beside other jobs on the machine. The three failures are the listed
+       ones (seed 603 of ``rand_long_llr5`` in both simulators, seed 1202 of
+       ``rand_long_soft_lanes96`` in the simulator). The 11 long-tier lines
+       added after this commit (Verilator runs of new soft tests) each ran
+       once on their own branch and passed, but not in a whole pass
    * - ``nice -n 19 python3 dv/run.py --tier long --save-durations -j 3``,
        stopped after 166 minutes
      - ``635bf5a`` (the RTL of ``cb00afe``)
@@ -589,17 +597,6 @@ Each line is one open item and its reason. Tests that fail today are listed in
   1.5 dB smaller and larger LLRs, so the testbench expected it exactly. Data
   and CRC are exact. The model's count cannot follow the block's LLRs
   exactly, and the test is listed as a known failure.
-* The long tier as a whole (``python3 dv/run.py --tier long``) has not
-  finished on the RTL of release 1.1. A pass on commit ``635bf5a`` (the RTL of
-  ``cb00afe``, before the RAM shapes by footprint), run at the lowest
-  priority with three jobs on a loaded machine, was stopped after 166
-  minutes. By then 282 of its 430 runs had finished, all of them passed, and
-  the first seed of every long-tier test had run in each of its simulators.
-  The 148 runs that did not start are later seeds of 50 tests, among them
-  seed 603 of ``rand_long_llr5`` and seed 1202 of ``rand_long_soft_lanes96``,
-  which are listed failures. ``dv/durations.txt`` now holds times for 500 of
-  the tier's 705 tasks, and ``python3 dv/run.py --tier long --estimate`` puts
-  a whole pass at about 66 minutes on 8 idle cores.
 * A preamble that starts before the window but whose plateau reaches into it
   opens the window's detection run and is rejected as ``MISSED``, so a later
   preamble in the same window is not searched for.
