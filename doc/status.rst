@@ -330,8 +330,9 @@ differs from it only in the channel estimator's register file shape.
        beside other jobs on the machine. The three failures are the listed
        ones (seed 603 of ``rand_long_llr5`` in both simulators, seed 1202 of
        ``rand_long_soft_lanes96`` in the simulator). The 11 long-tier lines
-       added after this commit (Verilator runs of new soft tests) each ran
-       once on their own branch and passed, but not in a whole pass
+       added after this commit (Verilator runs of new soft and decoder
+       tests) passed in a pass of their own on commit ``0439594`` (5.5 minutes,
+       34 CPU minutes)
    * - ``nice -n 19 python3 dv/run.py --tier long --save-durations -j 3``,
        stopped after 166 minutes
      - ``635bf5a`` (the RTL of ``cb00afe``)

@@ -2877,10 +2877,12 @@ pass ran. Those ran with ``python3 dv/run.py --unmeasured --coverage
 CPU minutes. A Verilator pass of the unit tests (``--sim verilator
 --coverage --save-durations -j 2``, fresh build folder, commit ``aef86ee``)
 then measured again the unit models' builds and runs, whose times dated from
-before their ``-O1`` compile. Every task of the CI tier now has a measured time,
-and the estimate on this tree is 19.5 minutes (153 CPU minutes), against
-54.0 minutes (429 CPU minutes) before, when most of those tasks counted at a
-tenth of their time limit. The times are CPU seconds, so the load of other
+before their ``-O1`` compile. Every task of the CI tier then had a measured time,
+and the estimate was 19.5 minutes (153 CPU minutes), against 54.0 minutes
+(429 CPU minutes) before, when most of those tasks counted at a tenth of
+their time limit. The 28 tasks of the soft tests added since were timed the same way
+(``--unmeasured --coverage --save-durations -j 8``), and the estimate on
+this tree is 20.4 minutes (160 CPU minutes). The times are CPU seconds, so the load of other
 jobs adds little to them. Both passes ran at a load average of 8 to 24 on the
 8 cores, and of the 101 tasks they measured again only three builds came out
 slower (``eq_ant2``, ``eq_ant4`` and ``ctl_default``, by 8 to 18 CPU seconds).
@@ -2901,8 +2903,9 @@ removes the compiler cache (about 0.5 GB, mostly the models' precompiled
 headers) unless ``KEEP=1``, and prints the size of the build folder. Measured
 in pieces on commits ``2c8cb51`` and ``aef86ee`` and added up for a whole CI
 pass, the models took 3.3 GB, the vectors and their copies in the run folders
-0.5 GB and each mutant up to 0.2 GB before, and the build folder now ends at
-about 0.2 GB, most of it the 32 mutants' copies of the tree.
+0.5 GB and each mutant up to 0.2 GB before (a whole clean clone held 7.4 GB
+after its run). The whole ``.ci/run`` on commit ``816e7bc`` left 463 MB in
+the build folder, after removing a 640 MB compiler cache.
 
 One whole ``.ci/run`` on a clean clone with an empty ``HOME``, on commit
 ``7dfc09c`` and an 8-core machine, gave the times below. A Verilator
