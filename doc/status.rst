@@ -152,12 +152,12 @@ Measured
    * - Line and branch coverage of every unit
      - 90 %
      - lines 96.1 % (``ssn_demap``) to 100 %, branches 90.8 % (``ssn_chest``)
-       to 100 %, whole RTL 98.4 % and 97.4 %, from 93 Verilator runs, unit
+       to 100 %, whole RTL 98.4 % and 97.4 %, from 95 Verilator runs, unit
        and top level, the decoder's rotator included. ``rtl/top`` has no
        statement or branch. Every one of the 66 cover points of the test plan
-       hit in 108 top-level runs, 12 of them soft combining.
+       hit in 118 top-level runs, 12 of them soft combining.
      - ``make coverage`` after ``make test`` in the ``.ci/run`` on commit
-       ``aa1f2cc``
+       ``e59f481``
    * - Gate-level run: the 96-lane build's netlist from unknown state, one
        QPSK burst
      - payload and completion as the model, every control output known
@@ -193,11 +193,13 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 21.7 minutes on commit ``aa1f2cc``, release 1.1, on an idle machine:
-       lint 1.6, elaboration 0.1, ``make test`` 14.9 with 316 runs passed and
-       the 2 listed failures (99.6 CPU minutes), coverage 0.2, the proofs (19
-       tasks) and the mutants beside the tests, the mutants last. 23.6 minutes
-       on release 1.0's commit ``0662502`` with ``make regress`` beside it
+     - 22.1 minutes on commit ``e59f481`` on an idle machine: lint 1.8,
+       elaboration 0.2, ``make test`` 15.1 with 331 runs passed and the 2
+       listed failures (98.2 CPU minutes), coverage 0.1, the proofs (19
+       tasks) and the mutants beside the tests, the mutants last. 35.5
+       minutes on commit ``816e7bc`` beside a whole long-tier pass. 21.7
+       minutes on commit ``aa1f2cc``, and 23.6 minutes on release 1.0's
+       commit ``0662502`` with ``make regress`` beside it
      - ``.ci/run``
 
 The synthesis table per unit, the constraints and the paths that synthesis
@@ -361,6 +363,18 @@ differs from it only in the channel estimator's register file shape.
        but the three listed failures (seed 603 of ``rand_long_llr5`` in both
        simulators and seed 1202 of ``rand_long_soft_lanes96``). The pass was
        stopped to free the machine, so ``dv/durations.txt`` was not written
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``e59f481``
+     - passed in 22.1 minutes on an idle machine: lint and elaboration of all
+       11 builds, 331 runs and the 2 listed failures of ``make test``,
+       coverage 98.4 % of lines and 97.4 % of branches with all 66 bins hit,
+       19 proof tasks, and of the 32 mutants 31 killed or proved equivalent
+       and 1 waived. The build folder held 463 MB at the end, after the
+       640 MB compiler cache was removed
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``816e7bc``
+     - passed in 35.5 minutes beside the long tier's whole pass (load
+       average up to 68 on 8 cores), with the same results as above
    * - ``.ci/run`` on a clean clone with an empty ``HOME``
      - ``aa1f2cc``, release 1.1
      - passed in 21.7 minutes on an idle machine: lint and elaboration of all
@@ -579,7 +593,7 @@ Each line is one open item and its reason. Tests that fail today are listed in
   waived before, is now proved from reset by eqy in the same way, so mutant
   10 is the only waiver. Rows 12, 38 and 39 were run by ``python3
   scripts/mutants.py run --only 12 38 39`` on commit ``416c196``, and the
-  whole table by ``make mutants`` in the ``.ci/run`` on commit ``aa1f2cc``:
+  whole table by ``make mutants`` in the ``.ci/run`` on commit ``e59f481``:
   of its 32 rows 31 are killed or proved equivalent and 1 is waived.
 * Mutant 17's line moved when the rows changed, and the runner applies it to
   the nearest copy of its text, which its equivalence proof still covers. The
