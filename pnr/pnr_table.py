@@ -6,8 +6,8 @@ import re
 import sys
 from pathlib import Path
 
-SIGNOFF_KEYS = ("setup_worst_slack_wc_ps", "setup_total_negative_slack_wc_ps", "hold_worst_slack_bc_ps",
-                "unrouted_nets")
+SIGNOFF_KEYS = ("setup_worst_slack_wc_ps", "setup_total_negative_slack_wc_ps", "setup_worst_slack_bc_ps",
+                "hold_worst_slack_bc_ps", "hold_worst_slack_wc_ps", "unrouted_nets")
 STAGE_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .* Peak memory: (\d+)KB\.$")
 PATH_LINE = re.compile(r"^(\S+) \(.*?\)\s+(\S+) \(.*?\)\s+(-?[\d.]+)$")
 
@@ -106,7 +106,9 @@ def unit_row(folder, unit):
         "macros": int(metric(final, final_json, "finish__design__instance__count__macros")),
         "wns": figures["setup_worst_slack_wc_ps"],
         "tns": figures["setup_total_negative_slack_wc_ps"],
+        "setup_bc": figures["setup_worst_slack_bc_ps"],
         "hold": figures["hold_worst_slack_bc_ps"],
+        "hold_wc": figures["hold_worst_slack_wc_ps"],
         "drc": int(metric(route, route_json, "detailedroute__route__drc_errors")),
         "unrouted": int(figures["unrouted_nets"]),
         "proof": proof,
@@ -118,8 +120,12 @@ def unit_row(folder, unit):
     misses = []
     if row["wns"] < 0:
         misses.append("setup at WC")
+    if row["setup_bc"] < 0:
+        misses.append("setup at BC")
     if row["hold"] < 0:
         misses.append("hold at BC")
+    if row["hold_wc"] < 0:
+        misses.append("hold at WC")
     if row["drc"] != 0:
         misses.append("router DRC")
     if row["unrouted"] != 0:
@@ -144,8 +150,8 @@ def main():
         except (ReportError, ValueError, json.JSONDecodeError) as error:
             errors[unit] = str(error)
 
-    print(f"{'unit':<12} {'cells':>8} {'area um2':>10} {'macros':>6} {'WNS WC':>8} {'TNS WC':>10} {'hold BC':>8} "
-          f"{'DRC':>5} {'unrouted':>8} {'equal':>8} {'min':>6} {'GB':>5}  result")
+    print(f"{'unit':<12} {'cells':>8} {'area um2':>10} {'macros':>6} {'WNS WC':>8} {'TNS WC':>10} {'WNS BC':>8} "
+          f"{'hold BC':>8} {'hold WC':>8} {'DRC':>5} {'unrouted':>8} {'equal':>8} {'min':>6} {'GB':>5}  result")
     for unit in units:
         if unit in errors:
             print(f"{unit:<12} {'report error':>8}  {errors[unit]}")
@@ -153,7 +159,7 @@ def main():
         row = rows[unit]
         result = "pass" if not row["misses"] else "FAIL: " + ", ".join(row["misses"])
         print(f"{unit:<12} {row['cells']:>8} {row['area']:>10.1f} {row['macros']:>6} {row['wns']:>8.1f} "
-              f"{row['tns']:>10.1f} {row['hold']:>8.1f} {row['drc']:>5} {row['unrouted']:>8} "
+              f"{row['tns']:>10.1f} {row['setup_bc']:>8.1f} {row['hold']:>8.1f} {row['hold_wc']:>8.1f} {row['drc']:>5} {row['unrouted']:>8} "
               f"{'yes' if row['proof'] == 'proved' else 'no':>8} {row['minutes']:>6.1f} {row['peak_gb']:>5.2f}  {result}")
 
     for unit in units:

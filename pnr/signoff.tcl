@@ -6,7 +6,7 @@ proc signoff_ps {seconds} {
   return [format "%.2f" [expr {$seconds * 1e12}]]
 }
 
-# Setup at the slow corner, hold at the fast one
+# Setup and hold at both corners
 set slow [sta::find_scene WC]
 set fast [sta::find_scene BC]
 puts $signoff_file "setup_worst_slack_wc_ps [signoff_ps [sta::worst_slack_scene $slow max]]"
@@ -32,7 +32,7 @@ close $signoff_file
 # Worst paths of each group, for the designers
 set paths_file $::env(REPORTS_DIR)/6_signoff_paths.rpt
 file delete $paths_file
-foreach {scene delay title} {WC max "Setup at WC" BC min "Hold at BC"} {
+foreach {scene delay title} {WC max "Setup at WC" BC max "Setup at BC" BC min "Hold at BC" WC min "Hold at WC"} {
   set heading [open $paths_file a]
   puts $heading "== $title"
   close $heading
