@@ -175,8 +175,17 @@ mark, or the previous slot number plus one when nothing was written. When
 and reports a missing mark (``CNT_SLOT``, ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``).
 That slot takes the previous slot number plus one, and a value written to
 ``SLOT_NEXT`` is kept for the next mark.
-A mark that arrives before ``SLOT_LEN`` samples is reported the same way and is
-obeyed. No test runs long enough for ``SAMPLE_COUNT`` to wrap.
+A later mark that arrives before ``SLOT_LEN`` samples is reported the same way
+and is obeyed.
+
+After reset the first set is sample 0 of slot 0 unless it carries a mark, and
+the reset value of ``SLOT_NEXT`` counts as written, so a first mark with
+nothing written starts slot 0. The first mark after reset only aligns the
+slots and is never reported, even when it comes before ``SLOT_LEN`` samples. A
+missing mark is reported also before it. A skew event or a slot-mark fault is
+seen in ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and its counter from the fourth
+cycle after the port cycle of the set. No test runs long enough for
+``SAMPLE_COUNT`` to wrap.
 
 Each antenna's DC offset is removed by a first-order average,
 ``dc <- dc + (x - dc) / 4096`` per sample, starting from zero at reset.
@@ -280,15 +289,17 @@ Burst timing and detection
 The window of a descriptor is the ``win`` samples that start with the first
 sample of slot ``slot``. When the block takes a descriptor whose window start
 has already passed, the burst completes with status ``LATE`` without looking
-at any sample. Slot numbers wrap at 16 bits: slot ``a`` counts as at or after
-slot ``b`` when ``(a - b) mod 65536 < 32768``, so a window can be posted at most
-32,767 slots ahead. A burst is also ``LATE`` when the slot numbering jumps past
-its slot while it waits. No test posts a window near that limit (the farthest is
-about 2,000 slots ahead) or lets the numbering jump past a waiting window.
-Otherwise the window opens at its first sample and the block binds the
-coefficient set (see `Coefficients`_), then searches for a preamble
-whose first sample (the first sample of its cyclic prefix) lies inside the
-window. A preamble whose first sample is the window's last sample is found.
+at any sample. The window start has passed when a sample of its slot or of a
+later slot has arrived. Slot numbers wrap at 16 bits: slot ``a`` counts as at
+or after slot ``b`` when ``(a - b) mod 65536 < 32768``, so a window can be
+posted at most 32,768 slots ahead. A burst is also ``LATE`` when the slot
+numbering jumps past its slot while it waits. No test posts a window near that
+limit (the farthest is about 2,000 slots ahead) or lets the numbering jump past
+a waiting window. Otherwise the window opens in the fifth cycle after the port
+cycle of its first sample, and the block binds the coefficient set (see
+`Coefficients`_), then searches for a preamble whose first sample (the first
+sample of its cyclic prefix) lies inside the window. A preamble whose first
+sample is the window's last sample is found.
 When none is found the burst completes with status ``MISSED``.
 
 Detection uses the delayed autocorrelation of the preamble's two identical
@@ -380,6 +391,10 @@ leads the strongest by up to about 40 samples. That reach comes from a
 floating-point study of the coarse start and is not measured by a test, whose
 paths lie at most 31 samples apart.
 
+Detection assumes no interference that repeats every ``N/2`` samples, such as
+a carrier on one bin or a DC step. A burst with such interference may be
+placed late or missed.
+
 A path at delay ``D`` after the earliest one appears in the FFT window at a
 delay of ``BACKOFF + D - e``, with ``e`` the timing error (positive when
 late). The recommended ``BACKOFF`` is the reset value 8, which covers the
@@ -395,8 +410,8 @@ written. The block knows that sample from its own timing estimate, so
 ``t_done`` can differ from the true figure by the timing error, within two
 samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
 that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
-``ABORTED`` in the queue) it counts from that decision, as `Completions`_
-gives exactly.
+``ABORTED`` in the queue, or killed before its preamble decision) it counts
+from that decision, as `Completions`_ gives exactly.
 
 Three targets apply, and their measured figures are on the Status page. At Z = 384, 256-QAM and 10 iterations the completion record must be
 written within 12,000 cycles of the cycle in which the burst's last sample is
@@ -428,7 +443,8 @@ for it. The controller sees that set three cycles later. For a burst without
 data sync reports the index of the newest set it has seen, which has already
 arrived, so the count starts in the cycle after that report, or in the cycle
 after the previous burst's start is seen if that is later. A record written
-before its start is seen (a burst killed early) has ``t_done`` 0.
+before its start is seen (a burst with data killed before its last sample)
+has ``t_done`` 0.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -458,10 +474,11 @@ before its start is seen (a burst killed early) has ``t_done`` 0.
      - Largest iteration count of the burst's codewords, 0 without data
    * - ``crc_pass``
      - ``CPL2[11:0]``
-     - Codewords whose CRC matched
+     - Codewords delivered whole whose CRC matched
    * - ``cw_done``
      - ``CPL2[23:12]``
-     - Codewords delivered on the payload stream
+     - Codewords delivered whole on the payload stream. A packet cut by a
+       kill counts in neither field.
    * - ``snr_db``
      - ``CPL3[15:0]``
      - Signed, in 1/16 dB (see `Measurements`_)
@@ -554,8 +571,9 @@ use from lane 0 up. The packet is sent whether or not its CRC matches.
      - The packet was cut short by an abort or a timeout
 
 When a burst is aborted or times out while one of its packets is being sent,
-that packet ends at its next beat with ``tlast`` and ``aborted`` high, and no
-later packet of the burst is sent.
+the first beat presented from the third cycle after the abort is accepted or
+the timeout fires ends the packet with ``tlast`` and ``aborted`` high. A beat
+already presented is sent unchanged. No later packet of the burst is sent.
 
 AXI4-Lite
 ---------
@@ -566,17 +584,20 @@ Every ready comes from a flop. In the cycle after the slave sees both
 cycle after it sees ``arvalid`` high with no read data waiting, it raises
 ``arready`` for one cycle and accepts the read. A request is therefore
 accepted in its second cycle at the earliest. The slave takes one write and
-one read at a time. A write and a read offered in the same cycle are accepted
-in the same cycle, and the read returns the state before the write. Read data
-and every write response except a post's are returned in the cycle after
-acceptance and held until taken. A write takes effect in its accepting cycle.
+one read at a time. A write stays outstanding, and read data waiting, up to
+and including the cycle in which its response is taken. A write and a read
+offered in the same cycle are accepted in the same cycle, and the read returns
+the state before the write. Read data and every write response except a
+post's are returned in the cycle after acceptance and held until taken. A write
+takes effect in its accepting cycle.
 
 A write whose ``wstrb`` is not ``4'b1111``, a write to a read-only register, and
 a read or write of an address that is not in the map, are answered ``SLVERR``,
-change nothing else, and set ``ERROR.ACCESS``. An address that is not a
-multiple of 4 is not in the map. Reads of write-only registers, the window
-included, return 0 with ``OKAY``. Bits outside the listed fields of a register
-read as 0 and ignore writes.
+change nothing else, and set ``ERROR.ACCESS``. A write to ``DESC_POST`` whose
+``wstrb`` is not ``4'b1111`` is no post and is answered in the cycle after
+acceptance. An address that is not a multiple of 4 is not in the map. Reads of
+write-only registers, the window included, return 0 with ``OKAY``. Bits outside
+the listed fields of a register read as 0 and ignore writes.
 
 Register map
 ------------
@@ -772,11 +793,13 @@ bit and the set's lookahead L (0 to 3).
 
 A load writes the 976 words of the window while ``COEF_BANK`` names the target
 bank. Every accepted window write clears that bank's valid bit and reaches the
-estimator one cycle later. A window write to a bank that a burst has bound is
-refused with ``SLVERR`` and ``ERROR.COEF_BOUND``, and changes neither the bank
-nor its valid bit. Writing ``COEF_COMMIT`` marks the named bank valid with the
-given set number and lookahead, and clears the valid bit of the other bank if
-it holds the same set number. Bursts that have bound the other bank keep using
+estimator one cycle later. It clears only the valid bit, so set and lookahead
+in ``COEF_STATUS`` keep the values of the last commit. A window write to a
+bank that a burst has bound is refused with ``SLVERR`` and
+``ERROR.COEF_BOUND``, and changes neither the bank nor its valid bit. Writing
+``COEF_COMMIT`` marks the named bank valid with the given set number and
+lookahead, and clears the valid bit of the other bank if it holds the same set
+number. Bursts that have bound the other bank keep using
 it. A commit into a bound bank is refused with ``SLVERR`` and
 ``ERROR.COEF_COMMIT``. A bank is bound while at least one burst holds it. Each
 window opening that binds it adds one holder and each release by the

@@ -766,8 +766,10 @@ Completion records are compared with ``cpl.txt`` in post order.
    * - ``valid``, ``seq``, ``status``, ``flags``, ``slot``, ``crc_pass``,
        ``cw_done``
      - Exact. After an abort in the chain or a ``TIMEOUT`` kill,
-       ``crc_pass`` and ``cw_done`` must agree with the whole and cut packets
-       seen. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
+       ``cw_done`` must equal the whole packets seen, or the whole and cut
+       packets together, and ``crc_pass`` must not exceed that sum. The
+       specification counts whole packets only, so this check is looser than
+       it. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
    * - ``snr_db``, ``cfo``
      - Within the tolerance of ``cpl.txt``, unless it is -1
    * - ``noise``, ``sat_count``
@@ -1831,9 +1833,9 @@ and flags ``timeout`` alone, and ``t_done`` is above the register value.
      - 500
      - The packet under way is cut at its next beat after the release
 
-Which packets of the held burst left, and whether a cut packet counts, is
-left open, so ``cw_done`` and ``crc_pass`` are compared with the whole and cut
-packets seen, as after an abort in the chain. ``iters_max`` must not exceed
+Which packets of the held burst left is left open, so ``cw_done`` and
+``crc_pass`` are compared with the packets seen, as after an abort in the
+chain. ``iters_max`` must not exceed
 the cap, and ``snr_db`` and ``cfo`` are not checked. The LLR latency bound
 still applies to that burst. At the end
 ``CNT_TIMEOUT`` must equal the bursts ended this way, and

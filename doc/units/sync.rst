@@ -81,7 +81,7 @@ the sample that arrived in the cycle of the take. Then:
   arrived, the one arriving in the cycle of the take included. Slot numbers
   wrap at 16 bits, so "later" is taken modulo 2^16: slot ``a`` is at or after
   slot ``b`` when ``(a - b) mod 2^16 < 2^15``. A window can therefore be posted
-  at most 32,767 slots ahead.
+  at most 32,768 slots ahead.
 * Otherwise the descriptor waits. The window opens with the sample whose slot
   is ``desc.slot`` and whose position is 0. If a sample of that slot at another
   position, or of a later slot, arrives first (the slot numbering jumped), the
