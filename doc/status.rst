@@ -179,16 +179,15 @@ Measured
        misses in ``ssn_chest`` (-36 ps) and ``ssn_eq`` (-88 ps)
      - ``make synth``, ``make synth SYNTH_EFFORT=high``,
        ``make synth-units``
-   * - Layout of every unit at the 96-lane build: setup at WC, hold at BC,
-       router DRC, unrouted nets, routed netlist equal to the RTL
-     - 0 ps or more, 0 ps or more, none, none, proved (specification)
-     - met by all eleven units on the RTL of release 1.1: five on commit
-       ``7759fa6``, and the six others whose RAM mapping changed (the
-       decoder with its soft buffer among them) on commit ``4bc9737``, whose
-       RTL of those units is the same. Setup slack at WC 110.7 ps
-       (``ssn_fft``) to 396.2 ps, at BC 426.3 ps or more, hold at BC 0.3 ps
-       (``ssn_fft``) to 11.6 ps, at WC 10.3 ps or more, every proof
-       complete (per unit in the README and on the Synthesis page)
+   * - Layout of every unit at the 96-lane build: setup and hold slack at
+       WC and at BC, router DRC, unrouted nets, routed netlist equal to the
+       RTL
+     - 0 ps or more at each of the four, none, none, proved (specification)
+     - met by all eleven units in one run on commit ``761368f``, whose RTL
+       is that of release 1.1. Setup slack at WC 110.7 ps (``ssn_fft``) to
+       396.2 ps, at BC 426.3 ps (``ssn_ctl``) or more, hold at BC 0.3 ps
+       (``ssn_fft``) to 11.6 ps, at WC 10.3 ps (``ssn_fft``) or more, every
+       proof complete (per unit in the README and on the Synthesis page)
      - ``make pnr``
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on

@@ -1193,7 +1193,11 @@ also fails when any unit misses one of these criteria:
      - The router's own count after its last iteration
    * - No negative setup slack at the slow corner (WC)
      - ``pnr/signoff.tcl``, on the extracted parasitics of the final layout
+   * - No negative setup slack at the fast corner (BC)
+     - The same
    * - No negative hold slack at the fast corner (BC)
+     - The same
+   * - No negative hold slack at the slow corner (WC)
      - The same
    * - Routed netlist equal to the RTL
      - The equivalence check, where only a completed proof counts
@@ -1223,9 +1227,9 @@ buffers to the reset tree.
      - Why
    * - ``CORNERS``
      - ``WC BC``
-     - Setup is judged at the slow corner (0.63 V, 100 C) and hold at the fast
-       one (0.77 V, 25 C). The macros have one Liberty file, which both
-       corners read.
+     - Setup and hold are judged at both the slow corner (0.63 V, 100 C) and
+       the fast one (0.77 V, 25 C). The macros have one Liberty file, which
+       both corners read.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 45 %, 0.60
      - One floorplan rule for all units, with room for the repair and hold
@@ -1254,50 +1258,21 @@ of their source, as the equivalence check compares by stored values.
 Results
 ~~~~~~~
 
-The rows of six of the seven units whose RAM mapping changed with the shape
-rule (RAM macros, above) are from one call of ``make pnr PNR_UNITS="ssn_ldpc
-ssn_chest ssn_sync ssn_fft ssn_deint ssn_pilot ssn_ingress" PNR_JOBS=2
-PNR_CORES=2`` on commit ``4bc9737``, which took 76 min, and whose RTL of
-those six units is that of the final tree. The chest's row is from the final
-tree (below). ``ssn_ldpc`` was
-laid out with its soft buffer: ``PNR_TAKES_ssn_ldpc`` passes only ``LANES``
-and ``LLR_W``, so ``SOFT_ENTRIES`` is the decoder's default, 8, the same as
-``ssn_top``'s. The rows of ``ssn_ctl`` and ``ssn_eq``, whose RTL changed
-with soft combining and the exact noise quotient, are from ``make pnr
-PNR_UNITS="ssn_ctl ssn_eq" PNR_JOBS=2 PNR_CORES=2`` on the final tree, commit
-``7759fa6``, with setup at BC 426.3 and 887.5 ps and hold at WC 47.8 and
-33.9 ps. The rows of ``ssn_out`` and ``ssn_demap``, whose package changed
-with the descriptor's soft fields, are from ``make pnr PNR_UNITS="ssn_out
-ssn_demap" PNR_JOBS=2 PNR_CORES=2`` on the same commit, with setup at BC
-882.1 and 870.1 ps and hold at WC 25.7 and 37.3 ps. Every unit's row is
-therefore from the RTL of the final tree.
-
-Every unit met all five criteria in the run of its row. The seven relaid
-units also have no negative slack at the other two checks: setup at BC is
-432.5 ps or more (``ssn_ingress``) and hold at WC 10.3 ps or more
-(``ssn_fft``).
-
-The chest did not route with the register files of 128 x 64 that the shape
-rule first gave it. In the run above the router left 5,460 violations, and
-extraction refused the layout for its shorts, so the flow gave no sign-off
-figures and the proof did not run. Nearly all the violations were M4 spacing
-at the pin edges of its 72 register files of 128 x 64, which have all 210
-pins on one side. Two more attempts, each ``make pnr PNR_UNITS=ssn_chest
-PNR_CORES=2`` of 48 min, gave the chest's macros a wider halo, 4 um on commit
-``44e65fc`` and 8 um on the same tree otherwise (a copy outside the
-repository). They also failed in routing, with 6,219 and 4,342 violations, so
-the halo was taken back out. The two-port wrapper now leaves that shape out
-(RAM macros, above), and the chest keeps its 192 register files of 32 x 46.
-Its row is from ``make pnr PNR_UNITS=ssn_chest PNR_CORES=3`` on commit
-``7759fa6``, the final tree, with every criterion met: setup at BC is
-706.3 ps and hold at WC 45.8 ps.
+Every row is from one call of ``make pnr PNR_JOBS=4 PNR_CORES=2`` on commit
+``761368f``, whose RTL is that of release 1.1, which took 12 min on an
+8-core machine with nothing else running. ``ssn_ldpc`` was laid out with its
+soft buffer: ``PNR_TAKES_ssn_ldpc`` passes only ``LANES`` and ``LLR_W``, so
+``SOFT_ENTRIES`` is the decoder's default, 8, the same as ``ssn_top``'s.
+Every unit met all seven criteria, and no unit has a failing path at any of
+the four checks.
 
 Cells are the standard cells of the final layout without fillers (tap and tie
 cells included), and the area is that of these cells and the macros. Slacks
-are in ps, from the extracted parasitics of the routed layout. Layout time is
-the sum of the flow's stage times on 2 cores of a machine that ran other jobs
-beside it, and memory is the largest of its stages. The equivalence column
-gives the wall time of the proof.
+are in ps, from the extracted parasitics of the routed layout, rounded from
+the sign-off report's two decimals. Layout time is the sum of the flow's
+stage times on 2 cores, with four units side by side, and memory is the
+largest of its stages. The equivalence column gives the wall time of the
+proof.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1283,9 @@ gives the wall time of the proof.
      - Macros
      - Setup WNS at WC
      - Setup TNS at WC
+     - Setup WNS at BC
      - Hold at BC
+     - Hold at WC
      - DRC
      - Unrouted
      - Equal to RTL
@@ -1320,11 +1297,13 @@ gives the wall time of the proof.
      - 9
      - 257.9
      - 0
+     - 882.1
      - 10.7
+     - 25.7
      - 0
      - 0
-     - proved (44 s)
-     - 0.8
+     - proved (25 s)
+     - 0.5
      - 0.43
    * - ``ssn_demap``
      - 48,649
@@ -1332,11 +1311,13 @@ gives the wall time of the proof.
      - 0
      - 170.1
      - 0
+     - 870.1
      - 10.4
+     - 37.3
      - 0
      - 0
-     - proved (48 s)
-     - 1.7
+     - proved (35 s)
+     - 1.1
      - 0.77
    * - ``ssn_ingress``
      - 31,987
@@ -1344,47 +1325,55 @@ gives the wall time of the proof.
      - 2
      - 154.2
      - 0
+     - 432.5
      - 2.2
+     - 33.3
      - 0
      - 0
-     - proved (70 s)
-     - 4.8
-     - 0.57
+     - proved (11 s)
+     - 0.6
+     - 0.58
    * - ``ssn_ctl``
      - 36,058
      - 4,962
      - 0
      - 163.2
      - 0
+     - 426.3
      - 11.6
+     - 47.8
      - 0
      - 0
-     - proved (56 s)
-     - 5.6
-     - 0.64
+     - proved (9 s)
+     - 0.9
+     - 0.65
    * - ``ssn_pilot``
      - 68,785
      - 12,749
      - 10
      - 141.1
      - 0
+     - 876.5
      - 5.2
+     - 37.8
      - 0
      - 0
-     - proved (458 s)
-     - 10.5
-     - 1.03
+     - proved (60 s)
+     - 1.5
+     - 1.04
    * - ``ssn_eq``
      - 96,139
      - 13,266
      - 0
      - 147.6
      - 0
+     - 887.5
      - 5.3
+     - 33.9
      - 0
      - 0
-     - proved (152 s)
-     - 6.8
+     - proved (51 s)
+     - 1.8
      - 1.36
    * - ``ssn_fft``
      - 114,980
@@ -1392,23 +1381,27 @@ gives the wall time of the proof.
      - 40
      - 110.7
      - 0
+     - 710.2
      - 0.3
+     - 10.3
      - 0
      - 0
-     - proved (208 s)
-     - 6.5
-     - 1.67
+     - proved (37 s)
+     - 3.2
+     - 1.68
    * - ``ssn_deint``
      - 89,814
      - 15,989
      - 17
      - 172.7
      - 0
+     - 770.1
      - 11.3
+     - 46.3
      - 0
      - 0
-     - proved (212 s)
-     - 5.3
+     - proved (40 s)
+     - 2.2
      - 1.39
    * - ``ssn_sync``
      - 125,195
@@ -1416,39 +1409,46 @@ gives the wall time of the proof.
      - 2
      - 157.2
      - 0
+     - 728.8
      - 5.2
+     - 36.0
      - 0
      - 0
-     - proved (72 s)
-     - 9.2
-     - 1.73
+     - proved (60 s)
+     - 2.5
+     - 1.74
    * - ``ssn_chest``
      - 337,984
      - 63,334
      - 192
-     - 116.5
+     - 116.6
      - 0
+     - 706.3
      - 11.5
+     - 45.8
      - 0
      - 0
-     - proved (about 360 s)
-     - 27.4
-     - 4.82
+     - proved (193 s)
+     - 7.9
+     - 4.81
    * - ``ssn_ldpc``
      - 176,594
      - 50,323
      - 112
      - 396.2
      - 0
+     - 825.6
      - 7.8
+     - 31.5
      - 0
      - 0
-     - proved (232 s)
-     - 23.6
+     - proved (51 s)
+     - 4.9
      - 2.85
 
-The latest setup path of each unit is listed below, for the margin it leaves.
-The FFT's output slice is now the thinnest of the routed units.
+The latest setup path of each unit at WC, from the sign-off path report of
+the same run, is listed below for the margin it leaves. The FFT's output
+slice is the thinnest of the routed units.
 
 .. list-table::
    :header-rows: 1
@@ -1459,7 +1459,7 @@ The FFT's output slice is now the thinnest of the routed units.
    * - ``ssn_chest``
      - ``g_ant[0].u_ant.carrier0_q`` to the first stage of a frequency
        filter product, ``g_freq_mul[1].g_part[0].u_mul.lo_q``
-     - 116.5
+     - 116.6
    * - ``ssn_fft``
      - ``fft_pilot_ready_i`` to ``u_merge.u_out.main_q``, the output slice
      - 110.7
