@@ -145,7 +145,8 @@ Ports
    * - ``m_axis_tuser_o``
      - out
      - 40
-     - Packet status, constant over a packet (see `Payload stream`_)
+     - Packet status, constant over a packet but for ``aborted`` (see
+       `Payload stream`_)
    * - ``irq_o``
      - out
      - 1
@@ -176,16 +177,17 @@ and reports a missing mark (``CNT_SLOT``, ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``).
 That slot takes the previous slot number plus one, and a value written to
 ``SLOT_NEXT`` is kept for the next mark.
 A later mark that arrives before ``SLOT_LEN`` samples is reported the same way
-and is obeyed.
+and is obeyed. A skew event shows in ``ERROR.SKEW``, ``IRQ_STATUS.INPUT`` and
+``CNT_SKEW``, and a slot-mark fault in ``ERROR.SLOT``, ``IRQ_STATUS.INPUT``
+and ``CNT_SLOT``, from the fourth cycle after the port cycle of the set, and
+so does ``irq_o`` when ``INPUT`` is enabled.
 
 After reset the first set is sample 0 of slot 0 unless it carries a mark, and
 the reset value of ``SLOT_NEXT`` counts as written, so a first mark with
 nothing written starts slot 0. The first mark after reset only aligns the
-slots and is never reported, even when it comes before ``SLOT_LEN`` samples. A
-missing mark is reported also before it. A skew event or a slot-mark fault is
-seen in ``ERROR``, ``IRQ_STATUS``, ``irq_o`` and its counter from the fourth
-cycle after the port cycle of the set. No test runs long enough for
-``SAMPLE_COUNT`` to wrap.
+slots and is never reported, even when it comes before ``SLOT_LEN`` samples.
+Missing marks are reported before the first mark too. No test runs long
+enough for ``SAMPLE_COUNT`` to wrap.
 
 Each antenna's DC offset is removed by a first-order average,
 ``dc <- dc + (x - dc) / 4096`` per sample, starting from zero at reset.
@@ -392,7 +394,8 @@ floating-point study of the coarse start and is not measured by a test, whose
 paths lie at most 31 samples apart.
 
 Detection assumes no interference that repeats every ``N/2`` samples, such as
-a carrier on one bin or a DC step. A burst with such interference may be
+a carrier on any bin or a DC step, beyond a DC residual 31 dB below the burst,
+which the tests apply. A burst with stronger interference of that kind may be
 placed late or missed.
 
 A path at delay ``D`` after the earliest one appears in the FFT window at a
@@ -411,7 +414,7 @@ written. The block knows that sample from its own timing estimate, so
 samples (38 cycles) wherever the ±2-sample bound above holds. For a burst
 that completes without data (``LATE``, ``MISSED``, ``COEF_MISSING``,
 ``ABORTED`` in the queue, or killed before its preamble decision) it counts
-from that decision, as `Completions`_ gives exactly.
+from sync's report of the burst, as `Completions`_ gives exactly.
 
 Three targets apply, and their measured figures are on the Status page. At Z = 384, 256-QAM and 10 iterations the completion record must be
 written within 12,000 cycles of the cycle in which the burst's last sample is
@@ -584,8 +587,8 @@ Every ready comes from a flop. In the cycle after the slave sees both
 cycle after it sees ``arvalid`` high with no read data waiting, it raises
 ``arready`` for one cycle and accepts the read. A request is therefore
 accepted in its second cycle at the earliest. The slave takes one write and
-one read at a time. A write stays outstanding, and read data waiting, up to
-and including the cycle in which its response is taken. A write and a read
+one read at a time. A write is outstanding, and read data is waiting, up to
+and including the cycle in which the response is taken. A write and a read
 offered in the same cycle are accepted in the same cycle, and the read returns
 the state before the write. Read data and every write response except a
 post's are returned in the cycle after acceptance and held until taken. A write
@@ -594,7 +597,7 @@ takes effect in its accepting cycle.
 A write whose ``wstrb`` is not ``4'b1111``, a write to a read-only register, and
 a read or write of an address that is not in the map, are answered ``SLVERR``,
 change nothing else, and set ``ERROR.ACCESS``. A write to ``DESC_POST`` whose
-``wstrb`` is not ``4'b1111`` is no post and is answered in the cycle after
+``wstrb`` is not ``4'b1111`` is not a post and is answered in the cycle after
 acceptance. An address that is not a multiple of 4 is not in the map. Reads of
 write-only registers, the window included, return 0 with ``OKAY``. Bits outside
 the listed fields of a register read as 0 and ignore writes.
@@ -792,18 +795,17 @@ There are two banks. Each holds one set, identified by a set number, a valid
 bit and the set's lookahead L (0 to 3).
 
 A load writes the 976 words of the window while ``COEF_BANK`` names the target
-bank. Every accepted window write clears that bank's valid bit and reaches the
-estimator one cycle later. It clears only the valid bit, so set and lookahead
-in ``COEF_STATUS`` keep the values of the last commit. A window write to a
-bank that a burst has bound is refused with ``SLVERR`` and
+bank. Every accepted window write clears that bank's valid bit and nothing
+else, so ``COEF_STATUS`` keeps the set and lookahead of the bank's last commit
+(0 after reset). The write reaches the estimator one cycle later. A window
+write to a bank that a burst has bound is refused with ``SLVERR`` and
 ``ERROR.COEF_BOUND``, and changes neither the bank nor its valid bit. Writing
 ``COEF_COMMIT`` marks the named bank valid with the given set number and
 lookahead, and clears the valid bit of the other bank if it holds the same set
-number. Bursts that have bound the other bank keep using
-it. A commit into a bound bank is refused with ``SLVERR`` and
-``ERROR.COEF_COMMIT``. A bank is bound while at least one burst holds it. Each
-window opening that binds it adds one holder and each release by the
-estimator removes one.
+number. Bursts that have bound the other bank keep using it. A commit into a
+bound bank is refused with ``SLVERR`` and ``ERROR.COEF_COMMIT``. A bank is
+bound while at least one burst holds it. Each window opening that binds it adds
+one holder and each release by the estimator removes one.
 
 When a burst's window opens it binds the valid bank that holds its set. It
 keeps that bank until its channel estimation is finished, so a load posted
