@@ -766,10 +766,8 @@ Completion records are compared with ``cpl.txt`` in post order.
    * - ``valid``, ``seq``, ``status``, ``flags``, ``slot``, ``crc_pass``,
        ``cw_done``
      - Exact. After an abort in the chain or a ``TIMEOUT`` kill,
-       ``cw_done`` must equal the whole packets seen, or the whole and cut
-       packets together, and ``crc_pass`` must not exceed that sum. The
-       specification counts whole packets only, so this check is looser than
-       it. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
+       ``cw_done`` must equal the packets seen whole and ``crc_pass`` those of
+       them with ``crc_ok``. ``snr_db`` and ``cfo`` are not checked after a ``TIMEOUT`` kill.
    * - ``snr_db``, ``cfo``
      - Within the tolerance of ``cpl.txt``, unless it is -1
    * - ``noise``, ``sat_count``
@@ -790,17 +788,17 @@ Completion records are compared with ``cpl.txt`` in post order.
    * - Packets of the burst
      - All received before its record is read
 
-Posts are answered ``OKAY`` and ``QUEUE.LAST_SEQ`` must show the new number.
-At the end of a test ``CNT_OVERRUN`` is 0 (at least 1 after a held burst),
-``CNT_COMPLETED`` equals the
-records read since the last reset, ``QUEUE`` shows nothing queued,
-outstanding or waiting, ``CPL0.VALID`` is 0, ``ERROR`` bits 0 to 7 are clear,
-every burst not dropped by a reset has completed, and the EVM monitor has
-compared every burst that ``evm.txt`` asks for. ``ERROR.SLOT`` is not
-checked, because the first mark after reset comes before ``SLOT_LEN`` samples
-in every scenario. ``top_ctl_regs`` checks the slot faults where they are
-known exactly. In a test without a reset ``CNT_LATE`` and ``CNT_DROP``
-must equal the expected ``LATE`` and ``DROP`` records, and
+Posts are answered ``OKAY`` and ``QUEUE.LAST_SEQ`` must show the new number. At
+the end of a test ``CNT_OVERRUN`` is 0 (at least 1 after a held burst),
+``CNT_COMPLETED`` equals the records read since the last reset, ``QUEUE`` shows
+nothing queued, outstanding or waiting, ``CPL0.VALID`` is 0, ``ERROR`` bits 0
+to 7 are clear, every burst not dropped by a reset has completed, and the EVM
+monitor has compared every burst that ``evm.txt`` asks for. ``ERROR.SLOT`` is
+not checked, because in many scenarios the first mark comes more than
+``SLOT_LEN`` samples after the first set (sample 200 at a slot length of 128),
+so a missing mark is reported before it. ``top_ctl_regs`` checks the slot
+faults where they are known exactly. In a test without a reset ``CNT_LATE`` and
+``CNT_DROP`` must equal the expected ``LATE`` and ``DROP`` records, and
 ``IRQ_STATUS.DROP`` must be set exactly when there was one.
 
 The EVM monitor counts the equalized carriers of every burst and checks their
@@ -1833,7 +1831,7 @@ and flags ``timeout`` alone, and ``t_done`` is above the register value.
      - 500
      - The packet under way is cut at its next beat after the release
 
-Which packets of the held burst left is left open, so ``cw_done`` and
+Which packets of the held burst leave is not fixed, so ``cw_done`` and
 ``crc_pass`` are compared with the packets seen, as after an abort in the
 chain. ``iters_max`` must not exceed
 the cap, and ``snr_db`` and ``cfo`` are not checked. The LLR latency bound

@@ -974,11 +974,12 @@ package ssn_top_tb_pkg;
       if (killed(eb)) begin
         for (int i = packets.size() - 1; i >= 0; i--)
           if (packets[i].model_seq == eb.model_seq) packets.delete(i);
-        eb.crc_pass = crc_pass <= eb.sent_whole + eb.sent_cut ? crc_pass : -1;
-        eb.cw_done = cw_done == eb.sent_whole || cw_done == eb.sent_whole + eb.sent_cut ? cw_done : -1;
-        check(eb.crc_pass >= 0 && eb.cw_done >= 0,
-              $sformatf("burst %0d killed in the chain: crc %0d/%0d with %0d whole and %0d cut packets",
-                        eb.model_seq, crc_pass, cw_done, eb.sent_whole, eb.sent_cut));
+        // Only packets delivered whole count
+        eb.crc_pass = eb.crc_seen;
+        eb.cw_done = eb.sent_whole;
+        check(crc_pass == eb.crc_pass && cw_done == eb.cw_done,
+              $sformatf("burst %0d killed in the chain: crc %0d/%0d with %0d whole (%0d crc_ok) and %0d cut packets",
+                        eb.model_seq, crc_pass, cw_done, eb.sent_whole, eb.crc_seen, eb.sent_cut));
       end else if (eb.crc_pass < 0) begin
         // Codewords run to a small cap: crc_pass counts the packets with crc_ok
         check(crc_pass == eb.crc_seen, $sformatf("burst %0d crc_pass %0d, %0d packets with crc_ok",
