@@ -192,11 +192,12 @@ Measured
    * - Whole ``.ci/run`` on a clean clone with an empty ``HOME``, 8 cores,
        coverage on
      - half an hour (specification's aim)
-     - 22.1 minutes on commit ``e59f481`` on an idle machine: lint 1.8,
-       elaboration 0.2, ``make test`` 15.1 with 331 runs passed and the 2
-       listed failures (98.2 CPU minutes), coverage 0.1, the proofs (19
-       tasks) and the mutants beside the tests, the mutants last. 35.5
-       minutes on commit ``816e7bc`` beside a whole long-tier pass. 21.7
+     - 19.0 minutes on commit ``c5b97f5`` on an idle machine: lint 1.5,
+       elaboration 0.1, ``make test`` 13.8 with 331 runs passed and the 2
+       listed failures (92.8 CPU minutes), coverage 0.1, the proofs (19
+       tasks) and the mutants beside the tests, the mutants last. 22.1
+       minutes on commit ``e59f481``, 35.5 minutes on commit ``816e7bc``
+       beside a whole long-tier pass. 21.7
        minutes on commit ``aa1f2cc``, and 23.6 minutes on release 1.0's
        commit ``0662502`` with ``make regress`` beside it
      - ``.ci/run``
@@ -305,13 +306,10 @@ differs from it only in the channel estimator's register file shape.
      - every unit's own estimate met between registers but that of
        ``ssn_eq`` (-1.0 ps), ``ssn_ldpc`` by 4.7 ps with 398,568 cells and
        396 macros (Synthesis page)
-   * - ``make pnr`` of every unit at 96 lanes
-     - ``4bc9737`` (six units), ``7759fa6`` (five units)
+   * - ``make pnr PNR_JOBS=4 PNR_CORES=2`` of every unit at 96 lanes
+     - ``761368f`` (the RTL of release 1.1)
      - every unit routed with no DRC, no negative setup or hold slack at WC
-       and BC, and proved equal to its RTL. With the 128 x 64 register
-       files the channel estimator failed to route three times on
-       ``4bc9737`` (best 4,342 violations), and the two-port wrapper now
-       leaves that shape out
+       or at BC, and proved equal to its RTL, in 12 minutes
    * - ``make gls``
      - ``7759fa6``
      - passed, 898,176 cells, 1,320 checks, 34 min
@@ -362,6 +360,11 @@ differs from it only in the channel estimator's register file shape.
        but the three listed failures (seed 603 of ``rand_long_llr5`` in both
        simulators and seed 1202 of ``rand_long_soft_lanes96``). The pass was
        stopped to free the machine, so ``dv/durations.txt`` was not written
+   * - ``.ci/run`` on a clean clone with an empty ``HOME``
+     - ``c5b97f5``
+     - passed in 19.0 minutes on an idle machine with the same results as
+       below, the killed bursts' ``cw_done`` and ``crc_pass`` now checked
+       against whole packets only
    * - ``.ci/run`` on a clean clone with an empty ``HOME``
      - ``e59f481``
      - passed in 22.1 minutes on an idle machine: lint and elaboration of all
